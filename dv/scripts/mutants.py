@@ -1,0 +1,239 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into a table, and run each against its test."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+UNITS = ROOT / "dv/mutants/units.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "ci", "waiver"]
+
+# Fixed operator list, tried in this order; the first that applies is used
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt-to-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("ge-to-gt", r"(?<=\s)>=(?=\s)", ">"),
+    ("not-dropped", r"!(?=[A-Za-z_(])", ""),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("fill-zero-to-one", r"'0\b", "'1"),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("shift-right-less", r">>>? ?(\d+)", None),
+    ("bitand-to-bitor", r"(?<=\s)&(?=\s)", "|"),
+    ("bitor-to-bitand", r"(?<=\s)\|(?=\s)", "&"),
+]
+
+SKIP = re.compile(
+    r"^\s*($|//|`|module\b|endmodule|input\b|output\b|logic\b|localparam\b|parameter\b|"
+    r"typedef\b|import\b|end\b|endcase|begin\b|else\s*begin\s*$|\.|\)|\(|genvar|"
+    r"always|initial|assign\s+\w+\s*=\s*\w+;\s*$|default:\s*;)")
+CONTROL = re.compile(r"\bif\b|\bcase\b|\?|==|!=|&&|\|\||state|_q\s*<=\s*1'b")
+
+
+def mutate(text):
+    for name, pattern, replacement in OPERATORS:
+        match = re.search(pattern, text)
+        if not match:
+            continue
+        if name == "shift-right-less":
+            amount = int(match.group(1))
+            if amount <= 1:
+                continue
+            new = text[:match.start(1)] + str(amount - 1) + text[match.end(1):]
+        else:
+            new = text[:match.start()] + replacement + text[match.end():]
+        return name, new
+    return None, None
+
+
+def candidates(unit_files):
+    lines = []
+    for unit, files in unit_files.items():
+        for path in files:
+            in_assert = False
+            for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
+                if "AG_ASSERT" in text or "AG_COVER" in text or "assert" in text:
+                    continue
+                if SKIP.match(text):
+                    continue
+                code = text.split("//", 1)[0]
+                operator, new = mutate(code)
+                if operator is None:
+                    continue
+                kind = "control" if CONTROL.search(code) else "data"
+                lines.append((unit, path, number, kind, operator, code.rstrip(), new.rstrip()))
+    return lines
+
+
+def shuf(items, seed):
+    """Order items with the shuf utility, seeded so a draw can be repeated."""
+    source = ROOT / "build/mutants/shuf.seed"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    proc = subprocess.run(["shuf", f"--random-source={source}"], input=text,
+                          capture_output=True, text=True, check=True)
+    return [items[int(i)] for i in proc.stdout.split()]
+
+
+def read_units():
+    units = {}
+    with UNITS.open() as handle:
+        for row in csv.reader(handle, delimiter="\t"):
+            if not row or row[0].startswith("#"):
+                continue
+            unit, test, files = row[0], row[1], row[2].split()
+            units[unit] = {"test": test, "files": files}
+    return units
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(options):
+    units = read_units()
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = [c for c in candidates({u: v["files"] for u, v in units.items()})
+            if (c[1], str(c[2])) not in taken]
+    pool = shuf(pool, options.seed)
+    control = [c for c in pool if c[3] == "control"]
+    data = [c for c in pool if c[3] == "data"]
+    # Round robin over units keeps each unit's share even
+    picked = []
+    for group, count in ((control, options.count // 2),
+                         (data, options.count - options.count // 2)):
+        by_unit = {}
+        for item in group:
+            by_unit.setdefault(item[0], []).append(item)
+        while count > 0 and any(by_unit.values()):
+            for unit in sorted(by_unit):
+                if count > 0 and by_unit[unit]:
+                    picked.append(by_unit[unit].pop(0))
+                    count -= 1
+    next_id = len(rows) + 1
+    for unit, path, number, kind, operator, old, new in picked:
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path,
+                     "line": str(number), "kind": kind, "operator": operator,
+                     "old": old.strip(), "new": new.strip(),
+                     "test": units[unit]["test"], "ci": "no", "waiver": ""})
+        next_id += 1
+    write_table(rows)
+    print(f"drew {len(picked)} mutants into {TABLE.relative_to(ROOT)}")
+
+
+def apply_copy(row, work):
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in ("rtl", "dv", "sw", "tools", "Makefile"):
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, work / item, ignore=shutil.ignore_patterns("__pycache__"))
+        elif source.exists():
+            shutil.copy2(source, work / item)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    return True
+
+
+def run_row(row, options):
+    work = ROOT / "build/mutants" / row["id"]
+    if not apply_copy(row, work):
+        return row, "line-gone", ""
+    env = dict(os.environ, AG_ROOT=str(work))
+    build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                            "--top-module", "ag_top", "-f", str(work / "rtl/ag_top.f")],
+                           capture_output=True, text=True, env=env)
+    if build.returncode != 0:
+        return row, "no-build", build.stderr[-400:]
+    proc = subprocess.run([sys.executable, str(work / "dv/scripts/run_tests.py"),
+                           "--test", row["test"], "--jobs", "1",
+                           "--known", "/dev/null",
+                           "--build", str(work / "build"), "--timeout", str(options.timeout)],
+                          capture_output=True, text=True, env=env)
+    output = proc.stdout + proc.stderr
+    if "time-out" in output:
+        return row, "survived", "wall-clock time-out is no kill"
+    if re.search(r"^0 passed, [1-9]", output, re.MULTILINE):
+        return row, "killed", ""
+    return row, "survived", output[-300:]
+
+
+def run(options):
+    rows = [r for r in read_table() if r["ci"] == "yes" or options.all]
+    if not rows:
+        print("mutants: no rows have joined CI")
+        print("mutants: 0 killed, 0 survived, 0 waived")
+        return 0
+    killed = survived = waived = 0
+    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for row, verdict, detail in pool.map(lambda r: run_row(r, options), rows):
+            if verdict in ("line-gone", "no-build"):
+                print(f"{row['id']} {verdict}: the row must leave the table")
+                survived += 1
+                continue
+            if verdict == "survived" and row["waiver"]:
+                verdict = "waived"
+                waived += 1
+            elif verdict == "survived":
+                survived += 1
+            else:
+                killed += 1
+            print(f"{row['id']} {row['unit']:8} {verdict:9} {row['test']} "
+                  f"{row['file']}:{row['line']}")
+            if verdict == "survived" and detail:
+                print("   " + detail.strip().replace("\n", "\n   "))
+    print(f"mutants: {killed} killed, {survived} survived, {waived} waived")
+    return 1 if survived else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--all", action="store_true", help="also rows not yet in CI")
+    options = parser.parse_args()
+    if options.command == "draw":
+        draw(options)
+        return 0
+    return run(options)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

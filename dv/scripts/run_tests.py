@@ -1,0 +1,210 @@
+#!/usr/bin/env python3
+"""Run the registered tests in parallel and print a pass/fail summary."""
+
+import argparse
+import os
+import re
+import shlex
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+
+def expand(text):
+    return text.replace("${AG_ROOT}", str(ROOT)).replace("$AG_ROOT", str(ROOT))
+
+
+def read_list(path):
+    tests = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < 2:
+            sys.exit(f"{path}:{number}: a test needs a name and a bench")
+        tests.append({"name": words[0], "bench": words[1], "args": words[2:]})
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def bench_files(bench, build):
+    """Expand a bench's file lists into the build folder."""
+    folder = ROOT / bench
+    sv_list = folder / "bench.f"
+    if not sv_list.exists():
+        raise FileNotFoundError(f"missing {sv_list}")
+    first = sv_list.read_text().splitlines()[0]
+    match = re.match(r"//\s*top:\s*(\S+)", first)
+    if not match:
+        raise ValueError(f"{sv_list}: first line must name the top")
+    top = match.group(1)
+    build.mkdir(parents=True, exist_ok=True)
+    expanded = build / "bench.f"
+    expanded.write_text(expand(sv_list.read_text()))
+    c_files = []
+    c_list = folder / "bench.c.f"
+    if c_list.exists():
+        for line in c_list.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                c_files.append(expand(line))
+    return top, expanded, c_files
+
+
+def seed_of(args):
+    for word in args:
+        if word.startswith("+SEED="):
+            return word.split("=", 1)[1]
+    return "1"
+
+
+def verilator_build(bench, top, filelist, c_files, build, lock_table):
+    """Build a bench once with Verilator; later tests reuse the binary."""
+    binary = build / "obj" / f"V{top}"
+    with lock_table.setdefault(bench, threading.Lock()):
+        if binary.exists():
+            return binary, ""
+        cmd = ["verilator", "--binary", "--timing", "--assert", "-O2",
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+               "--x-initial", "unique", "-CFLAGS", "-O2",
+               "--Mdir", str(build / "obj"), "--top-module", top,
+               "-f", str(filelist)] + c_files
+        if os.environ.get("AG_COVERAGE"):
+            cmd += ["--coverage-line", "--coverage-user"]
+        proc = subprocess.run(cmd, capture_output=True, text=True)
+        if proc.returncode != 0:
+            return None, proc.stdout + proc.stderr
+        return binary, proc.stdout[-2000:]
+
+
+def run_one(test, options, lock_table):
+    name = test["name"]
+    bench = test["bench"]
+    log_dir = options.build / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    log = log_dir / f"{name}.log"
+    start = time.time()
+    try:
+        if bench == "python":
+            cmd = [sys.executable] + [expand(word) for word in test["args"]]
+            proc = subprocess.run(cmd, capture_output=True, text=True,
+                                  timeout=options.timeout, cwd=ROOT)
+            output = proc.stdout + proc.stderr
+            passed = proc.returncode == 0 and f"PASS {name}" in output
+        else:
+            build = options.build / options.sim / bench.replace("/", "_")
+            top, filelist, c_files = bench_files(bench, build)
+            args = test["args"]
+            if options.seed is not None:
+                args = [a for a in args if not a.startswith("+SEED=")]
+                args.append(f"+SEED={options.seed}")
+            seed = seed_of(args)
+            if options.sim == "verilator":
+                binary, text = verilator_build(bench, top, filelist, c_files,
+                                               build, lock_table)
+                if binary is None:
+                    log.write_text(text)
+                    return name, False, time.time() - start, "build failed"
+                run_dir = build / f"run_{name}"
+                run_dir.mkdir(exist_ok=True)
+                cmd = [str(binary), f"+verilator+seed+{int(seed) + 1}",
+                       "+verilator+rand+reset+2"] + args
+                proc = subprocess.run(cmd, capture_output=True, text=True,
+                                      timeout=options.timeout, cwd=run_dir)
+            else:
+                template = os.environ.get("AG_SIM_CMD")
+                if not template:
+                    raise RuntimeError("AG_SIM_CMD is not set (see tools/)")
+                cmd = shlex.split(template.format(
+                    filelist=filelist, top=top, seed=seed))
+                cmd += c_files + args
+                run_dir = build / f"run_{name}"
+                run_dir.mkdir(exist_ok=True)
+                proc = subprocess.run(cmd, capture_output=True, text=True,
+                                      timeout=options.timeout, cwd=run_dir)
+            output = proc.stdout + proc.stderr
+            failed_line = re.search(r"^\s*(%?Error|FAIL|Fatal|%Fatal)", output,
+                                    re.MULTILINE)
+            passed = (proc.returncode == 0 and f"PASS {name}" in output
+                      and not failed_line)
+        log.write_text(" ".join(map(str, cmd)) + "\n" + output)
+        reason = "" if passed else last_error(output)
+    except subprocess.TimeoutExpired:
+        passed, reason = False, f"time-out after {options.timeout} s"
+        log.write_text(reason + "\n")
+    except (OSError, ValueError, RuntimeError) as error:
+        passed, reason = False, str(error)
+        log.write_text(reason + "\n")
+    return name, passed, time.time() - start, reason
+
+
+def last_error(output):
+    for line in output.splitlines():
+        if re.search(r"error|fail|fatal", line, re.IGNORECASE):
+            return line.strip()[:160]
+    lines = output.strip().splitlines()
+    return lines[-1][:160] if lines else "no output"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", default="default", choices=["default", "verilator"])
+    parser.add_argument("--test", help="run only this test (or a regular expression)")
+    parser.add_argument("--seed", help="override the seed of the selected tests")
+    parser.add_argument("--list", default=str(ROOT / "dv/tests/tests.list"))
+    parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.list"))
+    parser.add_argument("--build", default=str(ROOT / "build/tests"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600)
+    options = parser.parse_args()
+    options.build = Path(options.build)
+
+    tests = read_list(Path(options.list))
+    if options.test:
+        tests = [t for t in tests
+                 if t["name"] == options.test or re.fullmatch(options.test, t["name"])]
+        if not tests:
+            sys.exit(f"no test matches {options.test}")
+    known = read_known(Path(options.known))
+    lock_table = {}
+
+    results = []
+    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for name, passed, seconds, reason in pool.map(
+                lambda t: run_one(t, options, lock_table), tests):
+            tag = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
+            note = "" if passed else f"  {reason}"
+            print(f"{tag:5} {name:36} {seconds:7.1f} s{note}", flush=True)
+            results.append((name, passed))
+
+    failed = [n for n, p in results if not p and n not in known]
+    known_failed = [n for n, p in results if not p and n in known]
+    fixed = [n for n, p in results if p and n in known]
+    for name in known_failed:
+        print(f"known issue: {name}: {known[name]}")
+    for name in fixed:
+        print(f"note: {name} is listed as a known issue but passed")
+    passed = sum(1 for _, p in results if p)
+    print(f"{len(known_failed)} known failures listed in dv/tests/known_issues.list")
+    print(f"{passed} passed, {len(failed)} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
