@@ -80,11 +80,25 @@ def verilator_build(bench, top, filelist, c_files, build, lock_table):
     with lock_table.setdefault(bench, threading.Lock()):
         if binary.exists():
             return binary, ""
+        objects = []
+        include = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"],
+                                 capture_output=True, text=True).stdout.strip()
+        (build / "c").mkdir(parents=True, exist_ok=True)
+        for source in c_files:
+            # C sources are compiled as C, so DPI names keep C linkage
+            obj = build / "c" / (Path(source).stem + ".o")
+            proc = subprocess.run(["gcc", "-O2", "-c", source, "-o", str(obj),
+                                   f"-I{include}/include", f"-I{include}/include/vltstd",
+                                   f"-I{ROOT}/sw", f"-I{ROOT}/dv/c"],
+                                  capture_output=True, text=True)
+            if proc.returncode != 0:
+                return None, proc.stdout + proc.stderr
+            objects.append(str(obj))
         cmd = ["verilator", "--binary", "--timing", "--assert", "-O2",
                "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                "--x-initial", "unique", "-CFLAGS", "-O2",
                "--Mdir", str(build / "obj"), "--top-module", top,
-               "-f", str(filelist)] + c_files
+               "-f", str(filelist)] + objects + ["-LDFLAGS", "-lm"]
         if os.environ.get("AG_COVERAGE"):
             cmd += ["--coverage-line", "--coverage-user"]
         proc = subprocess.run(cmd, capture_output=True, text=True)
