@@ -1,0 +1,3 @@
+// top: tb_pm
+-f ${AG_ROOT}/rtl/pm/pm.f
+${AG_ROOT}/dv/unit/pm/tb_pm.sv

@@ -1,0 +1,474 @@
+module tb_pm;
+  import ag_pkg::*;
+
+  localparam int Period = 167;
+  localparam int SampleSpacing = 8;
+  localparam int WatchdogClocks = 2_000_000;
+  localparam real PullRate = 0.02;  // per cycle, towards the equal share
+  localparam real DutyGain = 0.02;  // current LSB per cycle per duty LSB
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT
+  cfg_core_t                   cfg_core;
+  cfg_pm_t                     cfg;
+  logic                        commit;
+  logic                        run;
+  duty_t                       duty;
+  logic                        duty_update;
+  isample_t    [NumPhases-1:0] iph;
+  phase_mask_t                 cstart;
+  logic                        wrap;
+  phase_mask_t                 oc;
+  logic                        event_open;
+  duty_t       [NumPhases-1:0] phase_duty;
+  phase_mask_t                 active;
+  phase_mask_t                 carry;
+  phase_idx_t  [NumPhases-1:0] slot;
+  phase_cnt_t                  n_slots;
+  phase_cnt_t                  n_active;
+
+  ag_phase_mgr dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_core_i   (cfg_core),
+      .cfg_i        (cfg),
+      .commit_i     (commit),
+      .run_i        (run),
+      .duty_i       (duty),
+      .duty_update_i(duty_update),
+      .iph_i        (iph),
+      .cstart_i     (cstart),
+      .wrap_i       (wrap),
+      .oc_i         (oc),
+      .trip_i       (1'b0),
+      .event_open_i (event_open),
+      .phase_duty_o (phase_duty),
+      .active_o     (active),
+      .carry_o      (carry),
+      .slot_o       (slot),
+      .n_slots_o    (n_slots),
+      .n_active_o   (n_active)
+  );
+
+  // CARRIER MODEL
+  int unsigned master = 0;
+  int unsigned clocks = 0;
+
+  always_comb begin
+    wrap   = run && master == 0;
+    cstart = '0;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (run && active[p] && n_slots != 0
+          && master == (int'(slot[p]) * Period) / int'(n_slots)) begin
+        cstart[p] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    clocks <= clocks + 1;
+    master <= (!run || master == Period - 1) ? 0 : master + 1;
+    if (clocks > WatchdogClocks) $fatal(1, "watchdog");
+  end
+
+  // CURRENT MODEL
+  // Each phase moves once per own cycle: a pull towards the equal share plus
+  // its offset, and a drift from its duty against the mean duty.
+  real current[NumPhases];
+  real offset[NumPhases];
+  real load = 0.0;
+  int position[NumPhases];
+
+  initial begin
+    for (int p = 0; p < NumPhases; p++) begin
+      current[p]  = 0.0;
+      offset[p]   = 0.0;
+      position[p] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    real mean_duty;
+    int  n;
+    mean_duty = 0.0;
+    n = 0;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (active[p]) begin
+        mean_duty += real'(phase_duty[p]);
+        n++;
+      end
+    end
+    if (n > 0) mean_duty /= n;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (!run || !active[p]) begin
+        current[p]  <= 0.0;
+        position[p] <= 0;
+      end else if (cstart[p]) begin
+        current[p] <= current[p] + PullRate * (load / n + offset[p] - current[p])
+            + DutyGain * (real'(phase_duty[p]) - mean_duty);
+        position[p] <= 0;
+      end else begin
+        position[p] <= position[p] + 1;
+      end
+    end
+  end
+
+  // Samples with a symmetric ripple, one in sixteen suspect
+  int unsigned seed;
+  always @(posedge clk) begin
+    for (int p = 0; p < NumPhases; p++) begin
+      int ripple;
+      int value;
+      ripple = position[p] < Period / 2 ? position[p] / 4 - 10 : 10 - (position[p] - Period / 2) / 4;
+      value = $rtoi(current[p] + (current[p] < 0 ? -0.5 : 0.5)) + ripple + ($urandom() % 3) - 1;
+      if (value > 1023) value = 1023;
+      if (value < -1024) value = -1024;
+      iph[p].beat <= rst_n && ((clocks + p) % SampleSpacing == 0);
+      iph[p].ok   <= ($urandom() % 16) != 0;
+      iph[p].why  <= '0;
+      iph[p].amps <= ival_t'(value);
+      iph[p].ts   <= ts_t'(clocks);
+    end
+  end
+
+  // AVERAGE SCOREBOARD
+  // Mirrors the documented window rules and the reciprocal arithmetic.
+  longint      sb_sum               [NumPhases];
+  int          sb_count             [NumPhases];
+  bit          sb_open              [NumPhases];
+  bit          sb_dirty             [NumPhases];
+  int          sb_expect            [NumPhases] [$];
+  phase_mask_t last_active;
+  phase_idx_t  last_slot            [NumPhases];
+  phase_cnt_t  last_n_slots;
+  int          averages_checked = 0;
+  int          errors = 0;
+
+  function automatic int model_average(longint sum, int count);
+    longint recip;
+    longint prod;
+    recip = (2 * 65536 + count) / (2 * count);
+    prod  = sum * recip + 32768;
+    return int'(prod >>> 16);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NumPhases; p++) begin
+        bit taint;
+        bit take;
+        taint = event_open || (active[p] != last_active[p]) || (slot[p] != last_slot[p])
+            || (n_slots != last_n_slots);
+        take = iph[p].beat && iph[p].ok;
+        if (!run || !active[p]) begin
+          sb_sum[p]   = 0;
+          sb_count[p] = 0;
+          sb_open[p]  = 0;
+          sb_dirty[p] = 0;
+          sb_expect[p].delete();
+        end else if (cstart[p]) begin
+          if (sb_open[p] && !sb_dirty[p] && !taint && sb_count[p] != 0) begin
+            sb_expect[p].push_back(model_average(sb_sum[p], sb_count[p]));
+          end
+          sb_sum[p]   = take ? longint'(iph[p].amps) : 0;
+          sb_count[p] = take ? 1 : 0;
+          sb_open[p]  = 1;
+          sb_dirty[p] = taint;
+        end else begin
+          if (take && sb_count[p] < 255) begin
+            sb_sum[p] += longint'(iph[p].amps);
+            sb_count[p]++;
+          end
+          if (taint) sb_dirty[p] = 1;
+        end
+        last_slot[p] <= slot[p];
+      end
+      last_active  <= active;
+      last_n_slots <= n_slots;
+
+      if (dut.avg_valid && active[dut.avg_phase]) begin
+        int p;
+        p = int'(dut.avg_phase);
+        if (sb_expect[p].size() == 0) begin
+          $error("phase %0d: unexpected cycle average %0d", p, dut.avg_fresh);
+          errors++;
+        end else begin
+          int want;
+          want = sb_expect[p].pop_front();
+          if (int'(dut.avg_fresh) != want) begin
+            $error("phase %0d: cycle average %0d, model %0d", p, dut.avg_fresh, want);
+            errors++;
+          end
+          averages_checked++;
+        end
+      end
+    end
+  end
+
+  // INVARIANTS
+  // Active phases form one window modulo eight, slots are unique except for the
+  // pair that shares a slot during a rotation, and idle phases carry duty_i.
+  duty_t duty_last;
+  int    idle_clocks [NumPhases];
+  always @(posedge clk) begin
+    duty_last <= duty;
+    for (int p = 0; p < NumPhases; p++) idle_clocks[p] <= active[p] ? 0 : idle_clocks[p] + 1;
+    if (rst_n) begin
+      int shared;
+      int edges;
+      shared = 0;
+      edges  = 0;
+      for (int p = 0; p < NumPhases; p++) begin
+        if (active[p] != active[(p+1)%NumPhases]) edges++;
+        if (idle_clocks[p] >= 2 && phase_duty[p] != duty_last) begin
+          $error("idle phase %0d duty %0d, expected %0d", p, phase_duty[p], duty_last);
+          errors++;
+        end
+        for (int q = p + 1; q < NumPhases; q++) begin
+          if (active[p] && active[q] && slot[p] == slot[q]) shared++;
+        end
+      end
+      if (edges > 2) begin
+        $error("active set %b is not one window", active);
+        errors++;
+      end
+      if (shared > 1 || (shared == 1 && int'(n_slots) != int'(n_active) - 1)) begin
+        $error("slots not unique: active %b n_slots %0d", active, n_slots);
+        errors++;
+      end
+      if (carry != active) begin
+        $error("carry %b differs from active %b", carry, active);
+        errors++;
+      end
+    end
+  end
+
+  // GATE-OFF CHECK
+  // A phase that stops switching outside a run-low or fast add must be near zero.
+  int gate_offs = 0;
+  logic run_last = 1'b0;
+  phase_mask_t active_last = '0;
+  real worst_gate_off = 0.0;
+  always @(posedge clk) begin
+    run_last <= run;
+    active_last <= active;
+    if (rst_n && run && run_last) begin
+      for (int p = 0; p < NumPhases; p++) begin
+        if (active_last[p] && !active[p]) begin
+          real residual;
+          residual = current[p] < 0 ? -current[p] : current[p];
+          gate_offs++;
+          if (residual > worst_gate_off) worst_gate_off = residual;
+          if (residual > real'(cfg.handover_zero) + 8.0) begin
+            $error("phase %0d gated off at %0.1f current LSB", p, current[p]);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic wait_cycles(int n);
+    repeat (n * Period) @(posedge clk);
+  endtask
+
+  task automatic do_commit();
+    @(negedge clk);
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+  endtask
+
+  task automatic check(bit ok, string what);
+    if (!ok) begin
+      $error("%s", what);
+      errors++;
+    end
+  endtask
+
+  function automatic bit balanced(real tolerance);
+    real mean;
+    int  n;
+    mean = 0.0;
+    n = 0;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (active[p]) begin
+        mean += current[p];
+        n++;
+      end
+    end
+    mean /= n;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (active[p] && (current[p] - mean > tolerance || mean - current[p] > tolerance)) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic phase_mask_t mask_of(int base, int count);
+    phase_mask_t m;
+    m = '0;
+    for (int j = 0; j < count; j++) m[(base+j)%NumPhases] = 1'b1;
+    return m;
+  endfunction
+
+  // TESTS
+  task automatic test_reset_run();
+    check(active == '1 && n_active == 8 && n_slots == 8, "reset set is not phases 0..7");
+    cfg_core.phases = 4'd5;
+    do_commit();
+    repeat (4) @(negedge clk);
+    check(active == mask_of(0, 5) && n_slots == 5, "run-low set does not follow the commit");
+    for (int p = 0; p < 5; p++) check(slot[p] == phase_idx_t'(p), "slot not canonical");
+    run = 1'b1;
+    for (int p = 0; p < NumPhases; p++) offset[p] = (p % 2) ? 40.0 : -40.0;
+    load = 500.0;
+    wait_cycles(200);
+    check(dut.u_balance.trim != '0, "no trim after 200 cycles of imbalance");
+    run = 1'b0;
+    repeat (4) @(negedge clk);
+    check(dut.u_balance.trim == '0, "trims not cleared with run low");
+    for (int p = 0; p < NumPhases; p++) check(phase_duty[p] == duty, "run-low duty differs");
+  endtask
+
+  task automatic test_balance();
+    cfg_core.phases = 4'd4;
+    do_commit();
+    offset[0] = 60.0;
+    offset[1] = -40.0;
+    offset[2] = 20.0;
+    offset[3] = -40.0;
+    load = 400.0;
+    run = 1'b1;
+    wait_cycles(30);
+    check(!balanced(20.0), "model starts balanced, test is void");
+    wait_cycles(400);
+    check(balanced(8.0), "currents not balanced within 8 LSB after 430 cycles");
+  endtask
+
+  task automatic test_rotate();
+    int rotations;
+    phase_mask_t prev;
+    cfg_core.phases = 4'd3;
+    cfg.rotate_cycles = 16'd40;
+    cfg.handover_cycles = 8'd16;
+    do_commit();
+    load = 300.0;
+    run = 1'b1;
+    rotations = 0;
+    repeat (2) @(negedge clk);
+    prev = active;
+    repeat (700 * Period) begin
+      @(negedge clk);
+      if (active != prev && $countones(active) == 3) begin
+        check(active == {prev[NumPhases-2:0], prev[NumPhases-1]},
+              "rotation did not advance by one");
+        rotations++;
+        prev = active;
+        $display("rotation %0d done at cycle %0d", rotations, clocks / Period);
+      end
+    end
+    check(rotations >= 4, $sformatf("only %0d rotations in 700 cycles", rotations));
+  endtask
+
+  task automatic test_shed_add();
+    cfg_core.mode = ModeLinearShed;
+    cfg_core.phases = 4'd6;
+    cfg_core.phases_min = 4'd2;
+    cfg.shed_dwell = 12'd16;
+    cfg.handover_cycles = 8'd8;
+    do_commit();
+    load = 150.0;
+    run  = 1'b1;
+    wait_cycles(900);
+    check(n_active == 2 && active == mask_of(0, 2), $sformatf("shed stopped at %0d", n_active));
+    load = 1200.0;
+    wait_cycles(150);
+    check(n_active == 6, $sformatf("add stopped at %0d", n_active));
+    load = 100.0;
+    wait_cycles(900);
+    check(n_active == 2, $sformatf("second shed stopped at %0d", n_active));
+    @(negedge clk);
+    oc = 8'b0000_0010;
+    @(negedge clk);
+    oc = '0;
+    check(n_active == 6 && active == mask_of(0, 6), "OC did not add every enabled phase");
+  endtask
+
+  task automatic test_commit_hold();
+    cfg_core.phases = 4'd8;
+    do_commit();
+    load = 1600.0;
+    run  = 1'b1;
+    wait_cycles(100);
+    event_open = 1'b1;
+    cfg_core.phases = 4'd6;
+    do_commit();
+    wait_cycles(20);
+    check(n_active == 8 && dut.leaving == '0, "count changed while an event was open");
+    event_open = 1'b0;
+    wait_cycles(2);
+    check(dut.leaving == 8'h80, "handover of phase 7 did not start after the event");
+    wait_cycles(900);
+    check(active == mask_of(0, 6) && n_slots == 6, "commit to 6 phases did not finish");
+    cfg_core.phases = 4'd8;
+    do_commit();
+    repeat (3) @(negedge clk);
+    check(active == '1 && n_slots == 8, "raising commit not applied at once");
+  endtask
+
+  // MAIN
+  string test_name;
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "pm_balance";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cfg_core = '{mode: ModeLinear, phases: 4'd8, phases_min: 4'd1};
+    cfg = '{
+        rotate_cycles: 16'd0,
+        bal_shift: 4'd6,
+        bal_trim_max: 11'h200,
+        add_thresh: 15'd213,
+        shed_thresh: 15'd85,
+        add_dwell: 12'd4,
+        shed_dwell: 12'd64,
+        handover_cycles: 8'd32,
+        handover_zero: 8'd16
+    };
+    commit = 1'b0;
+    run = 1'b0;
+    duty = 16'd5461;
+    duty_update = 1'b0;
+    oc = '0;
+    event_open = 1'b0;
+    last_active = '0;
+    last_n_slots = '0;
+    for (int p = 0; p < NumPhases; p++) last_slot[p] = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    case (test_name)
+      "pm_reset_run": test_reset_run();
+      "pm_balance":   test_balance();
+      "pm_rotate":    test_rotate();
+      "pm_shed_add":  test_shed_add();
+      "pm_commit_hold": test_commit_hold();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    check(averages_checked > 50, $sformatf("only %0d cycle averages checked", averages_checked));
+    $display("averages checked %0d, gate-offs %0d, worst residual %0.1f LSB", averages_checked,
+             gate_offs, worst_gate_off);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,150 @@
+// Phase manager: active set, interleave slots, current balance, add and shed.
+module ag_phase_mgr
+  import ag_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  cfg_core_t                   cfg_core_i,
+    input  cfg_pm_t                     cfg_i,
+    input  logic                        commit_i,
+    input  logic                        run_i,
+    input  duty_t                       duty_i,
+    input  logic                        duty_update_i,
+    input  isample_t    [NumPhases-1:0] iph_i,
+    input  phase_mask_t                 cstart_i,
+    input  logic                        wrap_i,
+    input  phase_mask_t                 oc_i,
+    input  logic                        trip_i,
+    input  logic                        event_open_i,
+    output duty_t       [NumPhases-1:0] phase_duty_o,
+    output phase_mask_t                 active_o,
+    output phase_mask_t                 carry_o,
+    output phase_idx_t  [NumPhases-1:0] slot_o,
+    output phase_cnt_t                  n_slots_o,
+    output phase_cnt_t                  n_active_o
+);
+
+  `include "ag_assert.svh"
+
+  logic                        clear;
+  phase_mask_t                 active;
+  phase_mask_t                 leaving;
+  phase_mask_t                 retime;
+  phase_mask_t                 taint;
+  logic                        handover_start;
+  logic                        handover_done;
+  ival_t                       handover_target;
+  logic                        avg_valid;
+  phase_idx_t                  avg_phase;
+  ival_t                       avg_fresh;
+  ival_t       [NumPhases-1:0] avg_latest;
+  phase_mask_t                 have;
+  ival_t                       load_mean;
+  logic                        load_ready;
+
+  // The duty is taken every clock, so the update strobe is not needed here.
+  logic                        unused_update;
+  assign unused_update = duty_update_i;
+
+  assign clear = !run_i;
+
+  // Windows that saw an event or a carrier move are not averaged.
+  assign taint = retime | (event_open_i ? active : '0);
+
+  // SET CONTROL
+  ag_pm_set u_set (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .run_i          (run_i),
+      .cfg_core_i     (cfg_core_i),
+      .rotate_cycles_i(cfg_i.rotate_cycles),
+      .add_thresh_i   (cfg_i.add_thresh),
+      .shed_thresh_i  (cfg_i.shed_thresh),
+      .add_dwell_i    (cfg_i.add_dwell),
+      .shed_dwell_i   (cfg_i.shed_dwell),
+      .commit_i       (commit_i),
+      .wrap_i         (wrap_i),
+      .oc_i           (oc_i),
+      .trip_i         (trip_i),
+      .hold_i         (event_open_i),
+      .load_mean_i    (load_mean),
+      .load_ready_i   (load_ready),
+      .done_i         (handover_done),
+      .active_o       (active),
+      .leaving_o      (leaving),
+      .slot_o         (slot_o),
+      .n_slots_o      (n_slots_o),
+      .n_active_o     (n_active_o),
+      .start_o        (handover_start),
+      .retime_o       (retime)
+  );
+
+  // CYCLE AVERAGES
+  ag_pm_cycle_avg u_cycle_avg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .carry_i    (active),
+      .taint_i    (taint),
+      .iph_i      (iph_i),
+      .cstart_i   (cstart_i),
+      .avg_valid_o(avg_valid),
+      .avg_phase_o(avg_phase),
+      .avg_o      (avg_fresh)
+  );
+
+  // BALANCE
+  ag_pm_balance u_balance (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .bal_shift_i   (cfg_i.bal_shift),
+      .bal_trim_max_i(cfg_i.bal_trim_max),
+      .carry_i       (active),
+      .leaving_i     (leaving),
+      .avg_valid_i   (avg_valid),
+      .avg_phase_i   (avg_phase),
+      .avg_i         (avg_fresh),
+      .ramp_target_i (handover_target),
+      .duty_i        (duty_i),
+      .phase_duty_o  (phase_duty_o),
+      .avg_o         (avg_latest),
+      .have_o        (have),
+      .load_mean_o   (load_mean),
+      .load_ready_o  (load_ready)
+  );
+
+  // HANDOVER RAMP
+  ag_pm_handover u_handover (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .cycles_i   (cfg_i.handover_cycles),
+      .zero_i     (cfg_i.handover_zero),
+      .leaving_i  (leaving),
+      .start_i    (handover_start),
+      .wrap_i     (wrap_i),
+      .hold_i     (event_open_i),
+      .avg_i      (avg_latest),
+      .have_i     (have),
+      .avg_valid_i(avg_valid),
+      .avg_phase_i(avg_phase),
+      .avg_fresh_i(avg_fresh),
+      .target_o   (handover_target),
+      .done_o     (handover_done)
+  );
+
+  // A leaving phase switches until it is gated off, so it is in both masks.
+  assign active_o = active;
+  assign carry_o  = active;
+
+  // CHECKS
+  `AG_ASSERT(ActiveInCarry, (active_o & ~carry_o) == '0)
+  `AG_ASSERT(ActiveCount, $countones(active_o) == int'(n_active_o))
+  `AG_ASSERT(LeavingInCarry, (leaving & ~carry_o) == '0)
+  `AG_ASSERT_KNOWN(ActiveKnown, active_o)
+  `AG_ASSERT_KNOWN(SlotKnown, slot_o)
+  `AG_ASSERT_KNOWN(CountKnown, {n_slots_o, n_active_o})
+  `AG_ASSERT_KNOWN(DutyKnown, phase_duty_o)
+
+endmodule

@@ -1,0 +1,172 @@
+// Per-phase cycle average of the valid current samples, one result per clock at most.
+module ag_pm_cycle_avg
+  import ag_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        clear_i,
+    input  phase_mask_t                 carry_i,
+    input  phase_mask_t                 taint_i,
+    input  isample_t    [NumPhases-1:0] iph_i,
+    input  phase_mask_t                 cstart_i,
+    output logic                        avg_valid_o,
+    output phase_idx_t                  avg_phase_o,
+    output ival_t                       avg_o
+);
+
+  `include "ag_assert.svh"
+
+  localparam int unsigned CountW = 8;
+  localparam int unsigned SumW = IValW + CountW;
+  localparam int unsigned RecipW = 17;
+  localparam int unsigned RecipFracW = 16;
+  localparam int unsigned ProdW = SumW + RecipW + 1;
+  localparam logic [CountW-1:0] CountMax = '1;
+
+  typedef logic signed [SumW-1:0] sum_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic signed [ProdW-1:0] prod_t;
+
+  localparam prod_t RoundHalf = prod_t'(1) <<< (RecipFracW - 1);
+  localparam prod_t AvgMax = prod_t'((1 << (IValW - 1)) - 1);
+  localparam prod_t AvgMin = -prod_t'(1 << (IValW - 1));
+
+  // ACCUMULATION
+  sum_t        [NumPhases-1:0] sum_q;
+  count_t      [NumPhases-1:0] count_q;
+  phase_mask_t                 open_q;  // a carrier start has opened the window
+  phase_mask_t                 dirty_q;  // window unusable
+  sum_t        [NumPhases-1:0] held_sum_q;
+  count_t      [NumPhases-1:0] held_count_q;
+  phase_mask_t                 pending_q;
+  phase_mask_t                 grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q        <= '0;
+      count_q      <= '0;
+      open_q       <= '0;
+      dirty_q      <= '0;
+      held_sum_q   <= '0;
+      held_count_q <= '0;
+      pending_q    <= '0;
+    end else begin
+      for (int p = 0; p < NumPhases; p++) begin
+        logic take;
+        take = iph_i[p].beat && iph_i[p].ok;
+
+        if (grant[p]) begin
+          pending_q[p] <= 1'b0;
+        end
+
+        if (clear_i || !carry_i[p]) begin
+          sum_q[p]     <= '0;
+          count_q[p]   <= '0;
+          open_q[p]    <= 1'b0;
+          dirty_q[p]   <= 1'b0;
+          pending_q[p] <= 1'b0;
+        end else if (cstart_i[p]) begin
+          if (open_q[p] && !dirty_q[p] && !taint_i[p] && count_q[p] != '0) begin
+            held_sum_q[p]   <= sum_q[p];
+            held_count_q[p] <= count_q[p];
+            pending_q[p]    <= 1'b1;
+          end
+          sum_q[p]   <= take ? sum_t'(iph_i[p].amps) : '0;
+          count_q[p] <= take ? count_t'(1) : '0;
+          open_q[p]  <= 1'b1;
+          dirty_q[p] <= taint_i[p];
+        end else begin
+          if (take && count_q[p] != CountMax) begin
+            sum_q[p]   <= sum_q[p] + sum_t'(iph_i[p].amps);
+            count_q[p] <= count_q[p] + 1'b1;
+          end
+          if (taint_i[p]) begin
+            dirty_q[p] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ARBITRATION
+  // Lowest phase first. Requests come once per switching cycle per phase, so a
+  // request waits at most NumPhases - 1 clocks.
+  phase_idx_t grant_phase;
+  logic       grant_valid;
+
+  always_comb begin
+    grant       = '0;
+    grant_phase = '0;
+    grant_valid = 1'b0;
+    for (int p = NumPhases - 1; p >= 0; p--) begin
+      if (pending_q[p]) begin
+        grant_phase = phase_idx_t'(p);
+        grant_valid = 1'b1;
+      end
+    end
+    if (grant_valid) begin
+      grant[grant_phase] = 1'b1;
+    end
+  end
+
+  logic [RecipW-1:0] recip;
+  logic signed [RecipW:0] recip_signed;
+
+  ag_pm_recip u_recip (
+      .n_i    (held_count_q[grant_phase]),
+      .recip_o(recip)
+  );
+
+  // DIVIDE BY COUNT
+  logic                    lookup_valid_q;
+  phase_idx_t              lookup_phase_q;
+  sum_t                    lookup_sum_q;
+  logic       [RecipW-1:0] lookup_recip_q;
+  logic                    product_valid_q;
+  phase_idx_t              product_phase_q;
+  prod_t                   product_q;
+  prod_t                   rounded;
+
+  assign recip_signed = {1'b0, lookup_recip_q};
+  assign rounded = (product_q + RoundHalf) >>> RecipFracW;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q  <= 1'b0;
+      lookup_phase_q  <= '0;
+      lookup_sum_q    <= '0;
+      lookup_recip_q  <= '0;
+      product_valid_q <= 1'b0;
+      product_phase_q <= '0;
+      product_q       <= '0;
+      avg_valid_o     <= 1'b0;
+      avg_phase_o     <= '0;
+      avg_o           <= '0;
+    end else begin
+      lookup_valid_q  <= grant_valid && !clear_i;
+      lookup_phase_q  <= grant_phase;
+      lookup_sum_q    <= held_sum_q[grant_phase];
+      lookup_recip_q  <= recip;
+
+      product_valid_q <= lookup_valid_q && !clear_i;
+      product_phase_q <= lookup_phase_q;
+      product_q       <= lookup_sum_q * recip_signed;
+
+      avg_valid_o     <= product_valid_q && !clear_i;
+      avg_phase_o     <= product_phase_q;
+      if (rounded > AvgMax) begin
+        avg_o <= ival_t'(AvgMax);
+      end else if (rounded < AvgMin) begin
+        avg_o <= ival_t'(AvgMin);
+      end else begin
+        avg_o <= ival_t'(rounded);
+      end
+    end
+  end
+
+  // CHECKS
+  `AG_ASSERT(GrantOneHot, $onehot0(grant))
+  `AG_ASSERT(GrantPending, (grant & ~pending_q) == '0)
+  `AG_ASSERT_KNOWN(AvgValidKnown, avg_valid_o)
+
+endmodule

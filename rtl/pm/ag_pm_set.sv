@@ -1,0 +1,346 @@
+// Active window, interleave slots, add and shed, rotation and handover control.
+module ag_pm_set
+  import ag_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        run_i,
+    input  cfg_core_t                   cfg_core_i,
+    input  logic        [         15:0] rotate_cycles_i,
+    input  isum_val_t                   add_thresh_i,
+    input  isum_val_t                   shed_thresh_i,
+    input  logic        [         11:0] add_dwell_i,
+    input  logic        [         11:0] shed_dwell_i,
+    input  logic                        commit_i,
+    input  logic                        wrap_i,
+    input  phase_mask_t                 oc_i,
+    input  logic                        trip_i,
+    input  logic                        hold_i,
+    input  ival_t                       load_mean_i,
+    input  logic                        load_ready_i,
+    input  logic                        done_i,
+    output phase_mask_t                 active_o,
+    output phase_mask_t                 leaving_o,
+    output phase_idx_t  [NumPhases-1:0] slot_o,
+    output phase_cnt_t                  n_slots_o,
+    output phase_cnt_t                  n_active_o,
+    output logic                        start_o,
+    output phase_mask_t                 retime_o
+);
+
+  `include "ag_assert.svh"
+
+  localparam int unsigned DwellW = 12;
+  localparam int unsigned RotateW = 16;
+  localparam phase_cnt_t AllPhases = phase_cnt_t'(NumPhases);
+
+  typedef logic [DwellW-1:0] dwell_t;
+  typedef logic [RotateW-1:0] rotate_t;
+  typedef phase_idx_t [NumPhases-1:0] slots_t;
+
+  // Phases base .. base+len-1, modulo eight
+  function automatic phase_mask_t window(phase_idx_t base, phase_cnt_t len);
+    phase_mask_t mask;
+    for (int p = 0; p < NumPhases; p++) begin
+      phase_idx_t position;
+      position = phase_idx_t'(p) - base;
+      mask[p]  = {1'b0, position} < len;
+    end
+    return mask;
+  endfunction
+
+  // Even spacing: the phase at window position j takes slot j
+  function automatic slots_t spread(phase_idx_t base, phase_cnt_t len);
+    slots_t slots;
+    for (int p = 0; p < NumPhases; p++) begin
+      phase_idx_t position;
+      position = phase_idx_t'(p) - base;
+      slots[p] = ({1'b0, position} < len) ? position : '0;
+    end
+    return slots;
+  endfunction
+
+  function automatic phase_cnt_t popcount(phase_mask_t mask);
+    phase_cnt_t n;
+    n = '0;
+    for (int p = 0; p < NumPhases; p++) begin
+      n = n + phase_cnt_t'(mask[p]);
+    end
+    return n;
+  endfunction
+
+  // COMMITTED LIMITS
+  phase_cnt_t count_max;
+  phase_cnt_t count_min;
+  logic       shed_mode;
+
+  always_comb begin
+    if (cfg_core_i.phases == '0) begin
+      count_max = phase_cnt_t'(1);
+    end else if (cfg_core_i.phases > AllPhases) begin
+      count_max = AllPhases;
+    end else begin
+      count_max = cfg_core_i.phases;
+    end
+
+    if (cfg_core_i.phases_min == '0) begin
+      count_min = phase_cnt_t'(1);
+    end else if (cfg_core_i.phases_min > count_max) begin
+      count_min = count_max;
+    end else begin
+      count_min = cfg_core_i.phases_min;
+    end
+  end
+
+  assign shed_mode = cfg_core_i.mode == ModeLinearShed;
+
+  // STATE
+  phase_idx_t  base_q;
+  phase_cnt_t  len_q;  // window length, leaving and incoming phases included
+  logic        handover_q;
+  logic        rotation_q;  // the handover is a rotation
+  slots_t      slot_q;
+  phase_cnt_t  level_q;  // shed mode phase count before a handover
+  dwell_t      add_count_q;
+  dwell_t      shed_count_q;
+  rotate_t     rotate_count_q;
+  logic        fast_q;  // fast add held by an open event
+  phase_mask_t active_q;
+  phase_mask_t leaving_q;
+  phase_cnt_t  n_slots_q;
+  logic        start_q;
+  phase_mask_t retime_q;
+
+  phase_idx_t  base_d;
+  phase_cnt_t  len_d;
+  logic        handover_d;
+  logic        rotation_d;
+  slots_t      slot_d;
+  phase_cnt_t  level_d;
+  dwell_t      add_count_d;
+  dwell_t      shed_count_d;
+  rotate_t     rotate_count_d;
+  logic        fast_d;
+  logic        start_d;
+  phase_mask_t active_d;
+  phase_mask_t leaving_d;
+  phase_cnt_t  n_slots_d;
+
+  // DECISIONS
+  phase_cnt_t  stay;
+  phase_cnt_t  level_now;
+  phase_cnt_t  wanted;
+  logic        fast_request;
+  logic        fast_now;
+  logic        counted_wrap;
+  logic        decide;
+  logic        rotate_enabled;
+  logic        rotate_due;
+  logic        above;
+  logic        below;
+  dwell_t      add_dwell;
+  dwell_t      shed_dwell;
+  phase_idx_t  incoming;
+
+  assign stay         = len_q - phase_cnt_t'(handover_q);
+  assign fast_request = (oc_i & active_q) != '0 || trip_i;
+  assign fast_now     = !hold_i && (fast_request || (fast_q && wrap_i));
+  assign counted_wrap = wrap_i && !hold_i;
+  assign decide       = !hold_i && (wrap_i || commit_i);
+  assign above        = isum_val_t'(load_mean_i) > add_thresh_i;
+  assign below        = isum_val_t'(load_mean_i) < shed_thresh_i;
+  assign add_dwell    = add_dwell_i == '0 ? dwell_t'(1) : add_dwell_i;
+  assign shed_dwell   = shed_dwell_i == '0 ? dwell_t'(1) : shed_dwell_i;
+  assign incoming     = base_q + phase_idx_t'(len_q);
+
+  always_comb begin
+    if (level_q < count_min) begin
+      level_now = count_min;
+    end else if (level_q > count_max) begin
+      level_now = count_max;
+    end else begin
+      level_now = level_q;
+    end
+  end
+
+  always_comb begin
+    base_d         = base_q;
+    len_d          = len_q;
+    handover_d     = handover_q;
+    rotation_d     = rotation_q;
+    slot_d         = slot_q;
+    level_d        = level_now;
+    add_count_d    = add_count_q;
+    shed_count_d   = shed_count_q;
+    rotate_count_d = rotate_count_q;
+    fast_d         = fast_q || fast_request;
+    start_d        = 1'b0;
+    wanted         = count_max;
+    rotate_enabled = 1'b0;
+    rotate_due     = 1'b0;
+
+    if (!run_i) begin
+      base_d         = '0;
+      len_d          = count_max;
+      handover_d     = 1'b0;
+      rotation_d     = 1'b0;
+      slot_d         = spread('0, count_max);
+      level_d        = count_max;
+      add_count_d    = '0;
+      shed_count_d   = '0;
+      rotate_count_d = '0;
+      fast_d         = 1'b0;
+    end else begin
+      // add and shed dwell
+      if (!shed_mode) begin
+        add_count_d  = '0;
+        shed_count_d = '0;
+        level_d      = count_max;
+      end else if (counted_wrap && load_ready_i) begin
+        add_count_d  = above ? add_count_q + 1'b1 : '0;
+        shed_count_d = (below && !handover_q) ? shed_count_q + 1'b1 : '0;
+        if (add_count_d >= add_dwell) begin
+          add_count_d  = '0;
+          shed_count_d = '0;
+          if (level_now < count_max) begin
+            level_d = level_now + 1'b1;
+          end
+        end else if (shed_count_d >= shed_dwell) begin
+          shed_count_d = '0;
+          if (level_now > count_min) begin
+            level_d = level_now - 1'b1;
+          end
+        end
+      end
+      wanted = shed_mode ? level_d : count_max;
+
+      // rotation interval
+      rotate_enabled = rotate_cycles_i != '0 && stay < AllPhases;
+      if (!rotate_enabled) begin
+        rotate_count_d = '0;
+      end else if (counted_wrap && rotate_count_q < rotate_cycles_i) begin
+        rotate_count_d = rotate_count_q + 1'b1;
+      end
+      rotate_due = rotate_enabled && rotate_count_d >= rotate_cycles_i;
+
+      // window changes, one per clock
+      if (fast_now) begin
+        fast_d = 1'b0;
+        if (stay < count_max) begin
+          handover_d   = 1'b0;
+          rotation_d   = 1'b0;
+          len_d        = count_max;
+          slot_d       = spread(base_q, count_max);
+          level_d      = count_max;
+          add_count_d  = '0;
+          shed_count_d = '0;
+        end
+      end else if (decide) begin
+        if (handover_q && wanted > stay) begin
+          handover_d = 1'b0;
+          rotation_d = 1'b0;
+          len_d      = wanted > len_q ? wanted : len_q;
+          slot_d     = spread(base_q, len_d);
+        end else if (!handover_q && wanted > len_q) begin
+          len_d  = wanted;
+          slot_d = spread(base_q, wanted);
+        end else if (handover_q && done_i && wrap_i) begin
+          handover_d = 1'b0;
+          rotation_d = 1'b0;
+          len_d      = len_q - 1'b1;
+          if (rotation_q) begin
+            base_d         = base_q + 1'b1;
+            slot_d[base_q] = '0;
+          end else begin
+            slot_d = spread(base_q, len_d);
+          end
+        end else if (!handover_q && wanted < len_q && wrap_i) begin
+          handover_d = 1'b1;
+          rotation_d = 1'b0;
+          start_d    = 1'b1;
+        end else if (!handover_q && rotate_due && wrap_i) begin
+          handover_d       = 1'b1;
+          rotation_d       = 1'b1;
+          start_d          = 1'b1;
+          len_d            = len_q + 1'b1;
+          slot_d[incoming] = slot_q[base_q];
+          rotate_count_d   = '0;
+        end
+      end
+    end
+
+    active_d  = window(base_d, len_d);
+    n_slots_d = len_d - phase_cnt_t'(handover_d && rotation_d);
+    leaving_d = '0;
+    if (handover_d) begin
+      leaving_d[rotation_d?base_d : base_d+phase_idx_t'(len_d-1'b1)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q         <= '0;
+      len_q          <= AllPhases;
+      handover_q     <= 1'b0;
+      rotation_q     <= 1'b0;
+      slot_q         <= spread('0, AllPhases);
+      level_q        <= AllPhases;
+      add_count_q    <= '0;
+      shed_count_q   <= '0;
+      rotate_count_q <= '0;
+      fast_q         <= 1'b0;
+      active_q       <= '1;
+      leaving_q      <= '0;
+      n_slots_q      <= AllPhases;
+      start_q        <= 1'b0;
+      retime_q       <= '0;
+    end else begin
+      base_q         <= base_d;
+      len_q          <= len_d;
+      handover_q     <= handover_d;
+      rotation_q     <= rotation_d;
+      slot_q         <= slot_d;
+      level_q        <= level_d;
+      add_count_q    <= add_count_d;
+      shed_count_q   <= shed_count_d;
+      rotate_count_q <= rotate_count_d;
+      fast_q         <= fast_d;
+      active_q       <= active_d;
+      leaving_q      <= leaving_d;
+      n_slots_q      <= n_slots_d;
+      start_q        <= start_d;
+      for (int p = 0; p < NumPhases; p++) begin
+        retime_q[p] <= slot_d[p] != slot_q[p] || active_d[p] != active_q[p]
+            || n_slots_d != n_slots_q;
+      end
+    end
+  end
+
+  assign active_o   = active_q;
+  assign leaving_o  = leaving_q;
+  assign slot_o     = slot_q;
+  assign n_slots_o  = n_slots_q;
+  assign n_active_o = len_q;
+  assign start_o    = start_q;
+  assign retime_o   = retime_q;
+
+  // CHECKS
+  `AG_ASSERT(ActiveIsWindow, active_q == window(base_q, len_q))
+  `AG_ASSERT(ActiveCount, popcount(active_q) == len_q)
+  `AG_ASSERT(CountRange, len_q >= phase_cnt_t'(1) && len_q <= AllPhases)
+  `AG_ASSERT(LeavingOneHot, $onehot0(leaving_q))
+  `AG_ASSERT(LeavingActive, (leaving_q & ~active_q) == '0)
+  `AG_ASSERT(LeavingMeansHandover, (leaving_q != '0) == handover_q)
+  `AG_ASSERT(RotationInHandover, !rotation_q || handover_q)
+  `AG_ASSERT(SlotSpacing, n_slots_q == len_q - phase_cnt_t'(handover_q && rotation_q))
+  for (genvar p = 0; p < NumPhases; p++) begin : g_slot_checks
+    `AG_ASSERT(SlotInRange, !active_q[p] || {1'b0, slot_q[p]} < n_slots_q)
+    for (genvar q = p + 1; q < NumPhases; q++) begin : g_pair
+      `AG_ASSERT(SlotUnique, !(active_q[p] && active_q[q] && !rotation_q) || slot_q[p] != slot_q[q])
+    end
+  end
+  `AG_COVER(CoverRotation, start_q && rotation_q)
+  `AG_COVER(CoverShed, start_q && !rotation_q)
+  `AG_COVER(CoverFastAdd, fast_now && stay < count_max)
+
+endmodule
