@@ -1,0 +1,4 @@
+// top: tb_prot
+--timescale 1ns/1ps
+-f ${AG_ROOT}/rtl/prot/prot.f
+${AG_ROOT}/dv/unit/prot/tb_prot.sv
