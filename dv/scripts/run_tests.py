@@ -187,7 +187,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     options = parser.parse_args()
-    options.build = Path(options.build)
+    options.build = Path(options.build).resolve()
 
     tests = read_list(Path(options.list))
     if options.test:
