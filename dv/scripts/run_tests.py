@@ -188,6 +188,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     options = parser.parse_args()
     options.build = Path(options.build).resolve()
+    os.environ["AG_ROOT"] = str(ROOT)
 
     tests = read_list(Path(options.list))
     if options.test:
