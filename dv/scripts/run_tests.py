@@ -13,6 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+WRITE_LOCK = threading.Lock()
 
 
 def expand(text):
@@ -56,7 +57,10 @@ def bench_files(bench, build):
     top = match.group(1)
     build.mkdir(parents=True, exist_ok=True)
     expanded = build / "bench.f"
-    expanded.write_text(expand(sv_list.read_text()))
+    text = expand(sv_list.read_text())
+    with WRITE_LOCK:
+        if not expanded.exists() or expanded.read_text() != text:
+            expanded.write_text(text)
     c_files = []
     c_list = folder / "bench.c.f"
     if c_list.exists():
