@@ -1,0 +1,413 @@
+DPWM and gate guard
+===================
+
+``ag_dpwm`` turns the per-phase duty into gate commands for up to eight
+interleaved phases. A master counter sets the switching cycle, each phase runs
+its own carrier offset by its interleave slot, and a trailing-edge modulator per
+phase compares that carrier with an on-time latched at the phase's carrier
+start. An override sequencer can take over the requests of every active phase
+for a transient. Every phase ends in a gate guard (``ag_gate_guard``), which is
+the only place where the gate invariants are enforced. The guard never trusts
+its request, so the invariants hold whatever the modulator, the override or a
+corrupted input asks for.
+
+One tick is one clock of ``clk_i``. In this note a *cycle* is one clock period,
+and a value "in cycle n" is the value of a register or input during that period.
+Registers take their next value at the edge that ends the cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``cfg_i``
+     - in
+     - ``cfg_dpwm_t``: period, dead times, minimum times and dither enable.
+       The period is used at a wrap, every other field is used as it stands.
+   * - ``run_i``
+     - in
+     - Low turns every phase off through its guard.
+   * - ``active_i``
+     - in
+     - Phases that switch. Other phases are off.
+   * - ``slot_i[p]``, ``n_slots_i``
+     - in
+     - Interleave slot of phase p and the slot spacing divisor.
+   * - ``duty_i[p]``
+     - in
+     - Duty of phase p, Q0.16.
+   * - ``override_i``
+     - in
+     - ``override_t`` command, see Override.
+   * - ``kill_i``
+     - in
+     - Level. Every gate off, see Gate guard.
+   * - ``oc_cut_i[p]``
+     - in
+     - Level. Ends the high side of phase p and holds it off.
+   * - ``low_disable_i``
+     - in
+     - Level. Every low side held off.
+   * - ``pwmh_o``, ``pwml_o``
+     - out
+     - Gate commands, straight from the guard registers.
+   * - ``gate_o[p]``
+     - out
+     - The same two pins of phase p as a ``gate_t``.
+   * - ``wrap_o``
+     - out
+     - High in the cycle in which the master count is 0.
+   * - ``cstart_o[p]``
+     - out
+     - High in the cycle in which phase p's carrier is 0.
+   * - ``blank_o[p]``
+     - out
+     - High side of phase p on, and on for fewer than ``min_on`` ticks.
+   * - ``switching_o``
+     - out
+     - ``run_i & !kill_i & |active_i``, combinational.
+   * - ``override_busy_o``
+     - out
+     - High in every cycle in which the override owns the requests.
+
+Master carrier
+--------------
+
+The master count runs from 0 to ``P - 1`` and restarts at 0, where ``P`` is the
+period in force. ``wrap_o`` is high in the cycle in which the count is 0.
+
+The period, the slots and ``n_slots_i`` are captured together in the cycle in
+which the master count is ``P - 4``, and they come into force at the following
+wrap, four cycles later. Inputs that change in any other cycle wait for the next
+capture, so a commit never splits a switching cycle. The captured values are
+clamped as follows:
+
+- the period to the range 167 to 667,
+- ``n_slots`` of 0 to 1, and above 8 to 8,
+- a slot that is not below ``n_slots`` to slot 0.
+
+Phase p's offset is ``O[p] = floor(s[p] * P / N)`` with the captured slot ``s``,
+period ``P`` and slot count ``N``. There is no divider. The offset is
+``(s * P * R[N]) >> 16`` with the constant table below, which is exact for
+every ``s * P`` below 8192.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - R[N] = ceil(2^16 / N)
+     - 65536
+     - 32768
+     - 21846
+     - 16384
+     - 13108
+     - 10923
+     - 9363
+     - 8192
+
+``cstart_o[p]`` is high in the cycle in which the master count equals ``O[p]``,
+so every phase has exactly one carrier start in each master cycle. Phase p's
+carrier is 0 in that cycle and counts up by one each cycle until the next
+carrier start. With a steady configuration it runs from 0 to ``P - 1``.
+
+After reset the master count is 163 with a period of 167, and every offset is 0.
+The first cycle after reset release is therefore a capture cycle, and the first
+wrap is the fifth cycle. No phase has a carrier start before that wrap.
+
+Modulator
+---------
+
+On-time
+~~~~~~~
+
+Each phase multiplies its duty by the period every cycle and registers the
+result, ``T = floor(duty * P' / 2^12)``, an on-time in ticks with 4 fraction
+bits. ``P'`` is the period that will be in force two cycles later, so the
+product is right for a carrier start that falls on a wrap.
+
+At its carrier start the phase latches the integer on-time ``K`` for the whole
+cycle. With ``T`` taken from the cycle before the carrier start:
+
+- with dither off, ``K = T >> 4`` and the dither accumulator is cleared,
+- with dither on, ``a + (T & 15)`` is formed with the 4-bit accumulator ``a``.
+  Its carry adds one tick to ``K`` and its low 4 bits become the new ``a``.
+
+With a steady duty the carries over any 16 consecutive cycles number exactly
+``T & 15``, so the mean of ``K`` over those cycles is ``T / 16``. The
+accumulator only moves at carrier starts and ``dither_en`` is sampled there.
+
+Requests
+~~~~~~~~
+
+A phase's pulse is armed at its carrier start. The modulator asks for the high
+side while the pulse is armed and the carrier is below ``K``, and for the low
+side otherwise. The pulse is disarmed in any cycle in which the phase is not
+enabled (``run_i`` low or the phase not in ``active_i``), so a phase enabled in
+mid-cycle starts with its low side and waits for its next carrier start.
+
+A phase is enabled when ``run_i`` is high and it is in ``active_i``. A disabled
+phase asks for neither switch.
+
+Latency
+~~~~~~~
+
+The duty that a cycle uses is ``duty_i`` as it was two cycles before that
+phase's ``cstart_o`` pulse. If ``cstart_o[p]`` is high in cycle c and the low
+side was on, the high side rises in cycle ``c + 1 + dead_lh`` and falls in cycle
+``c + K + 1``, so its width is ``K - dead_lh`` ticks, unless the minimum times
+below stretch it. The low side falls in cycle ``c + 1``. A ``dead_lh`` of 0
+acts as 1 here.
+
+Gate guard
+----------
+
+State
+~~~~~
+
+Each guard holds its two gate registers, which drive the pins directly, and
+three saturating timers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timer
+     - Width
+     - Value in cycle n
+   * - ``high_on``
+     - 8
+     - Cycles up to and including n with the high side on, 0 when it is off.
+   * - ``high_off``
+     - 8
+     - Cycles up to and including n with the high side off, 0 when it is on.
+   * - ``low_off``
+     - 6
+     - Cycles up to and including n with the low side off, 0 when it is on.
+
+Reset clears both gates and all three timers, so the first pulse after reset
+waits its dead time and minimum off-time like any other.
+
+Rules
+~~~~~
+
+The guard reads its request, ``kill_i``, ``oc_cut_i[p]``, ``low_disable_i`` and
+the configuration in cycle n and sets the gates for cycle n + 1.
+
+- A request for both switches counts as a request for neither.
+- The high side is wanted when it is requested and neither ``kill_i`` nor
+  ``oc_cut_i[p]`` is high.
+- The low side is wanted when it is requested, or when the high side is
+  requested while ``oc_cut_i[p]`` is high, and neither ``kill_i`` nor
+  ``low_disable_i`` is high. An OC cut therefore turns the phase over to its low
+  side for the rest of the cut.
+- A high side that is on stays on while it is wanted or while ``high_on`` is
+  below ``min_on``.
+- A high side that is off rises when it is wanted, the low side is off,
+  ``low_off >= dead_lh`` and ``high_off >= min_off``.
+- A low side that is on stays on while it is wanted and the high side is off.
+  It falls at once otherwise.
+- A low side that is off rises when it is wanted, the high side is off and stays
+  off, and ``high_off >= dead_hl``.
+
+These rules give the following at the pins, for every phase, with the
+configuration of the cycle in which each decision is made:
+
+- the two gates are never on in the same cycle,
+- at least ``max(dead_hl, 1)`` cycles with both off between a high-side fall and
+  a low-side rise, and ``max(dead_lh, 1)`` between a low-side fall and a
+  high-side rise,
+- every high-side pulse lasts at least ``max(min_on, 1)`` cycles,
+- every high-side gap lasts at least ``max(min_off, 1)`` cycles,
+- ``blank_o[p]`` is high while the high side is on and ``high_on < min_on``.
+
+Kill, cut and low disable
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kill_i`` is a level. Seen in cycle k, it clears the low side in cycle k + 1.
+A high side that is on in cycle k, with ``high_on`` at that point, falls in
+cycle ``k + 1 + max(0, min_on - high_on)``, and no high side rises while the
+kill lasts. The bounds, counted from the first cycle in which ``kill_i`` is
+high to the first cycle with the gate off, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Bound in clocks
+   * - Low side
+     - 1
+   * - High side
+     - ``max(min_on, 1)``, 255 at most
+
+A kill that ends before the minimum on-time is met leaves the high side under
+its request.
+
+``oc_cut_i[p]`` acts on the high side of phase p in the same way and within the
+same bound, and no new high-side pulse starts while it is high. The low side
+follows its own rule, so it comes on ``dead_hl`` after the high side falls.
+The modulator is not told about the cut, so a cut that is released before the
+end of the pulse gives the rest of the pulse back.
+
+``low_disable_i`` clears every low side in the next cycle and keeps it off. The
+high sides are not affected, and the inductor current freewheels through the
+low-side diode.
+
+Reset
+~~~~~
+
+``rst_ni`` low clears both gates of every phase at once, without a clock. Every
+other register of the unit is reset as well.
+
+Override
+--------
+
+A command with ``load`` high replaces the requests of every phase with a
+sequence of three intervals:
+
+- with ``high_first``: high side for ``t_on``, hold for ``t_hold``, low side for
+  ``t_off``,
+- otherwise: low side for ``t_off``, hold for ``t_hold``, high side for
+  ``t_on``.
+
+The intervals are counted in request cycles and an interval of 0 is skipped. A
+load seen in cycle L starts the first interval in cycle L + 1, and
+``override_busy_o`` is high for exactly ``t_on + t_hold + t_off`` cycles. The
+guard rules still apply, so the pins follow one cycle later, in cycle L + 2 at
+the earliest, and each interval loses its dead time at the start. A high side
+already on at the load still keeps its minimum on-time.
+
+During the hold, phase p asks for the high side while its own carrier is below
+``floor(hold_duty * P / 2^16)``, with the period in force when the load was
+seen, and for the low side otherwise. The hold is not dithered.
+
+A load while a sequence runs replaces whatever is left of it. ``abort`` ends the
+sequence at once and wins over a load in the same cycle. A load whose three
+intervals are all 0 acts as an abort. Neither ``kill_i`` nor ``run_i`` stops the
+sequencer, though they still act on the gates. Disabled phases stay off.
+
+Return to the carrier
+~~~~~~~~~~~~~~~~~~~~~
+
+The carriers, the on-time latches and the dither run on through an override. In
+the first cycle after the sequence (``override_busy_o`` low again) each phase
+goes back to its own carrier where it stands. Its armed pulse is kept when the
+rest of it, ``K - carrier``, is at least ``min_on``, and it is disarmed
+otherwise. A carrier start in that cycle arms a new pulse as usual. A phase
+whose pulse was disarmed rises again only at its next carrier start.
+
+Configuration changes
+---------------------
+
+A commit that changes the period, ``n_slots`` or the slots takes effect at the
+first wrap that follows a capture, as above. At that wrap every phase keeps its
+carrier and latched on-time until its own carrier start in the new master cycle.
+The cycle of each phase around the change is therefore
+``P_old - O_old + O_new`` ticks long, which can be shorter or longer than either
+period. A pulse in progress ends at its latched ``K`` as usual, and the guard
+keeps its minimum times across the change.
+
+Dead times, minimum times and the dither enable are used as they stand in each
+cycle. A change never breaks an invariant, because the guard applies the new
+value to its next decision.
+
+Assertions
+----------
+
+Each guard checks its own pins with concurrent assertions. The checks count
+cycles from the pins alone, not from the guard timers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``GateOverlap``
+     - Both gates never on together.
+   * - ``HighRiseAfterLowOff``, ``LowRiseAfterHighOff``
+     - A switch never rises in the cycle after the other was on.
+   * - ``DeadLowToHigh``, ``DeadHighToLow``
+     - The dead time before each rise.
+   * - ``MinOn``, ``MinOff``
+     - The minimum high-side pulse and gap.
+   * - ``KillLowAtOnce``, ``KillHighBound``, ``CutHighBound``
+     - The kill and cut bounds above.
+   * - ``NoRiseInKill``, ``LowDisableHolds``, ``LowDisableDrops``
+     - No rise against a kill, a cut or a low disable.
+   * - ``BlankMatchesPins``
+     - ``blank_o`` against the pin history.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/dpwm``) runs a cycle model of the whole unit,
+written from this note, and compares every output in every cycle. A second set
+of pin monitors checks the invariants without the model, and each test measures
+its own feature from the pins. A standalone guard is driven with random
+requests, kills, cuts, low disables and timing fields that change while it runs,
+and is compared with a model of the guard rules alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - ``dpwm_period``
+     - Periods from 167 to 667, two out of range, and slot counts 1 to 8.
+       Wrap spacing, carrier start offsets and the position and width of
+       every pulse.
+   * - ``dpwm_dither``
+     - Every on-time fraction with dither on, and with dither off. The sum of
+       16 pulses against the on-time, and the mean against ``duty * P``.
+   * - ``dpwm_dead``
+     - Dead times in both directions over their range, measured at every edge.
+   * - ``dpwm_random``
+     - Random duty jumps, active masks, ``run_i``, low disable, kills, OC cuts,
+       override loads and aborts, timing fields and commits.
+   * - ``dpwm_guard_fuzz``
+     - Random requests into one guard, with both switches requested at times,
+       and timing fields that change every few cycles.
+   * - ``dpwm_override``
+     - An override load at every carrier position of a 167-tick period, both
+       orders, with and without a hold, with aborts and reloads. Busy length
+       and the return rule.
+   * - ``dpwm_kill``
+     - A kill at every point of a pulse and past it, with random minimum
+       on-times and kill lengths. The bound for each gate.
+   * - ``dpwm_reset``
+     - Reset asserted between clock edges while a high side is on, held for less
+       or more than a clock. Both gates off before the next edge.
+   * - ``dpwm_commit``
+     - Period, slot count and slot changes at random points of the master
+       cycle, many next to the capture cycle. Master cycle lengths and carrier
+       starts against the captured values.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - Every test, seed 1, in the simulator
+     - 9 of 9 pass, about 3 s in all
+   * - Every test, seed 1, in Verilator with random initial values
+     - 9 of 9 pass
+   * - Every test, seeds 1 to 60, in the simulator
+     - 540 of 540 pass
+   * - Synthesis of ``ag_dpwm`` at the slow corner, 3.0 ns
+     - 6,880 cells, 822 registers, clock met
+
+Coverage, formal proofs and gate-level simulation have not been run on this unit
+yet.

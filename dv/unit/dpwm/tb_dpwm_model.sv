@@ -1,0 +1,251 @@
+// Cycle model of the DPWM, written from the note DPWM and gate guard.
+module tb_dpwm_model
+  import ag_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  cfg_dpwm_t                   cfg_i,
+    input  logic                        run_i,
+    input  phase_mask_t                 active_i,
+    input  phase_idx_t  [NumPhases-1:0] slot_i,
+    input  phase_cnt_t                  n_slots_i,
+    input  duty_t       [NumPhases-1:0] duty_i,
+    input  override_t                   override_i,
+    input  logic                        kill_i,
+    input  phase_mask_t                 oc_cut_i,
+    input  logic                        low_disable_i,
+    output phase_mask_t                 pwmh_o,
+    output phase_mask_t                 pwml_o,
+    output logic                        wrap_o,
+    output phase_mask_t                 cstart_o,
+    output phase_mask_t                 blank_o,
+    output logic                        switching_o,
+    output logic                        override_busy_o,
+    output int                          master_o,
+    output int                          period_o
+);
+
+  localparam int PeriodMin = 167;
+  localparam int PeriodMax = 667;
+  localparam int CaptureLead = 4;
+
+  typedef enum int {
+    KindHigh,
+    KindHold,
+    KindLow
+  } kind_e;
+
+  // CARRIER STATE
+  int master;
+  int period;
+  int offset[NumPhases];
+  int captured_period;
+  int captured_offset[NumPhases];
+
+  // MODULATOR STATE
+  int on_time[NumPhases];  // ticks x 16
+  int on_ticks[NumPhases];
+  int accumulator[NumPhases];
+  int carrier[NumPhases];
+  bit armed[NumPhases];
+
+  // OVERRIDE STATE
+  int seq_count;  // intervals left, the current one first
+  kind_e seq_kind[3];
+  int seq_left[3];
+  int hold_ticks;
+
+  // REQUESTS THIS CYCLE
+  gate_t [NumPhases-1:0] request;
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      bit enabled;
+      bit high;
+      enabled = run_i && active_i[p];
+      if (seq_count != 0) begin
+        high = seq_kind[0] == KindHigh || (seq_kind[0] == KindHold && carrier[p] < hold_ticks);
+      end else begin
+        high = armed[p] && carrier[p] < on_ticks[p];
+      end
+      request[p].high = enabled && high;
+      request[p].low  = enabled && !high;
+    end
+  end
+
+  function automatic int clamp_period(int value);
+    if (value < PeriodMin) return PeriodMin;
+    if (value > PeriodMax) return PeriodMax;
+    return value;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    int    next_master;
+    int    next_period;
+    int    next_offset[NumPhases];
+    int    ahead_period;
+    int    slots;
+    int    slot;
+    bit    busy_now;
+    bit    release_now;
+    int    count;
+    kind_e kinds[3];
+    int    lengths[3];
+    kind_e order[3];
+    int    order_length[3];
+    bit    cstart_next;
+    int    next_carrier;
+    int    next_ticks;
+    int    sum;
+
+    if (!rst_ni) begin
+      master          <= PeriodMin - CaptureLead;
+      period          <= PeriodMin;
+      captured_period <= PeriodMin;
+      hold_ticks      <= 0;
+      seq_count       <= 0;
+      for (int p = 0; p < NumPhases; p++) begin
+        offset[p]          <= 0;
+        captured_offset[p] <= 0;
+        on_time[p]         <= 0;
+        on_ticks[p]        <= 0;
+        accumulator[p]     <= 0;
+        carrier[p]         <= 0;
+        armed[p]           <= 0;
+      end
+    end else begin
+      // master count and capture
+      if (master == period - 1) begin
+        next_master = 0;
+        next_period = captured_period;
+        for (int p = 0; p < NumPhases; p++) next_offset[p] = captured_offset[p];
+      end else begin
+        next_master = master + 1;
+        next_period = period;
+        for (int p = 0; p < NumPhases; p++) next_offset[p] = offset[p];
+      end
+
+      if (master == period - CaptureLead) begin
+        slots = int'(n_slots_i);
+        if (slots == 0) slots = 1;
+        if (slots > NumPhases) slots = NumPhases;
+        captured_period <= clamp_period(int'(cfg_i.period));
+        for (int p = 0; p < NumPhases; p++) begin
+          slot = int'(slot_i[p]);
+          if (slot >= slots) slot = 0;
+          captured_offset[p] <= slot * clamp_period(int'(cfg_i.period)) / slots;
+        end
+      end
+
+      // period two cycles ahead
+      ahead_period = (master + 2 >= period) ? captured_period : period;
+
+      // override sequence
+      busy_now = seq_count != 0;
+      count    = seq_count;
+      kinds    = seq_kind;
+      lengths  = seq_left;
+      if (override_i.abort) begin
+        count = 0;
+      end else if (override_i.load) begin
+        if (override_i.high_first) begin
+          order        = '{KindHigh, KindHold, KindLow};
+          order_length = '{int'(override_i.t_on), int'(override_i.t_hold), int'(override_i.t_off)};
+        end else begin
+          order        = '{KindLow, KindHold, KindHigh};
+          order_length = '{int'(override_i.t_off), int'(override_i.t_hold), int'(override_i.t_on)};
+        end
+        count = 0;
+        for (int i = 0; i < 3; i++) begin
+          if (order_length[i] != 0) begin
+            kinds[count]   = order[i];
+            lengths[count] = order_length[i];
+            count++;
+          end
+        end
+        hold_ticks <= int'(override_i.hold_duty) * period / 65536;
+      end else if (busy_now) begin
+        lengths[0]--;
+        if (lengths[0] == 0) begin
+          kinds[0]   = kinds[1];
+          kinds[1]   = kinds[2];
+          lengths[0] = lengths[1];
+          lengths[1] = lengths[2];
+          count--;
+        end
+      end
+      release_now = busy_now && count == 0;
+      seq_count <= count;
+      seq_kind  <= kinds;
+      seq_left  <= lengths;
+
+      // phases
+      for (int p = 0; p < NumPhases; p++) begin
+        cstart_next  = next_master == next_offset[p];
+        next_carrier = cstart_next ? 0 : carrier[p] + 1;
+        next_ticks   = on_ticks[p];
+        if (cstart_next) begin
+          if (cfg_i.dither_en) begin
+            sum = accumulator[p] + on_time[p] % 16;
+            next_ticks = on_time[p] / 16 + sum / 16;
+            accumulator[p] <= sum % 16;
+          end else begin
+            next_ticks = on_time[p] / 16;
+            accumulator[p] <= 0;
+          end
+        end
+        on_ticks[p] <= next_ticks;
+        carrier[p]  <= next_carrier;
+        on_time[p]  <= int'(duty_i[p]) * ahead_period / 4096;
+        if (cstart_next) begin
+          armed[p] <= 1;
+        end else if (!(run_i && active_i[p])) begin
+          armed[p] <= 0;
+        end else if (release_now && next_ticks - next_carrier < int'(cfg_i.min_on)) begin
+          armed[p] <= 0;
+        end
+      end
+
+      master <= next_master;
+      period <= next_period;
+      offset <= next_offset;
+    end
+  end
+
+  // GUARDS
+  gate_t [NumPhases-1:0] gate;
+
+  for (genvar p = 0; p < NumPhases; p++) begin : g_guard
+    tb_guard_model u_guard (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .dead_hl_i    (cfg_i.dead_hl),
+        .dead_lh_i    (cfg_i.dead_lh),
+        .min_on_i     (cfg_i.min_on),
+        .min_off_i    (cfg_i.min_off),
+        .request_i    (request[p]),
+        .kill_i       (kill_i),
+        .oc_cut_i     (oc_cut_i[p]),
+        .low_disable_i(low_disable_i),
+        .gate_o       (gate[p]),
+        .blank_o      (blank_o[p])
+    );
+
+    assign pwmh_o[p] = gate[p].high;
+    assign pwml_o[p] = gate[p].low;
+  end
+
+  // OUTPUTS
+  always_comb begin
+    wrap_o = master == 0;
+    for (int p = 0; p < NumPhases; p++) begin
+      cstart_o[p] = master == offset[p];
+    end
+  end
+
+  assign switching_o     = run_i && !kill_i && (|active_i);
+  assign override_busy_o = seq_count != 0;
+  assign master_o        = master;
+  assign period_o        = period;
+
+endmodule

@@ -1,0 +1,609 @@
+// Tests of tb_dpwm, included inside the module.
+
+  // PERIODS AND SLOT SPACING
+  task automatic test_period();
+    int requests[$];
+    int count;
+
+    requests = '{167, 168, 169, 200, 250, 251, 333, 334, 400, 499, 500, 555, 600, 665, 666, 667,
+                 100, 1000};
+    repeat (6) requests.push_back(random_range(167, 667));
+    count = requests.size();
+    cfg.dither_en = 1'b0;
+
+    for (int i = 0; i < count + NumPhases; i++) begin
+      int requested;
+      int slots;
+      int rotation;
+      int period;
+      int dead;
+      int window_end;
+
+      requested = (i < count) ? requests[i] : 333;
+      slots     = (i < count) ? 1 + i % NumPhases : i - count + 1;
+      rotation  = random_range(0, NumPhases - 1);
+      period    = clamp_period(requested);
+      dead      = at_least_one(int'(cfg.dead_lh));
+
+      cfg.period = period_t'(requested);
+      n_slots    = phase_cnt_t'(slots);
+      for (int p = 0; p < NumPhases; p++) begin
+        slot[p]   = phase_idx_t'((p + rotation) % NumPhases);
+        active[p] = ((p + rotation) % NumPhases) < slots;
+        duty[p]   = duty_t'(random_range('h1800, 'hA000));
+      end
+      // the first cycle in force follows a transitional one
+      wait_wraps(3);
+      clear_logs();
+      step(3 * period + 2);
+      window_end = cycle;
+
+      if (wrap_log.size() < 3) fail("fewer than three wraps in three periods");
+      for (int w = 1; w < wrap_log.size(); w++) begin
+        if (wrap_log[w] - wrap_log[w-1] != period) begin
+          fail($sformatf("period %0d: wraps %0d apart", period, wrap_log[w] - wrap_log[w-1]));
+        end
+      end
+
+      for (int p = 0; p < NumPhases; p++) begin
+        int offset;
+        int ticks;
+        offset = expected_offset(int'(slot[p]), period, slots);
+        ticks  = plain_ticks(int'(duty[p]), period);
+        for (int w = 0; w + 1 < wrap_log.size(); w++) begin
+          int found;
+          found = 0;
+          for (int j = 0; j < cstart_log[p].size(); j++) begin
+            if (cstart_log[p][j] >= wrap_log[w] && cstart_log[p][j] < wrap_log[w+1]) begin
+              found++;
+              if (cstart_log[p][j] != wrap_log[w] + offset) begin
+                fail($sformatf("period %0d slots %0d phase %0d: start %0d after wrap, expected %0d",
+                               period, slots, p, cstart_log[p][j] - wrap_log[w], offset));
+              end
+            end
+          end
+          if (found != 1) fail($sformatf("phase %0d: %0d carrier starts in one cycle", p, found));
+        end
+
+        for (int j = 0; j < cstart_log[p].size(); j++) begin
+          int start;
+          bit rise_seen;
+          bit fall_seen;
+          start = cstart_log[p][j];
+          if (!active[p] || start + ticks + 1 >= window_end) continue;
+          rise_seen = 0;
+          fall_seen = 0;
+          for (int k = 0; k < high_rise_log[p].size(); k++) rise_seen |= high_rise_log[p][k] == start + 1 + dead;
+          for (int k = 0; k < high_fall_log[p].size(); k++) fall_seen |= high_fall_log[p][k] == start + ticks + 1;
+          if (!rise_seen || !fall_seen) begin
+            fail($sformatf("period %0d phase %0d: pulse of %0d ticks not at start %0d", period, p,
+                           ticks, start));
+          end
+        end
+
+        if (!active[p] && (high_rise_log[p].size() != 0 || low_rise_log[p].size() != 0)) begin
+          fail($sformatf("inactive phase %0d switched", p));
+        end
+      end
+    end
+  endtask
+
+  // DITHER
+  // Summed width of the first whole high-side pulses of a phase
+  function automatic int sum_of_pulses(int phase, int pulses);
+    int total;
+    int taken;
+    int rise_index;
+    total = 0;
+    taken = 0;
+    rise_index = 0;
+    while (taken < pulses && rise_index < high_rise_log[phase].size()) begin
+      int rise;
+      int fall;
+      rise = high_rise_log[phase][rise_index];
+      fall = -1;
+      for (int k = 0; k < high_fall_log[phase].size(); k++) begin
+        if (fall < 0 && high_fall_log[phase][k] > rise) fall = high_fall_log[phase][k];
+      end
+      if (fall < 0) break;
+      total += fall - rise;
+      taken++;
+      rise_index++;
+    end
+    if (taken < pulses) fail($sformatf("phase %0d: only %0d whole pulses", phase, taken));
+    return total;
+  endfunction
+
+  task automatic test_dither();
+    int period;
+    int dead;
+    int on_time [NumPhases];
+
+    period      = random_range(200, 667);
+    cfg.period  = period_t'(period);
+    cfg.min_on  = 5;
+    dead        = at_least_one(int'(cfg.dead_lh));
+
+    for (int pass = 0; pass < 3; pass++) begin
+      cfg.dither_en = pass != 2;
+      for (int p = 0; p < NumPhases; p++) begin
+        int wanted;
+        int value;
+        wanted = (pass == 1) ? p + NumPhases : p;
+        value  = random_range('h3000, 'h6000);
+        while (((value * period / 4096) % 16) != wanted) value++;
+        duty[p]    = duty_t'(value);
+        on_time[p] = value * period / 4096;
+      end
+      wait_wraps(2);
+      step(period);
+      clear_logs();
+      step(18 * period);
+
+      for (int p = 0; p < NumPhases; p++) begin
+        int    total;
+        int    expected;
+        real   mean;
+        real   exact;
+        total = sum_of_pulses(p, 16) + 16 * dead;
+        if (cfg.dither_en) begin
+          expected = on_time[p];
+        end else begin
+          expected = 16 * (on_time[p] / 16);
+        end
+        if (total != expected) begin
+          fail($sformatf("phase %0d dither %0d: 16 pulses sum to %0d ticks, expected %0d", p,
+                         cfg.dither_en, total, expected));
+        end
+        mean  = real'(total) / 16.0;
+        exact = real'(duty[p]) * real'(period) / 65536.0;
+        if (cfg.dither_en && (mean > exact || exact - mean >= 1.0 / 16.0)) begin
+          fail($sformatf("phase %0d: mean on-time %f against %f", p, mean, exact));
+        end
+      end
+    end
+  endtask
+
+  // DEAD TIMES
+  task automatic test_dead();
+    int pairs[$];
+
+    pairs = '{0, 0, 1, 1, 2, 5, 5, 2, 4, 4, 8, 13, 13, 8, 21, 34, 34, 21, 63, 63, 63, 0, 0, 63};
+    repeat (4) begin
+      pairs.push_back(random_range(0, 63));
+      pairs.push_back(random_range(0, 63));
+    end
+    for (int p = 0; p < NumPhases; p++) duty[p] = duty_t'(random_range('h6000, 'h9000));
+
+    for (int i = 0; i + 1 < pairs.size(); i += 2) begin
+      int high_to_low;
+      int low_to_high;
+      cfg.dead_hl = DeadW'(pairs[i]);
+      cfg.dead_lh = DeadW'(pairs[i+1]);
+      high_to_low = at_least_one(pairs[i]);
+      low_to_high = at_least_one(pairs[i+1]);
+      step(333);
+      clear_logs();
+      step(2 * 333 + 10);
+
+      for (int p = 0; p < NumPhases; p++) begin
+        int edges;
+        edges = 0;
+        for (int j = 0; j < high_fall_log[p].size(); j++) begin
+          int fall;
+          int rise;
+          fall = high_fall_log[p][j];
+          rise = -1;
+          for (int k = 0; k < low_rise_log[p].size(); k++) begin
+            if (rise < 0 && low_rise_log[p][k] > fall) rise = low_rise_log[p][k];
+          end
+          if (rise < 0) continue;
+          edges++;
+          if (rise - fall != high_to_low) begin
+            fail($sformatf("phase %0d: high to low gap %0d, dead time %0d", p, rise - fall,
+                           pairs[i]));
+          end
+        end
+        for (int j = 0; j < low_fall_log[p].size(); j++) begin
+          int fall;
+          int rise;
+          fall = low_fall_log[p][j];
+          rise = -1;
+          for (int k = 0; k < high_rise_log[p].size(); k++) begin
+            if (rise < 0 && high_rise_log[p][k] > fall) rise = high_rise_log[p][k];
+          end
+          if (rise < 0) continue;
+          edges++;
+          if (rise - fall != low_to_high) begin
+            fail($sformatf("phase %0d: low to high gap %0d, dead time %0d", p, rise - fall,
+                           pairs[i+1]));
+          end
+        end
+        if (edges < 2) fail($sformatf("phase %0d: no edges measured", p));
+      end
+    end
+  endtask
+
+  // RANDOM AND CORRUPTED INPUTS
+  int kill_left;
+  int cut_left [NumPhases];
+
+  task automatic random_inputs(int percent_scale);
+    if (chance(2)) duty[random_range(0, NumPhases - 1)] = duty_t'(chance(10) ? (chance(50) ? 0 : 'hFFFF)
+                                                                    : random_range(0, 'hFFFF));
+    if (random_range(0, 999) < 5) active = phase_mask_t'(random_range(0, 255));
+    if (random_range(0, 999) < 3) run = chance(85);
+    if (random_range(0, 999) < 4) low_disable = chance(30);
+
+    if (kill_left > 0) begin
+      kill_left--;
+      kill = kill_left != 0;
+    end else if (random_range(0, 999) < 3 * percent_scale) begin
+      kill_left = random_range(1, 80);
+      kill = 1'b1;
+    end
+
+    for (int p = 0; p < NumPhases; p++) begin
+      if (cut_left[p] > 0) begin
+        cut_left[p]--;
+        oc_cut[p] = cut_left[p] != 0;
+      end else if (random_range(0, 999) < 2 * percent_scale) begin
+        cut_left[p] = random_range(1, 200);
+        oc_cut[p] = 1'b1;
+      end
+    end
+
+    override_cmd = '0;
+    if (random_range(0, 999) < 5) begin
+      override_cmd.load       = 1'b1;
+      override_cmd.high_first = chance(50);
+      override_cmd.t_on       = tick_t'(chance(10) ? random_range(0, 2000) : random_range(0, 300));
+      override_cmd.t_hold     = tick_t'(chance(50) ? 0 : random_range(0, 400));
+      override_cmd.t_off      = tick_t'(chance(10) ? random_range(0, 2000) : random_range(0, 300));
+      override_cmd.hold_duty  = duty_t'(random_range(0, 'hFFFF));
+    end
+    if (random_range(0, 999) < 2) override_cmd.abort = 1'b1;
+
+    if (random_range(0, 9999) < 10) begin
+      cfg.dead_hl   = DeadW'(random_range(0, 63));
+      cfg.dead_lh   = DeadW'(random_range(0, 63));
+      cfg.min_on    = MinTimeW'(chance(10) ? random_range(0, 255) : random_range(0, 60));
+      cfg.min_off   = MinTimeW'(chance(10) ? random_range(0, 255) : random_range(0, 60));
+      cfg.dither_en = chance(70);
+    end
+    if (random_range(0, 9999) < 10) begin
+      cfg.period = period_t'(chance(20) ? random_range(0, 1023) : random_range(167, 667));
+      n_slots    = phase_cnt_t'(chance(20) ? random_range(0, 15) : random_range(1, 8));
+      for (int p = 0; p < NumPhases; p++) slot[p] = phase_idx_t'(random_range(0, 7));
+    end
+  endtask
+
+  task automatic test_random();
+    watchdog_limit = 200000;
+    kill_left = 0;
+    for (int p = 0; p < NumPhases; p++) cut_left[p] = 0;
+    for (int i = 0; i < 120000; i++) begin
+      random_inputs(1);
+      step();
+    end
+  endtask
+
+  // GUARD UNDER CORRUPTED REQUESTS
+  function automatic gate_t random_request();
+    logic [1:0] bits;
+    bits = 2'(random_range(0, 3));
+    return gate_t'(bits);
+  endfunction
+
+  task automatic test_guard_fuzz();
+    int burst;
+    watchdog_limit = 200000;
+    burst = 0;
+    for (int i = 0; i < 100000; i++) begin
+      if (burst == 0) begin
+        burst = random_range(1, 40);
+        fuzz_request = random_request();
+      end
+      burst--;
+      if (chance(2)) fuzz_request = random_request();
+      if (chance(3)) fuzz_kill = !fuzz_kill && chance(30);
+      if (chance(3)) fuzz_cut = !fuzz_cut && chance(40);
+      if (chance(2)) fuzz_low_disable = !fuzz_low_disable && chance(40);
+      if (random_range(0, 999) < 5) begin
+        fuzz_dead_hl = DeadW'(chance(20) ? random_range(0, 63) : random_range(0, 8));
+        fuzz_dead_lh = DeadW'(chance(20) ? random_range(0, 63) : random_range(0, 8));
+        fuzz_min_on  = MinTimeW'(chance(10) ? random_range(0, 255) : random_range(0, 20));
+        fuzz_min_off = MinTimeW'(chance(10) ? random_range(0, 255) : random_range(0, 20));
+      end
+      if (random_range(0, 999) < 1) begin
+        rst_n = 1'b0;
+        step();
+        rst_n = 1'b1;
+      end
+      step();
+    end
+  endtask
+
+  // OVERRIDE AT EVERY CARRIER POSITION
+  task automatic check_return(int first_idle, int previous_idle, phase_mask_t low_on_before);
+    int expect_rise [NumPhases];
+    bit expect_none [NumPhases];
+    int next_start [NumPhases];
+    int dead;
+
+    dead = at_least_one(int'(cfg.dead_lh));
+    for (int p = 0; p < NumPhases; p++) begin
+      int since_start;
+      int ticks;
+      int rest;
+      expect_rise[p] = -1;
+      expect_none[p] = 0;
+      next_start[p]  = -1;
+      // a pulse disarmed by the previous return is still disarmed
+      if (dut_cstart[p] || last_cstart[p] <= previous_idle) continue;
+      since_start = first_idle - last_cstart[p];
+      ticks = plain_ticks(int'(duty[p]), int'(cfg.period));
+      rest = ticks - since_start;
+      if (rest < int'(cfg.min_on)) begin
+        expect_none[p] = 1;
+      end else if (low_on_before[p] && rest > dead && high_off_run[p] >= int'(cfg.min_off)) begin
+        expect_rise[p] = first_idle + 1 + dead;
+      end
+    end
+
+    step(int'(cfg.period) + 2);
+    for (int p = 0; p < NumPhases; p++) begin
+      for (int j = 0; j < cstart_log[p].size(); j++) begin
+        if (next_start[p] < 0 && cstart_log[p][j] > first_idle) next_start[p] = cstart_log[p][j];
+      end
+      for (int j = 0; j < high_rise_log[p].size(); j++) begin
+        int rise;
+        rise = high_rise_log[p][j];
+        if (rise <= first_idle || rise > next_start[p]) continue;
+        if (expect_none[p]) begin
+          fail($sformatf("phase %0d rose at %0d after the override with a short rest", p, rise));
+        end
+        if (expect_rise[p] >= 0 && rise != expect_rise[p]) begin
+          fail($sformatf("phase %0d rose at %0d after the override, expected %0d", p, rise,
+                         expect_rise[p]));
+        end
+        expect_rise[p] = -1;
+      end
+      if (expect_rise[p] >= 0) begin
+        fail($sformatf("phase %0d did not resume its pulse after the override", p));
+      end
+    end
+  endtask
+
+  task automatic test_override();
+    int period;
+    int first_idle;
+    int previous_idle;
+    period = 167;
+    cfg.period    = period_t'(period);
+    cfg.dither_en = 1'b0;
+    cfg.min_off   = 3;
+    for (int p = 0; p < NumPhases; p++) duty[p] = duty_t'(random_range('h2000, 'hD000));
+    wait_wraps(2);
+    first_idle = cycle;
+
+    for (int position = 0; position < period; position++) begin
+      bit high_first;
+      int t_on;
+      int t_hold;
+      int t_off;
+      int total;
+      int mode;
+      int busy_cycles;
+      phase_mask_t low_on;
+
+      cfg.min_on = MinTimeW'(random_range(0, 30));
+      high_first = (position % 2) != 0;
+      t_on       = random_range(0, 80);
+      t_hold     = chance(50) ? random_range(1, 200) : 0;
+      t_off      = random_range(0, 80);
+      total      = t_on + t_hold + t_off;
+      mode       = random_range(0, 9);
+      clear_logs();
+      wait_master(position);
+      pulse_load(high_first, t_on, t_hold, t_off, random_range(0, 'hFFFF));
+
+      if (mode == 0 && total > 1) begin
+        step(random_range(0, total - 2));
+        override_cmd.abort = 1'b1;
+        step();
+        override_cmd = '0;
+        if (dut_busy) fail("override still busy after an abort");
+      end else if (mode == 1 && total > 1) begin
+        step(random_range(0, total - 2));
+        pulse_load(!high_first, random_range(0, 60), 0, random_range(0, 60), 0);
+      end else begin
+        busy_cycles = 0;
+        while (dut_busy) begin
+          busy_cycles++;
+          step();
+        end
+        if (busy_cycles != total) begin
+          fail($sformatf("override of %0d ticks kept busy for %0d", total, busy_cycles));
+        end
+      end
+
+      wait_idle();
+      previous_idle = first_idle;
+      first_idle = cycle;
+      low_on = dut_pwml;
+      check_return(first_idle, previous_idle, low_on);
+      step(random_range(0, period));
+    end
+  endtask
+
+  // KILL AT EVERY POINT OF A PULSE
+  task automatic test_kill();
+    int period;
+    int longest;
+    period = 167;
+    cfg.period = period_t'(period);
+    for (int p = 0; p < NumPhases; p++) duty[p] = duty_t'(random_range('h2000, 'h9000));
+    duty[0] = duty_t'(16'h9000);
+    longest = plain_ticks('h9000, period) + 1;
+    wait_wraps(2);
+
+    for (int point = 0; point < longest + 45; point++) begin
+      int length;
+      int kill_start;
+      int min_on;
+      int on_count [NumPhases];
+      phase_mask_t high_at_start;
+      phase_mask_t low_at_start;
+
+      min_on = random_range(0, 40);
+      cfg.min_on = MinTimeW'(min_on);
+      length = random_range(1, 2 * min_on + 2);
+      wait_cstart(0);
+      step(point);
+
+      kill = 1'b1;
+      kill_start = cycle;
+      high_at_start = dut_pwmh;
+      low_at_start = dut_pwml;
+      // the pin monitor has counted the cycles up to the one before
+      for (int p = 0; p < NumPhases; p++) on_count[p] = dut_pwmh[p] ? high_on_run[p] + 1 : 0;
+      clear_logs();
+      step(length);
+      kill = 1'b0;
+      step(3);
+
+      for (int p = 0; p < NumPhases; p++) begin
+        int due;
+        for (int j = 0; j < high_rise_log[p].size(); j++) begin
+          if (high_rise_log[p][j] > kill_start && high_rise_log[p][j] <= kill_start + length) begin
+            fail($sformatf("phase %0d rose in a kill", p));
+          end
+        end
+        for (int j = 0; j < low_rise_log[p].size(); j++) begin
+          if (low_rise_log[p][j] > kill_start && low_rise_log[p][j] <= kill_start + length) begin
+            fail($sformatf("phase %0d low rose in a kill", p));
+          end
+        end
+        if (low_at_start[p] && (low_fall_log[p].size() == 0 || low_fall_log[p][0] != kill_start + 1)) begin
+          fail($sformatf("phase %0d low side not off in the cycle after the kill", p));
+        end
+        due = kill_start + 1 + ((min_on > on_count[p]) ? min_on - on_count[p] : 0);
+        if (high_at_start[p] && due <= kill_start + length) begin
+          if (high_fall_log[p].size() == 0 || high_fall_log[p][0] != due) begin
+            fail($sformatf("phase %0d high side on %0d ticks: fall not at %0d", p, on_count[p],
+                           due - kill_start));
+          end
+        end
+      end
+      step(random_range(0, period));
+    end
+  endtask
+
+  // RESET BETWEEN CLOCK EDGES
+  task automatic test_reset();
+    for (int i = 0; i < 40; i++) begin
+      for (int j = random_range(50, 600); j > 0; j--) begin
+        random_inputs(0);
+        step();
+      end
+      override_cmd = '0;
+      override_cmd.abort = 1'b1;
+      kill = 1'b0;
+      oc_cut = '0;
+      run = 1'b1;
+      active = '1;
+      low_disable = 1'b0;
+      duty[0] = duty_t'('h4000);
+      step();
+      override_cmd = '0;
+      for (int j = 0; j < 1500 && dut_pwmh == '0; j++) step();
+      if (dut_pwmh == '0) fail("no high side on before the reset");
+
+      repeat (random_range(1, 19)) #0.1;
+      rst_n = 1'b0;
+      #0.05;
+      if (dut_pwmh !== '0 || dut_pwml !== '0) fail("gates not off at once on reset");
+      if (dut_busy !== 1'b0) fail("override busy through reset");
+      repeat (random_range(2, 120)) #0.1;
+      if (dut_pwmh !== '0 || dut_pwml !== '0) fail("gates on during reset");
+      @(posedge clk);
+      #(PinSettle);
+      rst_n = 1'b1;
+      kill_left = 0;
+      for (int p = 0; p < NumPhases; p++) cut_left[p] = 0;
+    end
+  endtask
+
+  // COMMITS AT ANY POINT OF THE MASTER CYCLE
+  bit          track_en;
+  int          track_period;
+  int          track_position;
+  int          track_captured;
+  int          track_offset [NumPhases];
+  int          track_expected [NumPhases];
+  int          track_wraps;
+
+  always @(negedge clk) begin
+    if (track_en && rst_n) begin
+      if (dut_wrap) begin
+        if (track_position + 1 != track_period) begin
+          fail($sformatf("master cycle of %0d, period in force %0d", track_position + 1,
+                         track_period));
+        end
+        track_period = track_captured;
+        track_position = 0;
+        track_wraps++;
+        for (int p = 0; p < NumPhases; p++) track_expected[p] = cycle + track_offset[p];
+      end else begin
+        track_position++;
+      end
+      if (track_position == track_period - 4) begin
+        int slots;
+        track_captured = clamp_period(int'(cfg.period));
+        slots = int'(n_slots);
+        for (int p = 0; p < NumPhases; p++) begin
+          track_offset[p] = expected_offset(int'(slot[p]), track_captured, slots);
+        end
+      end
+      for (int p = 0; p < NumPhases; p++) begin
+        if (dut_cstart[p] && cycle != track_expected[p]) begin
+          fail($sformatf("phase %0d carrier start %0d cycles after the wrap, expected %0d", p,
+                         cycle - track_expected[p] + track_offset[p], track_offset[p]));
+        end
+      end
+    end
+  end
+
+  task automatic test_commit();
+    cfg.period = period_t'(333);
+    wait_wraps(3);
+    // tracking starts in a wrap cycle, with everything in force
+    track_period   = 333;
+    track_captured = 333;
+    track_position = 332;
+    track_wraps    = 0;
+    for (int p = 0; p < NumPhases; p++) begin
+      track_offset[p] = expected_offset(int'(slot[p]), 333, int'(n_slots));
+    end
+    track_en = 1'b1;
+
+    for (int i = 0; i < 60; i++) begin
+      int position;
+      position = chance(60) ? model_period - random_range(1, 6) : random_range(0, model_period - 1);
+      wait_master(position);
+      repeat (chance(50) ? 2 : 1) begin
+        cfg.period = period_t'(chance(15) ? random_range(0, 1023) : random_range(167, 667));
+        n_slots = phase_cnt_t'(chance(15) ? random_range(0, 15) : random_range(1, 8));
+        for (int p = 0; p < NumPhases; p++) begin
+          slot[p] = phase_idx_t'(random_range(0, 7));
+          duty[p] = duty_t'(random_range(0, 'hFFFF));
+        end
+        active = phase_mask_t'(random_range(0, 255));
+        step(random_range(1, 3));
+      end
+      step(random_range(50, 900));
+    end
+    if (track_wraps < 40) fail($sformatf("only %0d wraps tracked", track_wraps));
+    track_en = 1'b0;
+  endtask

@@ -1,0 +1,132 @@
+// Multiphase DPWM with sigma-delta dither, override sequencer and gate guards.
+module ag_dpwm
+  import ag_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  cfg_dpwm_t                   cfg_i,
+    input  logic                        run_i,
+    input  phase_mask_t                 active_i,
+    input  phase_idx_t  [NumPhases-1:0] slot_i,
+    input  phase_cnt_t                  n_slots_i,
+    input  duty_t       [NumPhases-1:0] duty_i,
+    input  override_t                   override_i,
+    input  logic                        kill_i,
+    input  phase_mask_t                 oc_cut_i,
+    input  logic                        low_disable_i,
+    output phase_mask_t                 pwmh_o,
+    output phase_mask_t                 pwml_o,
+    output gate_t       [NumPhases-1:0] gate_o,
+    output logic                        wrap_o,
+    output phase_mask_t                 cstart_o,
+    output phase_mask_t                 blank_o,
+    output logic                        switching_o,
+    output logic                        override_busy_o
+);
+
+  `include "ag_assert.svh"
+
+  // CARRIER
+  period_t     period;
+  period_t     period_ahead;
+  phase_mask_t cstart_next;
+
+  ag_dpwm_carrier u_carrier (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .period_i      (cfg_i.period),
+      .slot_i        (slot_i),
+      .n_slots_i     (n_slots_i),
+      .period_o      (period),
+      .period_ahead_o(period_ahead),
+      .wrap_o        (wrap_o),
+      .cstart_o      (cstart_o),
+      .cstart_next_o (cstart_next)
+  );
+
+  // OVERRIDE SEQUENCER
+  logic    override_busy;
+  logic    override_high;
+  logic    override_hold;
+  logic    override_release;
+  period_t hold_ticks;
+
+  ag_dpwm_override u_override (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .override_i  (override_i),
+      .period_i    (period),
+      .busy_o      (override_busy),
+      .high_o      (override_high),
+      .hold_o      (override_hold),
+      .release_o   (override_release),
+      .hold_ticks_o(hold_ticks)
+  );
+
+  // PHASES
+  phase_mask_t phase_enable;
+  phase_mask_t modulator_high;
+  phase_mask_t hold_high;
+  phase_mask_t ask_high;
+  gate_t [NumPhases-1:0] request;
+
+  assign phase_enable = run_i ? active_i : '0;
+
+  for (genvar p = 0; p < NumPhases; p++) begin : g_phase
+    ag_dpwm_modulator u_modulator (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .duty_i        (duty_i[p]),
+        .period_ahead_i(period_ahead),
+        .cstart_next_i (cstart_next[p]),
+        .dither_en_i   (cfg_i.dither_en),
+        .enable_i      (phase_enable[p]),
+        .release_i     (override_release),
+        .min_on_i      (cfg_i.min_on),
+        .hold_ticks_i  (hold_ticks),
+        .high_o        (modulator_high[p]),
+        .hold_high_o   (hold_high[p])
+    );
+
+    always_comb begin
+      if (override_busy) begin
+        ask_high[p] = override_high | (override_hold & hold_high[p]);
+      end else begin
+        ask_high[p] = modulator_high[p];
+      end
+      request[p].high = phase_enable[p] & ask_high[p];
+      request[p].low  = phase_enable[p] & !ask_high[p];
+    end
+
+    ag_gate_guard u_guard (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .dead_hl_i    (cfg_i.dead_hl),
+        .dead_lh_i    (cfg_i.dead_lh),
+        .min_on_i     (cfg_i.min_on),
+        .min_off_i    (cfg_i.min_off),
+        .request_i    (request[p]),
+        .kill_i       (kill_i),
+        .oc_cut_i     (oc_cut_i[p]),
+        .low_disable_i(low_disable_i),
+        .gate_o       (gate_o[p]),
+        .blank_o      (blank_o[p])
+    );
+
+    assign pwmh_o[p] = gate_o[p].high;
+    assign pwml_o[p] = gate_o[p].low;
+  end
+
+  // STATUS
+  assign switching_o     = run_i & !kill_i & (|active_i);
+  assign override_busy_o = override_busy;
+
+  // CHECKS
+  `AG_ASSERT_NEVER(PinOverlap, |(pwmh_o & pwml_o))
+  `AG_ASSERT_NEVER(DisabledHighRises, |(pwmh_o & ~$past(pwmh_o) & ~$past(phase_enable)))
+  `AG_ASSERT_NEVER(DisabledLowOn, |(pwml_o & ~$past(phase_enable)))
+  `AG_ASSERT_KNOWN(PinsKnown, {pwmh_o, pwml_o})
+  `AG_COVER(OverrideHold, override_busy && override_hold)
+  `AG_COVER(OverrideUnderKill, override_busy && kill_i)
+
+endmodule

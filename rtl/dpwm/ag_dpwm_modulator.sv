@@ -1,0 +1,103 @@
+// Trailing-edge modulator of one phase with sigma-delta dither of the on-time fraction.
+module ag_dpwm_modulator
+  import ag_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  duty_t                  duty_i,
+    input  period_t                period_ahead_i,
+    input  logic                   cstart_next_i,
+    input  logic                   dither_en_i,
+    input  logic                   enable_i,
+    input  logic                   release_i,       // override ends at this edge
+    input  logic    [MinTimeW-1:0] min_on_i,
+    input  period_t                hold_ticks_i,
+    output logic                   high_o,
+    output logic                   hold_high_o
+);
+
+  `include "ag_assert.svh"
+
+  localparam int unsigned CarrierW = PeriodW + 1;  // a cycle across a period change is under 1,300
+  localparam int unsigned ProductW = DutyW + PeriodW;
+  localparam int unsigned OnTimeShift = DutyW - OnTimeFracW;
+  localparam int unsigned RemainW = CarrierW + 1;
+
+  typedef logic [CarrierW-1:0] carrier_t;
+  typedef logic [ProductW-1:0] product_t;
+  typedef logic [RemainW-1:0] remain_t;
+  typedef logic [OnTimeFracW:0] dither_sum_t;
+
+  // ON-TIME PRODUCT
+  ontime_t  on_time_q;
+  product_t on_product;
+
+  assign on_product = product_t'(duty_i) * product_t'(period_ahead_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      on_time_q <= '0;
+    end else begin
+      on_time_q <= ontime_t'(on_product >> OnTimeShift);
+    end
+  end
+
+  // DITHER AND LATCH
+  logic        [OnTimeFracW-1:0] dither_acc_q;
+  logic        [OnTimeFracW-1:0] dither_acc_d;
+  dither_sum_t                   dither_sum;
+  logic                          dither_carry;
+  carrier_t                      on_ticks_q;
+  carrier_t                      on_ticks_d;
+
+  assign dither_sum   = dither_sum_t'(dither_acc_q) + dither_sum_t'(on_time_q[OnTimeFracW-1:0]);
+  assign dither_carry = dither_en_i & dither_sum[OnTimeFracW];
+  assign dither_acc_d = dither_en_i ? dither_sum[OnTimeFracW-1:0] : '0;
+  assign on_ticks_d   = carrier_t'(on_time_q[OnTimeW-1:OnTimeFracW]) + carrier_t'(dither_carry);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dither_acc_q <= '0;
+      on_ticks_q   <= '0;
+    end else if (cstart_next_i) begin
+      dither_acc_q <= dither_acc_d;
+      on_ticks_q   <= on_ticks_d;
+    end
+  end
+
+  // CARRIER
+  carrier_t carrier_q;
+  carrier_t carrier_d;
+
+  assign carrier_d = cstart_next_i ? '0 : carrier_q + carrier_t'(1);
+
+  // PULSE ARMING
+  // A pulse is armed only at its carrier start. When an override ends, the rest
+  // of the pulse is kept only if it still covers the minimum on-time. The rest is
+  // measured from carrier_q + 1, not carrier_d, to keep the carrier start decode
+  // off this path. A carrier start arms in any case.
+  logic armed_q;
+  logic armed_d;
+  logic rest_short;
+
+  assign rest_short = remain_t'(on_ticks_q) < remain_t'(carrier_q) + remain_t'(min_on_i) + remain_t'(1);
+  assign armed_d = cstart_next_i | (armed_q & enable_i & !(release_i & rest_short));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carrier_q <= '0;
+      armed_q   <= 1'b0;
+    end else begin
+      carrier_q <= carrier_d;
+      armed_q   <= armed_d;
+    end
+  end
+
+  // REQUESTS
+  assign high_o      = armed_q & (carrier_q < on_ticks_q);
+  assign hold_high_o = carrier_q < carrier_t'(hold_ticks_i);
+
+  // CHECKS
+  `AG_ASSERT_NEVER(CarrierOverflow, carrier_q == '1)
+
+endmodule
