@@ -1,0 +1,265 @@
+Compensator and plant terms
+===========================
+
+The linear loop is a 3p3z IIR in direct form I (``ag_comp``). It averages R valid
+voltage samples, forms the error against the reference and runs the difference
+equation of the interface specification (Compensator arithmetic) with one
+time-shared multiplier. The plant terms (``ag_plant_terms``) are refreshed in the
+background by a small sequencer around the shared Newton reciprocal. This note also
+covers the Newton blocks, the RAM wrapper and the coefficient design script.
+
+Compensator
+-----------
+
+Pipeline
+~~~~~~~~
+
+Every voltage beat with ``ok`` high is added to a running sum while ``run_i`` is high,
+``freeze_i`` is low and ``preset_i`` is low. The beat that completes R samples forms
+``e[n] = vref - (sum >> RATE)`` in the same clock and queues it, with the bank and
+the duty limits of that clock, in a two-entry pending queue. Two entries are needed
+because a freeze can stall a running update while the next one waits, and the first
+beat after the freeze can add another. From there the update runs through a MAC with
+one registered 24 x 24 signed multiplier:
+
+- one product is issued per clock in the order b0, b1, b2, b3, a3, a2, a1, so seven
+  clocks per update,
+- operands are registered after the coefficient and history multiplexers, the
+  product is registered, and a 60-bit accumulator adds ``b_i e 2^20`` or subtracts
+  ``a_i u``,
+- the clamp stage compares ``acc >>> 20`` with the limits, writes the clamped value
+  into the output history and registers ``duty_o``, ``sat_o`` and ``bank_o``.
+
+The accumulator cannot overflow, because the worst case of all seven terms is below
+2^58. The u[n-1] product goes last, so a new update can start seven clocks after the
+previous one and still read the history after it was written.
+
+Timing
+~~~~~~
+
+We count clocks from the clock in which the last beat of an average is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Clock
+   * - vref, ``COMP_CFG.BANK`` and the duty limits are sampled
+     - 0
+   * - first MAC step, when the MAC is idle
+     - 1
+   * - ``update_o`` high, new ``duty_o``, ``sat_o`` and ``bank_o``
+     - 11
+   * - earliest first step of the next update
+     - 8
+
+In general an update starts one clock after its last beat or seven clocks after the
+start of the previous update, whichever is later, and ``update_o`` follows ten clocks
+after the start. At R = 1 the beats are eight clocks apart on average, so the MAC
+keeps up with the verdict jitter of the sense front end. The coefficients are read
+while the steps are issued, so software must write only the bank that is not in use
+(``bank_o``) and must not write a bank that a pending update has selected.
+
+Rules
+~~~~~
+
+- A beat that is suspect, or arrives while ``run_i`` is low, ``freeze_i`` is high or
+  ``preset_i`` is high, is not counted.
+- A change of ``COMP_CFG.RATE`` restarts the average with the next valid beat, and a
+  RATE above 4 is taken as 4.
+- ``run_i`` low clears the partial average. An update whose last beat was already
+  taken still completes.
+- ``freeze_i`` stalls the whole compensator, the running update included, and the
+  update completes after the freeze with the values it sampled.
+- ``preset_i`` loads u[n-1..n-3] with ``preset_duty_i << 6``, clears the error
+  history and the partial average, sets ``duty_o`` to ``preset_duty_i`` and clears
+  ``sat_o``. It cancels every update that has not yet pulsed ``update_o``, and it
+  does not pulse ``update_o`` itself.
+- ``sat_o`` is set when ``acc >>> 20`` lies above ``DUTY_MAX << 6`` or below
+  ``DUTY_MIN << 6``. If DUTY_MIN is above DUTY_MAX the output is DUTY_MAX.
+- ``bank_o`` is the bank of the last completed update (0 after reset).
+
+Formats
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Format
+   * - e
+     - signed 14 bits, 0.5 mV per LSB
+   * - u history
+     - signed Q2.22 duty (always within the duty limits)
+   * - b_i
+     - signed 24 bits, u LSB per e LSB (an integer gain of 2097.152 duty/V per unit)
+   * - a_i
+     - signed Q3.20
+   * - accumulator
+     - signed 60 bits
+
+Note that b_i has no fraction bits. The four b_i of a type-III with zeros near the LC
+resonance nearly cancel, and their sum (the integrator gain) is only a few units at
+the default plant. The design script therefore rounds them so that the sum is kept.
+
+Plant terms
+-----------
+
+The sequencer takes a snapshot of Vin, vref, L, ESR and N, computes the seven terms
+one after another and publishes them together. ``terms_o.valid`` rises with the first
+complete set, about 140 clocks after reset, and a refresh takes 136 clocks. Vin is
+four times the code of the latest valid Vin sample, or ``PLANT_VIN`` before any.
+
+Each term is the exact floor of an integer quotient, saturated to its field. The
+quotient is estimated with the Newton reciprocal of the denominator and a 26-bit cut
+of the numerator, then corrected by a few add or subtract steps against the
+remainder, so no divide is built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Quotient (Vin in mV, vref code, L in nH, ESR in uOhm)
+     - Field
+   * - ``inv_vin``
+     - 2^32 / Vin
+     - 24 bits
+   * - ``duty_ff``
+     - vref 2^15 / Vin
+     - Q0.16
+   * - ``slope_up``
+     - (2 Vin - vref) 65536 / (1000 L), 0 when Vo is not below Vin
+     - Q6.12
+   * - ``slope_down``
+     - vref 65536 / (1000 L)
+     - Q6.12
+   * - ``inv_m1``
+     - 2^20 1000 L / (16 N (2 Vin - vref)), full scale when Vo is not below Vin
+     - Q4.20
+   * - ``inv_m2``
+     - 2^20 1000 L / (16 N vref)
+     - Q4.20
+   * - ``inv_esr``
+     - 16000 4096 / (3 ESR)
+     - Q8.12
+
+A zero denominator gives full scale. The inverse slopes use the exact slope, not the
+rounded ``slope_up`` and ``slope_down``.
+
+Newton reciprocal and square root
+---------------------------------
+
+Both blocks accept one operand per clock. They count leading zeros, normalize, read
+a 64-entry seed of 10 bits (``ag_newton_seed``, written by
+``rtl/common/gen_newton_seed.py``) and take two Newton steps, the first at about 18
+bits and the second at full width. The square root runs the inverse square root
+iteration and multiplies by the mantissa at the end. A power of two gives an exact
+reciprocal of 1.0, and a power of four an exact root of 1.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Result
+     - Latency
+     - Error against double precision (LSB of Q1.24)
+   * - ``ag_newton_recip``
+     - ``recip_o`` = 1/m with x = m 2^(InW-1-shift_o), m in [1, 2)
+     - 7
+     - -1.25 to +0.35 measured, -1.5 to +0.5 checked
+   * - ``ag_newton_sqrt``
+     - ``root_o`` = sqrt(x) / 2^shift_o, in [1, 2)
+     - 12
+     - -2.04 to +0.22 measured, -2.5 to +0.5 checked
+
+The errors are measured by the testbench over 54,000 operands of every magnitude for
+InW of 32 (and 16 for the reciprocal) with FracW of 24. ``zero_o`` flags a zero
+operand. The root of zero is 0 and the reciprocal of zero has no meaning.
+
+RAM wrapper
+-----------
+
+``ag_ram_sp`` has one port with a read latency of one clock. ``rdata_o`` keeps the
+word of the last read through idle and write clocks. An array of up to 4,096 bits is
+built from flops. A larger one must tile onto the kit's 256 x 64 single-port macro
+(``fakeram_256x64``, pins ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in`` and
+``rd_out``), with rows on the top address bits and 64-bit columns. The macro has no
+write mask. Our own behavioural model of it is ``rtl/common/fakeram_256x64.sv``,
+listed in ``rtl/common/macro_models.f`` for simulation only.
+
+Coefficient design
+------------------
+
+``dv/scripts/comp_design.py`` designs the type-III for a plant:
+
+- two zeros at 0.7 of the LC resonance (1.0 or 0.5 if that does better), a pole at
+  the ESR zero and one at half the control rate, and the integrator,
+- the bilinear transform prewarped at the crossover, with the modulator gain Vin
+  and the 0.5 mV and Q2.22 scales folded into the register values,
+- a loop delay of 1.5 control periods plus half the spacing of phase updates,
+  1/(2 N fsw),
+- the largest crossover up to fsw/4 with at least 50 degrees of phase margin and
+  10 dB of gain margin, checked on the rounded registers.
+
+The script checks the poles of the sampled closed loop, the margins, and a 50 A
+load step run with the integer arithmetic of the compensator. It exits 1 unless the
+loop is stable with at least 45 degrees. ``--table FILE`` also writes the default
+bank and a table for 1, 4 and 8 phases, 0.5, 1 and 2 MHz, 5 and 12 V in and 0.5, 1.0
+and 1.5 V out (dv/tests/cases/comp_coef.txt)::
+
+    python3 dv/scripts/comp_design.py --table dv/tests/cases/comp_coef.txt
+
+The default plant (8 x 120 nH, 1000 uF, 0.3 mOhm, 12 V, 1.0 V, 1 MHz, R = 4) gives a
+crossover of 249 kHz with 52.0 degrees of phase margin and 22.6 dB of gain margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Value
+     - Hex
+   * - ``COEF0_B0``
+     - 7082
+     - 0x001BAA
+   * - ``COEF0_B1``
+     - -6838
+     - 0xFFE54A
+   * - ``COEF0_B2``
+     - -7080
+     - 0xFFE458
+   * - ``COEF0_B3``
+     - 6840
+     - 0x001AB8
+   * - ``COEF0_A1``
+     - -1573652
+     - 0xE7FCEC
+   * - ``COEF0_A2``
+     - 355906
+     - 0x056E42
+   * - ``COEF0_A3``
+     - 169170
+     - 0x0294D2
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``comp_linear``, ``comp_rates``, ``comp_suspect``, ``comp_r1``
+     - every update bit-exact against the C model of the interface arithmetic, every R
+       and RATE changes, suspect samples, back-to-back updates at R = 1, the latency
+   * - ``comp_sat``
+     - saturation and anti-windup with wild coefficients and crossed limits
+   * - ``comp_preset``
+     - presets, freezes and run drops, also during an update
+   * - ``comp_bank``
+     - bank swaps under load while the idle bank is rewritten
+   * - ``newton``
+     - both Newton blocks against double precision
+   * - ``plant_terms``
+     - every term against exact quotients, saturation and the Vin source
+   * - ``ram_sp``
+     - the flop and the macro mappings against a reference memory

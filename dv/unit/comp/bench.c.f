@@ -1,0 +1,1 @@
+${AG_ROOT}/dv/unit/comp/comp_ref.c

@@ -1,0 +1,1 @@
+${AG_ROOT}/dv/unit/plant_terms/plant_ref.c

@@ -1,0 +1,447 @@
+// Background terms of the power stage from Vin, the reference and the plant registers.
+module ag_plant_terms
+  import ag_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  cfg_plant_t   cfg_plant_i,
+    input  vinsample_t   vin_i,
+    input  vcode_t       vref_i,
+    input  phase_cnt_t   n_active_i,
+    output plant_terms_t terms_o
+);
+
+  `include "ag_assert.svh"
+
+  // WIDTHS
+  localparam int unsigned MvW = 16;
+  localparam int unsigned HalfMvW = MvW + 2;  // signed half-mV difference
+  localparam int unsigned NumW = 42;
+  localparam int unsigned DenW = 24;
+  localparam int unsigned RecipFracW = 24;
+  localparam int unsigned RecipW = RecipFracW + 1;
+  localparam int unsigned DenShiftW = $clog2(DenW);
+  localparam int unsigned MantW = 26;  // numerator bits kept for the estimate
+  localparam int unsigned NumShiftW = 5;
+  localparam int unsigned MulW = 26;
+  localparam int unsigned ProdW = 2 * MulW;
+  localparam int unsigned QuotW = ProdW;
+  localparam int unsigned RemW = ProdW + 2;  // signed
+  localparam int unsigned OutMaxW = 24;
+  localparam int unsigned CountW = 4;
+  localparam int unsigned RecipLatency = 7;
+  localparam int unsigned MulLatency = 2;
+  localparam int unsigned MaxFixes = 8;
+  localparam int unsigned SatMargin = 16;  // estimate slack before a quotient is called saturated
+  localparam int unsigned EstShiftBase = RecipFracW + DenW - 1;
+
+  // Scale factors of the terms
+  localparam int unsigned InvVinShift = 32;
+  localparam int unsigned DutyShift = 15;  // vref is in half mV
+  localparam int unsigned SlopeShift = 13;  // 8192 / (125 L)
+  localparam int unsigned InvMShift = 16;  // 65536000 L = 2^16 * 1000 L
+  localparam longint unsigned InvEsrNum = 64'd65536000;  // over 3 ESR
+
+  typedef logic [NumW-1:0] num_t;
+  typedef logic [DenW-1:0] den_t;
+  typedef logic [MulW-1:0] mul_t;
+  typedef logic [ProdW-1:0] prod_t;
+  typedef logic [QuotW-1:0] quot_t;
+  typedef logic signed [RemW-1:0] rem_t;
+  typedef logic signed [HalfMvW-1:0] half_mv_t;
+  typedef logic [CountW-1:0] count_t;
+
+  typedef enum logic [2:0] {
+    TermInvVin    = 3'd0,
+    TermDutyFf    = 3'd1,
+    TermSlopeUp   = 3'd2,
+    TermSlopeDown = 3'd3,
+    TermInvM1     = 3'd4,
+    TermInvM2     = 3'd5,
+    TermInvEsr    = 3'd6
+  } term_e;
+
+  typedef enum logic [3:0] {
+    StSnap,
+    StDerive,
+    StLoad,
+    StRecip,
+    StEstimate,
+    StScale,
+    StCheck,
+    StRemainder,
+    StFix,
+    StStore
+  } state_e;
+
+  function automatic logic [5:0] msb_index(num_t value);
+    logic [5:0] index = '0;
+    for (int i = 0; i < NumW; i++) begin
+      if (value[i]) begin
+        index = 6'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // LATEST VIN
+  vincode_t vin_code_q;
+  logic     vin_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vin_code_q <= '0;
+      vin_seen_q <= 1'b0;
+    end else if (vin_i.beat && vin_i.ok) begin
+      vin_code_q <= vin_i.code;
+      vin_seen_q <= 1'b1;
+    end
+  end
+
+  // SEQUENCER
+  state_e state_q;
+  term_e  term_q;
+  count_t count_q;
+  logic   last_term;
+
+  assign last_term = (term_q == TermInvEsr);
+
+  // SNAPSHOT
+  // Every refresh works on one consistent set of inputs.
+  logic       [ MvW-1:0] vin_mv_q;
+  vcode_t                vref_q;
+  logic       [ MvW-1:0] l_nh_q;
+  logic       [ MvW-1:0] esr_q;
+  phase_cnt_t            phases_q;
+  half_mv_t              dv_half_q;
+  logic       [NumW-1:0] l_scaled_q;  // 1000 L
+  den_t                  l_den_q;  // 125 L
+  den_t                  esr_den_q;  // 3 ESR
+  den_t                  up_den_q;  // N (2 Vin - vref)
+  den_t                  down_den_q;  // N vref
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StSnap) begin
+      vin_mv_q <= vin_seen_q ? MvW'(vin_code_q) * MvW'(VinMvPerLsb) : cfg_plant_i.vin_mv;
+      vref_q   <= vref_i;
+      l_nh_q   <= cfg_plant_i.l_nh;
+      esr_q    <= cfg_plant_i.esr_uohm;
+      phases_q <= n_active_i;
+    end
+    if (state_q == StDerive) begin
+      dv_half_q  <= half_mv_t'({vin_mv_q, 1'b0}) - half_mv_t'(vref_q);
+      l_scaled_q <= (num_t'(l_nh_q) << 10) - (num_t'(l_nh_q) << 4) - (num_t'(l_nh_q) << 3);
+      l_den_q    <= (den_t'(l_nh_q) << 7) - (den_t'(l_nh_q) << 1) - den_t'(l_nh_q);
+      esr_den_q  <= (den_t'(esr_q) << 1) + den_t'(esr_q);
+      down_den_q <= den_t'(phases_q) * den_t'(vref_q);
+    end
+  end
+
+  // The up-slope denominator needs the difference registered first.
+  logic dv_positive;
+
+  assign dv_positive = (dv_half_q > 0);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StLoad) begin
+      up_den_q <= dv_positive ? den_t'(phases_q) * den_t'(dv_half_q) : '0;
+    end
+  end
+
+  // OPERANDS OF THE TERM
+  num_t numer;
+  den_t denom;
+  logic force_zero;
+  num_t numer_q;
+  den_t denom_q;
+  logic zero_q;
+  logic [OutMaxW-1:0] out_max;
+
+  always_comb begin
+    numer      = '0;
+    denom      = '0;
+    force_zero = 1'b0;
+    out_max    = '1;
+    case (term_q)
+      TermInvVin: begin
+        numer = num_t'(1) << InvVinShift;
+        denom = den_t'(vin_mv_q);
+      end
+      TermDutyFf: begin
+        numer   = num_t'(vref_q) << DutyShift;
+        denom   = den_t'(vin_mv_q);
+        out_max = OutMaxW'({DutyW{1'b1}});
+      end
+      TermSlopeUp: begin
+        numer      = num_t'(dv_half_q[HalfMvW-2:0]) << SlopeShift;
+        denom      = l_den_q;
+        force_zero = !dv_positive;
+        out_max    = OutMaxW'({SlopeW{1'b1}});
+      end
+      TermSlopeDown: begin
+        numer   = num_t'(vref_q) << SlopeShift;
+        denom   = l_den_q;
+        out_max = OutMaxW'({SlopeW{1'b1}});
+      end
+      TermInvM1: begin
+        numer = l_scaled_q << InvMShift;
+        denom = up_den_q;
+      end
+      TermInvM2: begin
+        numer = l_scaled_q << InvMShift;
+        denom = down_den_q;
+      end
+      TermInvEsr: begin
+        numer   = num_t'(InvEsrNum);
+        denom   = esr_den_q;
+        out_max = OutMaxW'({InvEsrW{1'b1}});
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  logic [OutMaxW-1:0] out_max_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StLoad) begin
+      numer_q   <= numer;
+      out_max_q <= out_max;
+      zero_q    <= force_zero;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StLoad) begin
+      denom_q <= denom;
+    end
+  end
+
+  // RECIPROCAL OF THE DENOMINATOR
+  logic                 recip_valid;
+  logic [   RecipW-1:0] recip;
+  logic [DenShiftW-1:0] recip_shift;
+  logic                 recip_zero;
+  logic [   RecipW-1:0] recip_q;
+  logic [DenShiftW-1:0] recip_shift_q;
+  logic                 den_zero_q;
+
+  ag_newton_recip #(
+      .InW  (DenW),
+      .FracW(RecipFracW)
+  ) u_recip (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i((state_q == StRecip) && (count_q == '0)),
+      .x_i    (denom_q),
+      .valid_o(recip_valid),
+      .recip_o(recip),
+      .shift_o(recip_shift),
+      .zero_o (recip_zero)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (recip_valid) begin
+      recip_q       <= recip;
+      recip_shift_q <= recip_shift;
+      den_zero_q    <= recip_zero;
+    end
+  end
+
+  // SHARED MULTIPLIER
+  // Two registered halves, summed in the second stage.
+  localparam int unsigned HalfW = MulW / 2;
+
+  mul_t                   mul_a;
+  mul_t                   mul_b;
+  logic  [MulW+HalfW-1:0] part_lo_q;
+  logic  [MulW+HalfW-1:0] part_hi_q;
+  prod_t                  prod_q;
+
+  always_ff @(posedge clk_i) begin
+    part_lo_q <= mul_a * mul_b[HalfW-1:0];
+    part_hi_q <= mul_a * mul_b[MulW-1:HalfW];
+    prod_q    <= prod_t'(part_lo_q) + (prod_t'(part_hi_q) << HalfW);
+  end
+
+  // ESTIMATE
+  // q = (n R) >> (47 - s - k) with the numerator cut to n = Num >> k.
+  logic   [          5:0] numer_msb;
+  logic   [NumShiftW-1:0] numer_shift;
+  logic   [NumShiftW-1:0] numer_shift_q;
+  mul_t                   mant_q;
+  logic   [          5:0] est_shift;
+  quot_t                  quot_q;
+  rem_t                   rem_q;
+  count_t                 fixes_q;
+
+  assign numer_msb   = msb_index(numer_q);
+  assign numer_shift = (numer_msb >= 6'(MantW)) ? NumShiftW'(numer_msb - 6'(MantW - 1)) : '0;
+  assign est_shift   = 6'(EstShiftBase) - 6'(recip_shift_q) - 6'(numer_shift_q);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StRecip) begin
+      numer_shift_q <= numer_shift;
+      mant_q        <= mul_t'(numer_q >> numer_shift);
+    end
+  end
+
+  always_comb begin
+    mul_a = mant_q;
+    mul_b = mul_t'(recip_q);
+    if (state_q == StRemainder) begin
+      mul_a = mul_t'(quot_q);
+      mul_b = mul_t'(denom_q);
+    end
+  end
+
+  // RESULTS
+  logic   [InvVinW-1:0] inv_vin_q;
+  duty_t                duty_ff_q;
+  slope_t               slope_up_q;
+  slope_t               slope_down_q;
+  logic   [  InvMW-1:0] inv_m1_q;
+  logic   [  InvMW-1:0] inv_m2_q;
+  logic                 sat_q;
+  logic   [OutMaxW-1:0] result;
+
+  assign result = (sat_q || quot_q > QuotW'(out_max_q)) ? out_max_q : OutMaxW'(quot_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StSnap;
+      term_q  <= TermInvVin;
+      count_q <= '0;
+      fixes_q <= '0;
+      sat_q   <= 1'b0;
+      quot_q  <= '0;
+      rem_q   <= '0;
+    end else begin
+      case (state_q)
+        StSnap: begin
+          state_q <= StDerive;
+        end
+        StDerive: begin
+          term_q  <= TermInvVin;
+          state_q <= StLoad;
+        end
+        StLoad: begin
+          count_q <= '0;
+          state_q <= StRecip;
+        end
+        StRecip: begin
+          count_q <= count_q + 1'b1;
+          if (recip_valid) begin
+            count_q <= '0;
+            state_q <= StEstimate;
+          end
+        end
+        StEstimate: begin
+          count_q <= count_q + 1'b1;
+          if (count_q == count_t'(MulLatency)) begin
+            state_q <= StScale;
+          end
+        end
+        StScale: begin
+          quot_q  <= prod_q >> est_shift;
+          sat_q   <= den_zero_q;
+          state_q <= StCheck;
+        end
+        StCheck: begin
+          count_q <= '0;
+          fixes_q <= '0;
+          if (zero_q) begin
+            quot_q  <= '0;
+            sat_q   <= 1'b0;
+            state_q <= StStore;
+          end else if (sat_q || quot_q >= QuotW'(out_max_q) + QuotW'(SatMargin)) begin
+            sat_q   <= 1'b1;
+            state_q <= StStore;
+          end else begin
+            state_q <= StRemainder;
+          end
+        end
+        StRemainder: begin
+          count_q <= count_q + 1'b1;
+          if (count_q == count_t'(MulLatency)) begin
+            rem_q   <= rem_t'(numer_q) - rem_t'(prod_q);
+            state_q <= StFix;
+          end
+        end
+        StFix: begin
+          // Step the estimate by one until 0 <= rem < Den.
+          fixes_q <= fixes_q + 1'b1;
+          if (rem_q < 0) begin
+            quot_q <= quot_q - 1'b1;
+            rem_q  <= rem_q + rem_t'(denom_q);
+          end else if (rem_q >= rem_t'(denom_q)) begin
+            quot_q <= quot_q + 1'b1;
+            rem_q  <= rem_q - rem_t'(denom_q);
+          end else begin
+            state_q <= StStore;
+          end
+        end
+        StStore: begin
+          term_q  <= term_e'(term_q + 1'b1);
+          state_q <= last_term ? StSnap : StLoad;
+        end
+        default: begin
+          state_q <= StSnap;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_vin_q    <= '0;
+      duty_ff_q    <= '0;
+      slope_up_q   <= '0;
+      slope_down_q <= '0;
+      inv_m1_q     <= '0;
+      inv_m2_q     <= '0;
+    end else if (state_q == StStore) begin
+      case (term_q)
+        TermInvVin:    inv_vin_q <= result;
+        TermDutyFf:    duty_ff_q <= DutyW'(result);
+        TermSlopeUp:   slope_up_q <= SlopeW'(result);
+        TermSlopeDown: slope_down_q <= SlopeW'(result);
+        TermInvM1:     inv_m1_q <= result;
+        TermInvM2:     inv_m2_q <= result;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // PUBLISH
+  // Terms change together once a whole set is done.
+  plant_terms_t terms_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      terms_q <= '0;
+    end else if (state_q == StStore && last_term) begin
+      terms_q.valid      <= 1'b1;
+      terms_q.inv_vin    <= inv_vin_q;
+      terms_q.duty_ff    <= duty_ff_q;
+      terms_q.slope_up   <= slope_up_q;
+      terms_q.slope_down <= slope_down_q;
+      terms_q.inv_m1     <= inv_m1_q;
+      terms_q.inv_m2     <= inv_m2_q;
+      terms_q.inv_esr    <= InvEsrW'(result);
+    end
+  end
+
+  assign terms_o = terms_q;
+
+  // Only the verdict and the code of a Vin sample matter here.
+  logic unused_inputs;
+  assign unused_inputs = ^{vin_i.why, vin_i.ts, cfg_plant_i.c_uf};
+
+  // ASSERTIONS
+  `AG_ASSERT_NEVER(FixRunaway_A, state_q == StFix && fixes_q == count_t'(MaxFixes))
+  `AG_ASSERT_NEVER(RecipTimeout_A, state_q == StRecip && count_q > count_t'(RecipLatency))
+  `AG_ASSERT_KNOWN(TermsKnown_A, terms_o)
+
+endmodule

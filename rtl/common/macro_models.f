@@ -1,0 +1,1 @@
+${AG_ROOT}/rtl/common/fakeram_256x64.sv

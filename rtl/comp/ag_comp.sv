@@ -1,0 +1,441 @@
+// Type-III 3p3z compensator with anti-windup and two coefficient banks.
+module ag_comp
+  import ag_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  cfg_comp_t   cfg_i,
+    input  coef_banks_t coef_i,
+    input  logic        run_i,
+    input  vsample_t    vout_i,
+    input  vcode_t      vref_i,
+    input  logic        freeze_i,
+    input  logic        preset_i,
+    input  duty_t       preset_duty_i,
+    output duty_t       duty_o,
+    output logic        update_o,
+    output logic        bank_o,
+    output logic        sat_o
+);
+
+  `include "ag_assert.svh"
+
+  // WIDTHS
+  localparam int unsigned RateW = 3;
+  localparam int unsigned RateMax = 4;  // R = 16
+  localparam int unsigned SumW = VCodeW + RateMax;
+  localparam int unsigned CountW = RateMax + 1;
+  localparam int unsigned CoefFracW = 20;  // a_i are Q3.20
+  localparam int unsigned DutyShift = CompHistW - 2 - DutyW;
+  localparam int unsigned ProdW = CoefW + CompHistW;
+  localparam int unsigned ErrProdW = CoefW + CompErrW;
+  localparam int unsigned AccW = ErrProdW + CoefFracW + 2;  // holds the worst-case sum of all seven terms
+  localparam int unsigned OutW = AccW - CoefFracW;
+  localparam int unsigned StepW = 3;
+  localparam int unsigned NumErr = 4;  // e[n] .. e[n-3]
+  localparam int unsigned NumOut = 3;  // u[n-1] .. u[n-3]
+
+  // STEP ORDER
+  // The u[n-1] product is issued last, so that back-to-back updates at
+  // R = 1 never read a history entry before the previous update writes it.
+  localparam logic [StepW-1:0] StepB0 = 3'd0;
+  localparam logic [StepW-1:0] StepB1 = 3'd1;
+  localparam logic [StepW-1:0] StepB2 = 3'd2;
+  localparam logic [StepW-1:0] StepB3 = 3'd3;
+  localparam logic [StepW-1:0] StepA3 = 3'd4;
+  localparam logic [StepW-1:0] StepA2 = 3'd5;
+  localparam logic [StepW-1:0] StepA1 = 3'd6;
+  localparam logic [StepW-1:0] StepLast = StepA1;
+
+  localparam int unsigned CoefB0 = 0;
+  localparam int unsigned CoefB1 = 1;
+  localparam int unsigned CoefB2 = 2;
+  localparam int unsigned CoefB3 = 3;
+  localparam int unsigned CoefA1 = 4;
+  localparam int unsigned CoefA2 = 5;
+  localparam int unsigned CoefA3 = 6;
+
+  typedef logic [RateW-1:0] rate_t;
+  typedef logic [SumW-1:0] sum_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic signed [CompErrW-1:0] err_t;
+  typedef logic signed [CompHistW-1:0] hist_t;
+  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [AccW-1:0] acc_t;
+  typedef logic signed [OutW-1:0] out_t;
+
+  // SAMPLE AVERAGE
+  rate_t  rate;
+  rate_t  rate_q;
+  sum_t   sum_q;
+  sum_t   sum_next;
+  count_t count_q;
+  count_t count_next;
+  vcode_t average;
+  err_t   err_new;
+  logic   take;
+  logic   restart;
+  logic   last;
+
+  assign rate = (cfg_i.rate_log2 > rate_t'(RateMax)) ? rate_t'(RateMax) : cfg_i.rate_log2;
+  assign take = vout_i.beat & vout_i.ok & run_i & ~freeze_i & ~preset_i;
+  assign restart = (count_q == '0) | (rate != rate_q);
+  assign sum_next = restart ? sum_t'(vout_i.code) : sum_q + sum_t'(vout_i.code);
+  assign count_next = restart ? count_t'(1) : count_q + count_t'(1);
+  assign last = (count_next == (count_t'(1) << rate));
+  assign average = vcode_t'(sum_next >> rate);
+  assign err_new = err_t'({1'b0, vref_i}) - err_t'({1'b0, average});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_q  <= '0;
+      sum_q   <= '0;
+      count_q <= '0;
+    end else if (preset_i || !run_i) begin
+      count_q <= '0;
+    end else if (take) begin
+      rate_q  <= rate;
+      sum_q   <= sum_next;
+      count_q <= last ? '0 : count_next;
+    end
+  end
+
+  // PENDING UPDATES
+  // Two entries, because a freeze stalls a running update while the next
+  // one may already wait, and the first beats after the freeze can add a
+  // third before the backlog drains.
+  localparam int unsigned PendDepth = 2;
+
+  typedef struct packed {
+    err_t  err;
+    logic  bank;
+    duty_t duty_min;
+    duty_t duty_max;
+  } pend_t;
+
+  pend_t       pend_q       [PendDepth];
+  pend_t       pend_new;
+  pend_t       pend_head;
+  logic  [1:0] pend_count_q;
+  logic        push;
+  logic        start;
+  logic        busy_q;
+
+  assign push = take & last;
+  assign start = (pend_count_q != '0) & ~busy_q & ~freeze_i & ~preset_i;
+  assign pend_head = pend_q[0];
+
+  always_comb begin
+    pend_new.err      = err_new;
+    pend_new.bank     = cfg_i.bank;
+    pend_new.duty_min = cfg_i.duty_min;
+    pend_new.duty_max = cfg_i.duty_max;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_count_q <= '0;
+    end else if (preset_i) begin
+      pend_count_q <= '0;
+    end else if (push && !start) begin
+      pend_count_q <= pend_count_q + 1'b1;
+    end else if (start && !push) begin
+      pend_count_q <= pend_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      pend_q[0] <= pend_q[1];
+    end
+    if (push) begin
+      if (start) begin
+        pend_q[pend_count_q[1]] <= pend_new;
+      end else begin
+        pend_q[pend_count_q[0]] <= pend_new;
+      end
+    end
+  end
+
+  // STEP SEQUENCER
+  logic  [StepW-1:0] step_q;
+  logic  [StepW-1:0] step;
+  logic              issue;
+  logic              advance;
+  logic              run_bank_q;
+  duty_t             run_min_q;
+  duty_t             run_max_q;
+
+  assign advance = ~freeze_i;
+  assign issue = start | (busy_q & advance);
+  assign step = start ? StepB0 : step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      step_q <= StepB0;
+    end else if (preset_i) begin
+      busy_q <= 1'b0;
+      step_q <= StepB0;
+    end else if (issue) begin
+      busy_q <= (step != StepLast);
+      step_q <= step + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      run_bank_q <= pend_head.bank;
+      run_min_q  <= pend_head.duty_min;
+      run_max_q  <= pend_head.duty_max;
+    end
+  end
+
+  // HISTORY
+  err_t err_hist_q[NumErr];
+  hist_t out_hist_q[NumOut];
+  hist_t preset_value;
+  hist_t out_clamped;
+  logic fire;
+
+  assign preset_value = hist_t'(preset_duty_i) <<< DutyShift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumErr; i++) begin
+        err_hist_q[i] <= '0;
+      end
+    end else if (preset_i) begin
+      for (int i = 0; i < NumErr; i++) begin
+        err_hist_q[i] <= '0;
+      end
+    end else if (start) begin
+      err_hist_q[0] <= pend_head.err;
+      for (int i = 1; i < NumErr; i++) begin
+        err_hist_q[i] <= err_hist_q[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumOut; i++) begin
+        out_hist_q[i] <= '0;
+      end
+    end else if (preset_i) begin
+      for (int i = 0; i < NumOut; i++) begin
+        out_hist_q[i] <= preset_value;
+      end
+    end else if (fire) begin
+      out_hist_q[0] <= out_clamped;
+      for (int i = 1; i < NumOut; i++) begin
+        out_hist_q[i] <= out_hist_q[i-1];
+      end
+    end
+  end
+
+  // OPERAND SELECT
+  logic  bank_sel;
+  coef_t coef_sel;
+  hist_t data_sel;
+
+  assign bank_sel = start ? pend_head.bank : run_bank_q;
+
+  always_comb begin
+    case (step)
+      StepB0:  coef_sel = coef_i[bank_sel][CoefB0];
+      StepB1:  coef_sel = coef_i[bank_sel][CoefB1];
+      StepB2:  coef_sel = coef_i[bank_sel][CoefB2];
+      StepB3:  coef_sel = coef_i[bank_sel][CoefB3];
+      StepA3:  coef_sel = coef_i[bank_sel][CoefA3];
+      StepA2:  coef_sel = coef_i[bank_sel][CoefA2];
+      StepA1:  coef_sel = coef_i[bank_sel][CoefA1];
+      default: coef_sel = '0;
+    endcase
+  end
+
+  always_comb begin
+    case (step)
+      StepB0:  data_sel = hist_t'(pend_head.err);
+      StepA3:  data_sel = out_hist_q[2];
+      StepA2:  data_sel = out_hist_q[1];
+      StepA1:  data_sel = out_hist_q[0];
+      StepB1:  data_sel = hist_t'(err_hist_q[1]);
+      StepB2:  data_sel = hist_t'(err_hist_q[2]);
+      StepB3:  data_sel = hist_t'(err_hist_q[3]);
+      default: data_sel = '0;
+    endcase
+  end
+
+  // OPERAND REGISTERS
+  logic  op_valid_q;
+  logic  op_error_q;
+  logic  op_first_q;
+  logic  op_last_q;
+  coef_t op_coef_q;
+  hist_t op_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+      op_error_q <= 1'b0;
+      op_first_q <= 1'b0;
+      op_last_q  <= 1'b0;
+    end else if (preset_i) begin
+      op_valid_q <= 1'b0;
+    end else if (advance) begin
+      op_valid_q <= issue;
+      op_error_q <= (step <= StepB3);
+      op_first_q <= (step == StepB0);
+      op_last_q  <= (step == StepLast);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      op_coef_q <= coef_sel;
+      op_data_q <= data_sel;
+    end
+  end
+
+  // CLAMP SETTINGS
+  logic  clamp_bank_q;
+  duty_t clamp_min_q;
+  duty_t clamp_max_q;
+
+  always_ff @(posedge clk_i) begin
+    if (issue && (step == StepLast)) begin
+      clamp_bank_q <= run_bank_q;
+      clamp_min_q  <= run_min_q;
+      clamp_max_q  <= run_max_q;
+    end
+  end
+
+  // PRODUCT
+  logic  prod_valid_q;
+  logic  prod_error_q;
+  logic  prod_first_q;
+  logic  prod_last_q;
+  prod_t prod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_valid_q <= 1'b0;
+      prod_error_q <= 1'b0;
+      prod_first_q <= 1'b0;
+      prod_last_q  <= 1'b0;
+    end else if (preset_i) begin
+      prod_valid_q <= 1'b0;
+    end else if (advance) begin
+      prod_valid_q <= op_valid_q;
+      prod_error_q <= op_error_q;
+      prod_first_q <= op_first_q;
+      prod_last_q  <= op_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && op_valid_q) begin
+      prod_q <= op_coef_q * op_data_q;
+    end
+  end
+
+  // ACCUMULATE
+  // Error products carry at most ErrProdW significant bits, so they are
+  // cut to that width before the shift by 2^20.
+  acc_t acc_q;
+  acc_t acc_base;
+  acc_t term_error;
+  acc_t term_out;
+  logic acc_done_q;
+
+  assign acc_base   = prod_first_q ? '0 : acc_q;
+  assign term_error = acc_t'($signed(prod_q[ErrProdW-1:0])) <<< CoefFracW;
+  assign term_out   = acc_t'(prod_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_done_q <= 1'b0;
+    end else if (preset_i) begin
+      acc_done_q <= 1'b0;
+    end else if (advance) begin
+      acc_done_q <= prod_valid_q & prod_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && prod_valid_q) begin
+      acc_q <= prod_error_q ? acc_base + term_error : acc_base - term_out;
+    end
+  end
+
+  // CLAMP
+  // DUTY_MAX wins when the limits cross.
+  out_t  out_raw;
+  out_t  out_min;
+  out_t  out_max;
+  logic  over_max;
+  logic  under_min;
+  logic  limits_crossed;
+  duty_t duty_q;
+  logic  update_q;
+  logic  bank_q;
+  logic  sat_q;
+
+  assign out_raw = out_t'(acc_q >>> CoefFracW);
+  assign out_min = out_t'(clamp_min_q) <<< DutyShift;
+  assign out_max = out_t'(clamp_max_q) <<< DutyShift;
+  assign over_max = (out_raw > out_max);
+  assign under_min = (out_raw < out_min);
+  assign limits_crossed = (clamp_min_q > clamp_max_q);
+  assign fire = acc_done_q & advance & ~preset_i;
+
+  always_comb begin
+    if (over_max || limits_crossed) begin
+      out_clamped = hist_t'(out_max);
+    end else if (under_min) begin
+      out_clamped = hist_t'(out_min);
+    end else begin
+      out_clamped = hist_t'(out_raw);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      duty_q   <= '0;
+      update_q <= 1'b0;
+      bank_q   <= 1'b0;
+      sat_q    <= 1'b0;
+    end else begin
+      update_q <= fire;
+      if (preset_i) begin
+        duty_q <= preset_duty_i;
+        sat_q  <= 1'b0;
+      end else if (fire) begin
+        duty_q <= duty_t'(out_clamped >>> DutyShift);
+        bank_q <= clamp_bank_q;
+        sat_q  <= over_max | under_min;
+      end
+    end
+  end
+
+  // Strobe time and suspect reasons are of no use here.
+  logic unused_sample;
+  assign unused_sample = ^{vout_i.why, vout_i.ts};
+
+  assign duty_o   = duty_q;
+  assign update_o = update_q;
+  assign bank_o   = bank_q;
+  assign sat_o    = sat_q;
+
+  // ASSERTIONS
+  `AG_ASSERT_NEVER(PendOverrun_A, push && (pend_count_q == 2'(PendDepth)) && !start)
+  `AG_ASSERT_NEVER(StartWhileBusy_A, start && busy_q)
+  `AG_ASSERT(ClampedInRange_A, fire |-> (out_clamped >= 0))
+  `AG_ASSERT_KNOWN(DutyKnown_A, duty_o)
+  `AG_ASSERT_KNOWN(UpdateKnown_A, update_o)
+  `AG_COVER(BackToBack_C, start && acc_done_q)
+  `AG_COVER(SatHigh_C, fire && over_max)
+  `AG_COVER(SatLow_C, fire && under_min)
+
+endmodule

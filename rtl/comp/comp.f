@@ -1,0 +1,1 @@
+${AG_ROOT}/rtl/comp/ag_comp.sv
