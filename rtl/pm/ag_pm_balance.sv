@@ -48,7 +48,7 @@ module ag_pm_balance
 
   // 1/N in Q1.15 for N active phases
   function automatic logic [MeanRecipW-1:0] mean_recip(phase_cnt_t n);
-    unique case (n)
+    case (n)
       4'd1: return 16'd32768;
       4'd2: return 16'd16384;
       4'd3: return 16'd10923;

@@ -8,7 +8,7 @@ module ag_pm_recip #(
 );
 
   always_comb begin
-    unique case (n_i)
+    case (n_i)
       8'd0:   recip_o = 17'd0;
       8'd1:   recip_o = 17'd65536;
       8'd2:   recip_o = 17'd32768;

@@ -13,7 +13,7 @@ module ag_pm_recip #(
 );
 
   always_comb begin
-    unique case (n_i)
+    case (n_i)
       8'd0:   recip_o = 17'd0;
 """
 

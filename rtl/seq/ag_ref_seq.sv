@@ -191,7 +191,7 @@ module ag_ref_seq
       ramp_busy_d   = 1'b0;
       low_disable_d = 1'b1;
     end else begin
-      unique case (state_q)
+      case (state_q)
         // Pre-bias average
         SeqPrebias: begin
           if (vout_valid) begin
