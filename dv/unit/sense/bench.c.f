@@ -1,0 +1,1 @@
+${AG_ROOT}/dv/unit/sense/sense_model.c
