@@ -100,7 +100,7 @@ def verilator_build(bench, top, filelist, c_files, build, lock_table):
             objects.append(str(obj))
         cmd = ["verilator", "--binary", "--timing", "--assert", "-O2",
                "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-               "--x-initial", "unique", "-CFLAGS", "-O2",
+               "--x-initial", "unique", "-CFLAGS", os.environ.get("AG_VL_CFLAGS", "-O1"),
                "--Mdir", str(build / "obj"), "--top-module", top,
                "-f", str(filelist)] + objects + ["-LDFLAGS", "-lm"]
         if os.environ.get("AG_COVERAGE"):
