@@ -189,13 +189,20 @@ Notes on the table:
   faulting phase's own high side (``oc_cut_o`` from clock 3, gate low from
   clock 4 at most) needs no minimum on-time, since the pulse is past blanking.
   The escalation itself takes ``OC_ESCALATE`` switching cycles, which are not
-  part of the bound.
+  part of the bound. Because a single over-limit sample never trips OC, the
+  bound counted from the strobe of the first of the two over-limit samples is
+  longer by that phase's sample spacing: 8 clocks at the fastest strobe, so
+  21 clocks with reset values.
 * OV and UV: a verdict waits for the next sample, so P is the spacing to the
   next voltage strobe (8 nominal) or, when that strobe is missing, the voltage
   timeout (``SENSE_TIMEOUT``, 24 after reset), plus the front end's 2 clocks.
   The reset-value column assumes P = 8.
 * Sensor: the front end raises ``sensor_fault_i`` after its persistence count,
-  which is not part of the bound.
+  which is not part of the bound. Counted from the strobe of the sample that
+  completes the count, the front end adds its verdict latency (the next strobe
+  plus 2 clocks, 10 at 8-clock spacing) and 1 clock for the flag, so all gates
+  are off 22 clocks after that strobe with reset values. For a missing strobe
+  the verdict comes at the timeout plus 2 clocks instead.
 * Driver: the pin edge must meet setup at the end of clock 0. A first flop that
   goes metastable and settles low adds one clock to every column.
 
