@@ -1,0 +1,348 @@
+Formal proofs
+=============
+
+We prove the safety rules of the two units that turn the gates on and off: the
+gate guard with the whole DPWM around it, and the protection supervisor that
+owns the kill. These are the rules that simulation is most likely to miss,
+because a break needs a rare line-up of requests, kills, cuts and configuration
+changes. Every proof runs on the RTL as it is, at its full size (eight phases,
+8-bit guard timers, the 26-bit hiccup timer), so no reduced build is needed.
+
+The proofs use SymbiYosys with the SystemVerilog front end of Yosys. That front
+end takes immediate assertions and clocked ``assert property`` statements of a
+single expression, so every rule is written from small history registers (the
+pin value of the last cycle, runs of cycles with a pin on or off) and one
+Boolean expression. Each property file holds the same rules a second time as
+concurrent SVA with the project's assertion macros, and the simulator runs that
+form (see Simulation).
+
+Setup
+-----
+
+- The property modules are bound into the unit (``bind``), so they see its ports
+  and, for the proof lemmas, a few of its registers.
+- The first cycle of every trace has ``rst_ni`` low. From then on the reset is a
+  free input, so a reset may fall in any cycle of any sequence.
+- The asynchronous reset is modelled as acting in the cycle in which it is low.
+  A reset edge between clock edges is left to simulation (``dpwm_reset``).
+- Every other input is free in every cycle. The configuration records, the
+  requests, ``kill_i``, the cuts, low disable, the override command and every
+  fault input can change in any cycle, so a configuration held constant or
+  changed only at a commit is included.
+- Time is counted from the pins. A run counts the cycles up to and including
+  the previous one in which a pin or input was high, saturating at 255, and
+  starts at 0 out of reset like the guard itself.
+
+Each job is a ``.sby`` file in ``formal/`` with a ``prove`` and a ``cover``
+task. ``make formal`` runs all jobs into ``build/formal`` and fails if any task
+fails, is undecided or times out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Unit
+     - Property file
+     - Prove
+     - Cover
+   * - ``gate_guard``
+     - ``ag_gate_guard``
+     - ``ag_gate_guard_props.sv``
+     - k-induction, depth 4
+     - BMC, depth 24
+   * - ``dpwm``
+     - ``ag_dpwm``
+     - ``ag_dpwm_props.sv`` (with one guard property set per phase)
+     - k-induction, depth 4
+     - BMC, depth 24
+   * - ``prot``
+     - ``ag_prot``
+     - ``ag_prot_props.sv``
+     - k-induction, depth 6
+     - BMC, depth 16
+
+All tasks use the ``smtbmc`` engine with Bitwuzla. We tried ABC's PDR on the
+guard first. It was still unrolling at frame 134 after five minutes, because it
+has to learn how the pin runs relate to the guard timers bit by bit, so we give
+that relation as lemmas instead (see Lemmas).
+
+Gate guard
+----------
+
+The guard job checks one ``ag_gate_guard`` under any request. With the
+configuration of the cycle in which each decision is made, the pins obey:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``GateOverlap``
+     - The two gates are never on in the same cycle.
+   * - ``DeadLowToHigh``
+     - A high-side rise follows at least ``max(dead_lh, 1)`` cycles with the low
+       side off.
+   * - ``DeadHighToLow``
+     - A low-side rise follows at least ``max(dead_hl, 1)`` cycles with the high
+       side off.
+   * - ``MinOn``
+     - A high-side fall ends a pulse of at least ``max(min_on, 1)`` cycles. A
+       reset is the only exception.
+   * - ``MinOff``
+     - A high-side rise follows a gap of at least ``max(min_off, 1)`` cycles.
+   * - ``KillLowAtOnce``
+     - ``kill_i`` high in cycle k turns the low side off in cycle k + 1.
+   * - ``KillHighOnceMet``, ``CutHighOnceMet``
+     - A kill or cut in a cycle in which the pulse has met ``min_on`` turns the
+       high side off in the next cycle.
+   * - ``KillHighBound``, ``CutHighBound``
+     - After ``max(min_on, 1)`` cycles of kill or cut the high side is off.
+   * - ``NoHighRiseInKill``
+     - The high side never rises in the cycle after a kill or cut.
+   * - ``NoLowRiseInKill``, ``LowDisableDrops``
+     - The low side never rises after a kill or low disable, and low disable
+       turns it off in the next cycle.
+   * - ``BlankMatchesPins``
+     - ``blank_o`` is high exactly while the high side is on and its pulse,
+       this cycle included, is shorter than ``min_on``.
+   * - ``HighRiseOnRequest``
+     - The high side rises only on a lone high request with no kill or cut.
+   * - ``HighHeldForMinOn``
+     - A high side that is no longer wanted stays on only while its pulse is
+       shorter than ``min_on``.
+   * - ``LowOnRequest``
+     - The low side is on only when it is wanted, that is on a lone low
+       request, or on a lone high request under a cut, with no kill and no low
+       disable.
+
+Whole DPWM
+----------
+
+The DPWM job checks the pin rules of the table above, except the three that
+read the request, at the ports of ``ag_dpwm`` for each of the eight phases:
+``pwmh_o[p]``, ``pwml_o[p]`` and ``blank_o[p]`` against ``cfg_i``, ``kill_i``,
+``oc_cut_i[p]`` and ``low_disable_i``. Because the checks sit at the unit's own
+ports, they also cover the wiring of every guard. In addition, for each phase:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``GateMatchesPins``
+     - ``gate_o[p]`` equals ``pwmh_o[p]`` and ``pwml_o[p]``.
+   * - ``DisabledNoHighRise``
+     - The high side never rises in the cycle after the phase was disabled
+       (``run_i`` low or the phase not in ``active_i``).
+   * - ``DisabledLowOff``
+     - The low side is off in the cycle after the phase was disabled.
+   * - ``DisabledHighFalls``
+     - A disabled phase keeps its high side only until its pulse meets
+       ``min_on``.
+
+The carrier, the modulators and the override sequencer are part of the proof,
+not cut out, and the override command is free, so the rules hold for every
+request that they can make.
+
+Protection supervisor
+---------------------
+
+Detections are written from the fault class table of the protection document.
+The escalation run of each phase is modelled from its rules (a carrier start
+after a cycle without a cut ends the run, a cut start adds one, kill, enable low
+and a phase that is not carried clear it). A detection is new when ``kill_o`` is
+low, or when a ``clear_i`` releases the latch in the same clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``OcKills``, ``OvKills``, ``UvKills``, ``SensorKills``, ``DriverKills``
+     - A new detection of the class raises ``kill_o`` and ``fault_new_o`` in
+       the next clock. A detection while ``kill_o`` is already high needs no
+       action, so every class meets its bound of one clock from the unit's
+       input.
+   * - ``NewFaultHasCause``
+     - ``fault_new_o`` follows a new detection.
+   * - ``StickyFollowsRules``
+     - The sticky class bits are the old bits, cleared by ``clear_i``, with
+       every detection of the last clock added.
+   * - ``LatchHoldsKill``, ``LatchKept``
+     - A latched fault keeps ``kill_o`` high while enabled, and the latch stays
+       until ``clear_i``.
+   * - ``LatchByFault``, ``LatchWhenDue``
+     - The latch is set only with a new fault, and always when a class with its
+       latch bit set is newly detected, or when the retry count has reached
+       ``RETRIES`` with no clear and no power good that could forgive it.
+   * - ``HiccupWhenDue``
+     - A new fault that does not latch starts a hiccup and adds one retry.
+   * - ``HiccupLength``, ``HiccupNotEarly``
+     - A hiccup keeps ``kill_o`` for exactly ``max(1, HICCUP x 1024)`` clocks,
+       with the off time of the clock that started it, and is followed by a
+       ``restart_o`` pulse.
+   * - ``RestartNotKilled``, ``RestartAfterKill``
+     - ``restart_o`` is never high with ``kill_o``, and only follows a clock
+       with ``kill_o`` and ``enable_i`` high.
+   * - ``KillHasCause``, ``KillHasHolder``, ``HiccupKills``, ``NewFaultKills``
+     - ``kill_o`` rises only with a new fault or a held latch, is high only
+       while a hiccup or a latch holds it, and is high in every hiccup clock.
+   * - ``LatchedOrHiccup``
+     - The latch and a hiccup are never held together.
+   * - ``DisableDropsKill``, ``KillClearsCuts``
+     - Enable low clears ``kill_o``, ``restart_o`` and every cut in the next
+       clock, and ``kill_o`` clears every cut in the next clock.
+   * - ``CutFollowsRules``, ``EventAtCutStart``
+     - ``oc_cut_o[p]`` follows the cut start and end rules exactly, and
+       ``oc_event_o[p]`` marks every cut start.
+
+Lemmas
+------
+
+k-induction starts from any state, so a rule that depends on a long count
+needs a lemma that ties the count to the unit's own registers. The lemmas are
+assertions like any other and are proved with the rest.
+
+- ``TimerHighOn``, ``TimerHighOff`` and ``TimerLowOff`` tie the guard timers to
+  the pin runs. Out of reset the guard does not count the reset cycle, so the
+  off timers equal the pin run until that side has pulsed once, and the run plus
+  one after that.
+- ``KillWithinPulse`` and ``CutWithinPulse`` state that a high side on during a
+  kill or cut has been on for the whole of it.
+- ``RunMatches`` ties each phase's escalation run to the model, and
+  ``TimerMatches`` ties the hiccup timer to the clocks left in the hiccup.
+
+Covers
+------
+
+The covers show that the proofs are not vacuous. Every one is reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Cover
+     - Reached at step
+   * - ``gate_guard``
+     - ``CutToLow``: low side on under a cut of a high request
+     - 3
+   * - ``gate_guard``
+     - ``DeadThenHigh``: a high rise exactly ``dead_lh`` = 2 after the low side
+     - 6
+   * - ``gate_guard``
+     - ``KillDuringPulse``: a kill ends a pulse at ``min_on`` = 3
+     - 6
+   * - ``dpwm``
+     - ``OverridePulse``: a high-side rise under an override
+     - 4
+   * - ``dpwm``
+     - ``ModulatorPulse``: a pulse of 3 cycles or more with no override seen
+     - 10
+   * - ``prot``
+     - ``EscalatedKill``: OC escalation of 3 raises the kill
+     - 3
+   * - ``prot``
+     - ``HiccupRestart``: a hiccup of one clock ends in a restart
+     - 4
+   * - ``prot``
+     - ``RetriesLatch``: a fault latches on the retry count alone
+     - 7
+
+Results
+-------
+
+Run with Yosys 0.69, SBY 0.68 and Bitwuzla 0.8.2 on one machine of the team.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Time
+   * - ``gate_guard`` prove
+     - Every property proved
+     - under 1 s
+   * - ``gate_guard`` cover
+     - 3 of 3 reached
+     - under 1 s
+   * - ``dpwm`` prove
+     - Every property proved, all eight phases
+     - 5 to 6 s
+   * - ``dpwm`` cover
+     - 2 of 2 reached
+     - 9 to 10 s
+   * - ``prot`` prove
+     - ``LatchedOrHiccup`` fails at step 5, see below
+     - 2 s
+   * - ``prot`` cover
+     - 3 of 3 reached
+     - 1 to 2 s
+   * - ``make formal``
+     - Fails on ``prot``
+     - 15 s
+
+With ``LatchedOrHiccup`` removed from the ``prot`` job (``chformal -remove`` of
+that one assertion after ``prep``), every other protection property is proved
+by k-induction at depth 6 in 2 s.
+
+The counterexample of ``LatchedOrHiccup`` is a sensor fault that latches,
+``enable_i`` low for one clock, and ``enable_i`` high again in a clock with a
+driver fault, whose class hiccups. ``kill_o`` is low in that clock, so the
+driver fault counts as new. The unit then holds the latch and a hiccup
+together, pulses ``fault_new_o`` and raises the retry count. The kill itself
+stays high, but ``FAULT_STATUS`` shows a hiccup in progress under a latched
+fault, and the unit's own ``LatchedAndHiccup`` assertion fails. The protection
+document's rules allow this reading, while its status description and the
+assertion do not, so the design or the document must change.
+``props_relatch`` repeats the case in simulation and is listed as a known
+issue until then.
+
+To check that the properties can fail, we applied 18 one-line faults to copies
+of the three units (a dropped interlock, a swapped dead time, a cut wired to
+the wrong phase, a kill without the hiccup, a hiccup one clock short and the
+like), with ``LatchedOrHiccup`` removed for the protection faults. Each one
+failed a proof. The hiccup that is one clock short is left
+undecided rather than failed, because its counterexample lies more than 1,024
+clocks deep, and an undecided proof fails the target as well.
+
+Simulation
+----------
+
+The concurrent form of every property runs in the simulator and in Verilator
+from the ``dv/unit/props`` bench, with the three property files bound into
+every guard, the DPWM and the protection supervisor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Result
+   * - ``props_dpwm``
+     - 60,000 clocks of random duty, active masks, ``run_i``, kills, cuts, low
+       disables, override loads and aborts, timing fields from 0 to their
+       maximum, and resets between clock edges
+     - Pass
+   * - ``props_prot``
+     - 120,000 clocks of random faults of every class, enable, clear, power
+       good and configuration, with hiccups of one and 1,024 clocks
+     - Pass
+   * - ``props_relatch``
+     - The ``LatchedOrHiccup`` counterexample
+     - Fails until the case above is resolved
+
+Not proved
+----------
+
+- The carrier timing, the on-time and dither, the override sequence and the
+  return to the carrier are not proved. The pin rules hold whatever they
+  request, and the DPWM unit bench checks their timing against its model.
+- The 65,536-clock forgiveness of the retry count, the first fault with its
+  channel, and the OC and driver phase masks are not proved. The proofs only
+  use the retry rule in clocks with power good low, where no forgiveness can
+  happen. The protection unit bench covers these.
+- The kill bounds through the sense front end, the driver fault synchronizer
+  and the DPWM together are not proved. The proofs cover the one-clock step
+  inside the supervisor and the guard's bound, and the top-level fault tests
+  measure the whole chain.
+- A reset edge between clock edges is not modelled, as noted in Setup.
