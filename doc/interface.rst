@@ -1,0 +1,718 @@
+Argentite-PWM interface
+=======================
+
+Argentite-PWM has one clock, ``clk_i`` (333.33 MHz, 3.0 ns), and one DPWM tick is
+one clock. Every sample port is qualified by a one-clock strobe that is an enable
+in ``clk_i``. The only asynchronous inputs are ``rst_ni`` and ``drv_fault_i``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Core clock, rising edge.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low. Release is synchronized inside.
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 control, sampled at the rising edge. See Register access.
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - Byte address. Bits 1:0 are ignored.
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - Write data.
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - Byte strobes, honoured on read-write registers.
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - Ignored. Every access is allowed whatever its protection type.
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - Read data, from a register. Zero outside the access cycle of a read and
+       on an error.
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - Low only while the internal reset is held, high otherwise (no wait
+       states).
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - Error response in the access cycle, see Register access. Low at all
+       other times.
+   * - ``vout_code_i``, ``vout_stb_i``
+     - in
+     - 12, 1
+     - Output voltage sample, unsigned, 0.5 mV per LSB. Nominal strobe every 8 clocks.
+   * - ``iph_code_i[k]``, ``iph_stb_i[k]``
+     - in
+     - 8 x 10, 8
+     - Phase current samples. Current is (code - 427) x 93.75 mA. Each phase has its
+       own strobe, at most one every 8 clocks, not aligned to the others.
+   * - ``vin_code_i``, ``vin_stb_i``
+     - in
+     - 12, 1
+     - Input voltage sample, 4 mV per LSB.
+   * - ``pwmh_o[k]``, ``pwml_o[k]``
+     - out
+     - 8, 8
+     - High- and low-side gate commands, registered.
+   * - ``drv_fault_i[k]``
+     - in
+     - 8
+     - Gate-driver fault, asynchronous, synchronized by two flops.
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, level, high while any ``IRQ_STATUS`` bit is set whose
+       ``IRQ_ENABLE`` bit is set. It changes at the same clock edge as those
+       registers.
+
+Numeric formats
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - Output voltage and reference
+     - Unsigned code, 0.5 mV per LSB (12 bits)
+   * - Phase current
+     - Signed, 93.75 mA per LSB, code minus 427 (11 bits)
+   * - Summed current
+     - Signed, 93.75 mA per LSB (15 bits)
+   * - Input voltage
+     - Unsigned code, 4 mV per LSB (12 bits)
+   * - Duty
+     - Unsigned Q0.16 fraction of the period
+   * - On-time
+     - Ticks with 4 fraction bits (14 bits)
+   * - Compensator coefficient
+     - Signed 24 bits, see Compensator arithmetic
+   * - Timestamps
+     - Free-running 16-bit clock count
+
+Compensator arithmetic
+----------------------
+
+The compensator runs once per control period of R valid voltage samples, where
+R is ``2^COMP_CFG.RATE``. The average is ``v_avg = (sum of R valid codes) >> RATE``
+and the error is ``e[n] = vref - v_avg`` (signed, 0.5 mV per LSB), where ``vref``
+is the integer part of the reference at the update. Suspect samples are not
+counted. With the output history ``u`` held as signed Q2.22 duty::
+
+    acc  = sum(i=0..3) b_i * e[n-i] * 2^20  -  sum(i=1..3) a_i * u[n-i]
+    u[n] = clamp(acc >>> 20, DUTY_MIN * 2^6, DUTY_MAX * 2^6)
+    duty = u[n] >> 6
+
+``>>>`` is an arithmetic shift (floor). The clamped value enters the history,
+which is the anti-windup. A preset loads ``u[n-1..n-3]`` with the preset duty
+times 2^6 and clears the error history. The bank is taken from the committed
+``COMP_CFG.BANK`` at the start of each update, so a swap falls between two
+updates and keeps the history.
+
+Register access
+---------------
+
+The register file is an APB4 slave with 32-bit data and no wait states. Every
+transfer takes a setup cycle and one access cycle, and the next transfer can
+start in the clock after the access cycle with no idle cycle between them.
+We number clock edges from the rising edge that ends the access cycle, edge 0.
+
+- A write takes effect at edge 0. A read whose setup cycle follows edge 0 (a
+  back-to-back read) already returns the new value.
+- A read returns the register contents of the clock before the access cycle,
+  as they stand just before the edge that ends the setup cycle. A change made
+  at that edge is seen by the next read.
+- ``PADDR[1:0]`` and ``PPROT`` are ignored. Every register is one 32-bit word.
+- Fields that are not listed read as zero, and writes to them are ignored.
+- ``PSTRB`` selects the bytes that a write changes on every read-write,
+  shadow, coefficient and W1C register. A write with ``PSTRB`` = 0 changes
+  nothing and answers without error. A command bit (``COMMIT``,
+  ``FAULT_CLEAR``) acts only when its byte strobe is set.
+- The write-only register ``FAULT_CLEAR`` reads as zero without an error.
+
+A transfer answers with ``PSLVERR`` high in its access cycle in the cases
+below. The transfer has no effect and ``PRDATA`` is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Direction
+   * - Address not in the map, or in a reserved range
+     - read and write
+   * - Read-only register (``ID``, ``STATUS``, ``FAULT_STATUS``,
+       ``FAULT_FIRST``, ``VREF_NOW``, ``TELEM_*``), with any strobes
+     - write
+   * - Coefficient of a bank in use while ``CTRL.ENABLE`` is 1, with any
+       strobes (see Coefficient banks)
+     - write
+
+Register map
+------------
+
+The access types are:
+
+- RO: read only.
+- RW: read and write, acts at once.
+- RW, shadow: read and write. Reads return the shadow, and the units see the
+  copy taken at the last commit.
+- W1C: a one written to a bit clears it.
+- WO: write only, reads as zero.
+- CMD: a written one starts an action, and reads return a status bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields (reset value)
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x41475057
+     - [31:0] "AGPW"
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x00000000
+     - [0] ENABLE (0). The block starts and runs while it is 1.
+   * - 0x008
+     - ``COMMIT``
+     - CMD
+     - 0x00000000
+     - [0] write 1 requests a commit, reads PENDING (0). Writing 0 does nothing.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x00FF0800
+     - [0] RUN, [1] PGOOD, [2] COMMIT_PENDING, [3] SOFT_START, [4] RAMP_BUSY,
+       [5] KILL, [6] LATCHED, [7] EVENT_OPEN, [11:8] N_ACTIVE, [23:16] ACTIVE
+       mask, [25:24] MODE (committed), [26] BANK used by the compensator
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x00000000
+     - [0] FAULT, [1] PGOOD rose, [2] COMMIT applied, [3] RAMP done
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x00000000
+     - [3:0] one enable per ``IRQ_STATUS`` bit (0)
+   * - 0x018
+     - ``FAULT_STATUS``
+     - RO
+     - 0x00000000
+     - [4:0] sticky per class (OC, OV, UV, SENSOR, DRIVER), [15:8] OC phases,
+       [23:16] driver phases, [24] LATCHED, [25] HICCUP, [31:28] retry count
+   * - 0x01C
+     - ``FAULT_FIRST``
+     - RO
+     - 0x00000000
+     - [0] VALID, [6:4] class, [11:8] phase or channel (8 Vout, 9 Vin)
+   * - 0x020
+     - ``FAULT_CLEAR``
+     - WO
+     - 0x00000000
+     - [0] write 1 clears the sticky status and a latched fault
+   * - 0x024
+     - ``VREF_TARGET``
+     - RW
+     - 0x000003E8
+     - [10:0] target in mV (1000). A write may start a ramp (see Commands).
+   * - 0x028
+     - ``VREF_SLEW``
+     - RW
+     - 0x000003E8
+     - [15:0] ramp slew in uV/us (1000)
+   * - 0x02C
+     - ``VREF_NOW``
+     - RO
+     - 0x00000000
+     - [11:0] present reference code
+   * - 0x030
+     - ``TELEM_V``
+     - RO
+     - 0x00000000
+     - [11:0] last valid Vout code, [27:16] last valid Vin code
+   * - 0x034
+     - ``TELEM_I``
+     - RO
+     - 0x00000000
+     - [30:0] last summed current, sign-extended from 15 bits, [31] its valid
+       bit
+   * - 0x038
+     - ``TELEM_DUTY``
+     - RO
+     - 0x00000000
+     - [15:0] compensator duty
+   * - 0x03C
+     - reserved
+     -
+     -
+     -
+   * - 0x040
+     - ``MODE``
+     - RW, shadow
+     - 0x00000000
+     - [1:0] 0 LINEAR, 1 LINEAR_SHED, 2 TOB, 3 TOB_ADAPTIVE (0)
+   * - 0x044
+     - ``PHASES``
+     - RW, shadow
+     - 0x00000108
+     - [3:0] COUNT 1..8 (8), [11:8] MIN for shedding (1)
+   * - 0x048
+     - ``PLANT_L``
+     - RW, shadow
+     - 0x00000078
+     - [15:0] per-phase inductance in nH (120)
+   * - 0x04C
+     - ``PLANT_C``
+     - RW, shadow
+     - 0x000003E8
+     - [15:0] output capacitance in uF (1000)
+   * - 0x050
+     - ``PLANT_ESR``
+     - RW, shadow
+     - 0x0000012C
+     - [15:0] ESR in uOhm (300)
+   * - 0x054
+     - ``PLANT_VIN``
+     - RW, shadow
+     - 0x00002EE0
+     - [15:0] nominal input voltage in mV (12000)
+   * - 0x058
+     - ``DPWM_PERIOD``
+     - RW, shadow
+     - 0x0000014D
+     - [9:0] switching period in ticks, 167..667 (333)
+   * - 0x05C
+     - ``DPWM_DEAD``
+     - RW, shadow
+     - 0x00000404
+     - [5:0] high-to-low dead time (4), [13:8] low-to-high dead time (4), ticks
+   * - 0x060
+     - ``DPWM_MINTIME``
+     - RW, shadow
+     - 0x00010A0A
+     - [7:0] minimum on-time (10), [15:8] minimum off-time (10), [16] DITHER (1)
+   * - 0x064
+     - ``COMP_CFG``
+     - RW, shadow
+     - 0x00000002
+     - [2:0] RATE, R = 2^RATE, 0..4 (2), [8] BANK (0)
+   * - 0x068
+     - ``COMP_DUTY_LIM``
+     - RW, shadow
+     - 0x80000000
+     - [15:0] DUTY_MIN (0), [31:16] DUTY_MAX (0x8000)
+   * - 0x06C
+     - ``PM_ROTATE``
+     - RW, shadow
+     - 0x00000000
+     - [15:0] cycles between rotations, 0 off (0)
+   * - 0x070
+     - ``PM_BALANCE``
+     - RW, shadow
+     - 0x02000006
+     - [3:0] integrator shift (6), [26:16] trim limit in duty LSB (0x200)
+   * - 0x074
+     - ``PM_SHED_THRESH``
+     - RW, shadow
+     - 0x005500D5
+     - [14:0] ADD current per active phase (213), [30:16] SHED (85), current LSB
+   * - 0x078
+     - ``PM_DWELL``
+     - RW, shadow
+     - 0x00400004
+     - [11:0] add dwell (4), [27:16] shed dwell (64), switching cycles
+   * - 0x07C
+     - ``PM_HANDOVER``
+     - RW, shadow
+     - 0x00100020
+     - [7:0] ramp-down cycles (32), [23:16] zero band in current LSB (16)
+   * - 0x080
+     - ``SEQ_SS_SLEW``
+     - RW, shadow
+     - 0x000003E8
+     - [15:0] soft-start slew in uV/us (1000)
+   * - 0x084
+     - ``PROT_OC``
+     - RW, shadow
+     - 0x0008038B
+     - [9:0] OC limit code (907), [23:16] escalation run in cycles (8)
+   * - 0x088
+     - ``PROT_OVUV``
+     - RW, shadow
+     - 0x06400960
+     - [11:0] OV code (2400), [27:16] UV code (1600)
+   * - 0x08C
+     - ``PROT_RESP``
+     - RW, shadow
+     - 0x00000300
+     - [4:0] latch per class, 1 latch, 0 hiccup (0), [11:8] hiccup retries (3)
+   * - 0x090
+     - ``PROT_HICCUP``
+     - RW, shadow
+     - 0x00000064
+     - [15:0] hiccup off time in units of 1024 clocks (100)
+   * - 0x094
+     - ``SENSE_V_RANGE``
+     - RW, shadow
+     - 0x0FA00000
+     - [11:0] LO (0), [27:16] HI (4000)
+   * - 0x098
+     - ``SENSE_I_RANGE``
+     - RW, shadow
+     - 0x03FE0001
+     - [9:0] LO (1), [25:16] HI (1022)
+   * - 0x09C
+     - ``SENSE_VIN_RANGE``
+     - RW, shadow
+     - 0x0FA000FA
+     - [11:0] LO (250), [27:16] HI (4000)
+   * - 0x0A0
+     - ``SENSE_STUCK``
+     - RW, shadow
+     - 0x08000800
+     - [15:0] voltage (2048), [31:16] current (2048), samples, 0 off
+   * - 0x0A4
+     - ``SENSE_STUCK_VIN``
+     - RW, shadow
+     - 0x00000000
+     - [15:0] input voltage, samples, 0 off (0)
+   * - 0x0A8
+     - ``SENSE_TIMEOUT``
+     - RW, shadow
+     - 0x02002018
+     - [7:0] voltage (24), [15:8] current (32), [25:16] input voltage (512), clocks
+   * - 0x0AC
+     - ``SENSE_HAMPEL_V``
+     - RW, shadow
+     - 0x00080430
+     - [7:0] k in Q4.4 (48), [15:8] MAD floor (4), [23:16] confirm tolerance (8)
+   * - 0x0B0
+     - ``SENSE_HAMPEL_I``
+     - RW, shadow
+     - 0x00100430
+     - [7:0] k (48), [15:8] floor (4), [23:16] tolerance (16)
+   * - 0x0B4
+     - ``SENSE_HAMPEL_VIN``
+     - RW, shadow
+     - 0x00080430
+     - [7:0] k (48), [15:8] floor (4), [23:16] tolerance (8)
+   * - 0x0B8
+     - ``SENSE_PERSIST``
+     - RW, shadow
+     - 0x00101010
+     - [7:0] voltage (16), [15:8] current (16), [23:16] input voltage (16), samples
+   * - 0x0BC
+     - ``SENSE_ISUM_AGE``
+     - RW, shadow
+     - 0x00000018
+     - [7:0] maximum age of a phase sample in the sum, clocks (24)
+   * - 0x0C0 to 0x0FC
+     - reserved
+     -
+     -
+     - Transient detector, solver and estimator
+   * - 0x100 to 0x118
+     - ``COEF0_B0`` .. ``COEF0_A3``
+     - RW
+     - see below
+     - [23:0] bank 0 coefficients b0, b1, b2, b3, a1, a2, a3, sign-extended on read
+   * - 0x11C
+     - reserved
+     -
+     -
+     -
+   * - 0x120 to 0x138
+     - ``COEF1_B0`` .. ``COEF1_A3``
+     - RW
+     - 0x00000000
+     - [23:0] bank 1 coefficients
+   * - 0x13C to 0x1FC
+     - reserved
+     -
+     -
+     -
+   * - 0x200 to 0xFFC
+     - reserved
+     -
+     -
+     - Event log and capture
+
+The reset values of ``STATUS``, ``FAULT_*``, ``VREF_NOW`` and ``TELEM_*`` are
+what the block reports after a reset while it is disabled and sees no sample.
+While the converter is stopped, ``STATUS.ACTIVE`` and ``STATUS.N_ACTIVE`` show
+the committed phase window (Phase manager, Reset and run low), which is
+phases 0 to 7 after reset.
+
+Values outside the ranges given above are stored as written. The units that
+use them clamp or refuse them as their own sections state, and software must
+keep to the ranges.
+
+Bank 0 resets to the coefficients designed for the default plant (8 phases of
+120 nH, 1 MHz, 12 V to 1.0 V, R = 4), read back sign-extended:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Reset
+   * - ``COEF0_B0``
+     - 0x00001BAA
+   * - ``COEF0_B1``
+     - 0xFFFFE54A
+   * - ``COEF0_B2``
+     - 0xFFFFE458
+   * - ``COEF0_B3``
+     - 0x00001AB8
+   * - ``COEF0_A1``
+     - 0xFFE7FCEC
+   * - ``COEF0_A2``
+     - 0x00056E42
+   * - ``COEF0_A3``
+     - 0x000294D2
+
+The C header ``sw/ag_regs.h`` carries the same offsets, field masks and shifts
+and reset values, and a test reads every register against it.
+
+Shadow registers and commit
+---------------------------
+
+Software writes the shadow registers (``MODE`` to ``SENSE_ISUM_AGE``) and then
+writes 1 to ``COMMIT`` bit 0. The units keep working from the configuration of
+the last commit until the commit is applied. The apply copies every shadow
+register into the configuration in use at one clock edge, so the units never
+see a mix of old and new values.
+
+A request sets PENDING (``COMMIT`` bit 0 and ``STATUS.COMMIT_PENDING``) at the
+edge that completes the ``COMMIT`` write. From then on, the commit is applied
+at the first rising edge that ends a clock in which:
+
+- ``CTRL.ENABLE`` is 1, ``wrap_i`` is high (the master carrier restarts) and no
+  transient event is open (``event_open_i`` low), or
+- ``CTRL.ENABLE`` is 0. The commit is then applied one clock after the write,
+  at edge 1, and a read of ``COMMIT`` straight behind the write still returns 1.
+
+At the apply edge PENDING clears, ``IRQ_STATUS.COMMIT`` is set and the new
+configuration reaches the units. ``commit_o`` is high for the one clock that
+follows the apply edge, which is the first clock with the new configuration.
+With the carrier running, that is the clock after the ``wrap_i`` pulse. A wrap
+inside a transient event is skipped, and the commit waits for the next wrap
+with no event open.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Shadow write that completes before the apply edge, while a commit is
+       pending
+     - Taken by that apply, with no new ``COMMIT`` write.
+   * - Shadow write that completes at the apply edge
+     - The apply takes the shadow as it was before that edge. The write stays
+       in the shadow and is committed by the next ``COMMIT``. PENDING is 0
+       after the edge.
+   * - ``COMMIT`` write while a commit is pending
+     - Merges with it. One apply, one ``commit_o`` pulse.
+   * - ``COMMIT`` write that completes at the apply edge
+     - Served by that apply, because every shadow write before it is in the
+       copy. PENDING is 0 after the edge and no second apply follows.
+   * - ``CTRL.ENABLE`` written 0 while a commit is pending
+     - The commit is applied one edge after the ``CTRL`` write.
+   * - ``CTRL`` write at the apply edge
+     - The value of ``CTRL.ENABLE`` before the edge decides the apply.
+   * - Coefficient write to a bank in use while ``CTRL.ENABLE`` is 1
+     - ``PSLVERR``, no effect.
+   * - Coefficient write to the other bank in the clock of an apply that selects
+       it
+     - The write lands. The lock is judged on the banks in use in the access
+       cycle, and the compensator reads the bank only from its next update.
+   * - ``IRQ_STATUS`` write that clears a bit in the clock its event recurs
+     - The event wins and the bit stays set. Other bits clear as written.
+   * - ``FAULT_CLEAR`` and a new fault in the same clock
+     - ``fault_clear_o`` is high in the clock after the write edge. A fault
+       detected in that clock is recorded after the clear (Protection
+       supervisor, Status), so it stays sticky, becomes the first fault and
+       sets ``IRQ_STATUS.FAULT``.
+   * - ``VREF_TARGET`` write during a ramp or a soft start
+     - ``vref_go_o`` pulses and the reference sequencer retargets from where
+       the reference stands (Reference sequencer, Ramps).
+   * - A read of a register that changes at the edge ending the setup cycle
+     - The read returns the value before the change.
+
+Coefficient banks
+-----------------
+
+The coefficient registers are not shadowed. A write changes the bank at once,
+and ``COMP_CFG.BANK`` (a shadow field) chooses the bank that the compensator
+uses. While ``CTRL.ENABLE`` is 1, a bank is in use if it is the committed
+``COMP_CFG.BANK`` or the bank of the compensator's last update
+(``STATUS.BANK``). Both banks are in use between a commit that swaps the bank
+and the compensator's first update on the new one. A write to a bank in use
+answers ``PSLVERR`` and changes nothing. The bank that is not in use can always
+be written, and both banks can be written while ``CTRL.ENABLE`` is 0. Reads are
+never refused.
+
+The usual swap is therefore: write the idle bank, set ``COMP_CFG.BANK`` to it,
+commit, and wait until ``STATUS.BANK`` shows it before rewriting the old bank.
+
+Commands
+--------
+
+- ``FAULT_CLEAR``: a write with bit 0 set and ``PSTRB[0]`` high gives a
+  one-clock ``fault_clear_o`` pulse in the clock after the write edge.
+- ``VREF_TARGET``: the value is kept in every case. A write while
+  ``STATUS.RUN`` or ``STATUS.SOFT_START`` is 1 that sets ``PSTRB[0]`` or
+  ``PSTRB[1]`` (a byte of the field) also gives a one-clock ``vref_go_o`` pulse
+  in the clock after the write edge, together with the new ``vref_target_o``.
+  A write at any other time only stores the target, which the next soft start
+  reads.
+- ``VREF_SLEW`` and ``CTRL.ENABLE`` act directly. The outputs change at the
+  write edge.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits are set by events whatever ``IRQ_ENABLE`` holds, at the
+edge that ends the clock of the event:
+
+- FAULT on every ``fault_new_i`` pulse from the protection supervisor,
+- PGOOD when power good rises,
+- COMMIT at every apply,
+- RAMP on every ``ramp_done_i`` pulse from the reference sequencer.
+
+Writing 1 clears a bit, and a set in the same clock wins. ``irq_o`` is high
+while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, with no delay
+of its own.
+
+Register file signals
+---------------------
+
+The register file drives the units inside the block. Every output comes
+straight from a flop, except ``irq_o``, which is gated from the ``IRQ_STATUS``
+and ``IRQ_ENABLE`` flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Timing
+   * - ``enable_o``
+     - ``CTRL.ENABLE``, from the write edge.
+   * - ``cfg_*_o``, committed records
+     - Change only at an apply edge, all together.
+   * - ``commit_o``
+     - One clock, the first clock with the new records.
+   * - ``coef_o``
+     - Both banks, from the write edge.
+   * - ``vref_target_o``, ``vref_slew_o``
+     - ``VREF_TARGET`` and ``VREF_SLEW``, from the write edge.
+   * - ``vref_go_o``, ``fault_clear_o``
+     - One clock, the clock after the write edge.
+   * - ``wrap_i``, ``event_open_i``
+     - Sampled at every edge for the apply.
+   * - Status inputs
+     - Read through ``STATUS``, ``FAULT_*``, ``VREF_NOW`` and ``TELEM_DUTY``
+       as they stand. ``TELEM_V`` keeps the last sample with ``ok`` high, and
+       ``TELEM_I`` keeps the last summed-current beat with its ``ok`` bit.
+
+Reset
+-----
+
+The block has one reset. ``rst_ni`` low puts every register, the shadow and
+committed configuration, PENDING, ``IRQ_STATUS`` and the command pulses to
+their reset values at once, whatever the bus is doing. The internal reset ends
+at the second rising edge after ``rst_ni`` rises, and ``PREADY`` is low until
+then.
+
+- A transfer in progress when ``rst_ni`` falls is not completed in reset. If
+  the requester drops ``PSEL``, nothing was written. If it holds the transfer,
+  the transfer completes in the first clock after the internal reset ends,
+  against the reset state: a write then takes effect and a read returns reset
+  values.
+- An access whose setup cycle is the clock in which ``rst_ni`` rises waits one
+  clock with ``PREADY`` low in its access phase and then completes normally. An
+  access that starts one clock later has no wait.
+- After reset the block is disabled and PENDING is 0, and the configuration in
+  use equals the shadow reset values, so no commit is needed before the first
+  enable.
+
+Register file tests
+-------------------
+
+The register tests run on the whole top with idle sample ports
+(``dv/tests/apb``). The testbench takes the offsets, field masks and reset
+values from ``sw/ag_regs.h`` through a small C file, so the header is checked
+against the RTL in every run. Where a test needs another unit's output at a
+chosen clock (a wrap, an open event, a status field), it forces the register
+file's own input and leaves the unit alone. Expected values come from the
+header and from this section, never from the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``apb_reset_values``
+     - Every register against its header reset value, and the committed records
+   * - ``apb_rw_masks``
+     - Walking ones, all ones and zeros, and all 16 strobe patterns on every
+       read-write register
+   * - ``apb_ro_writes``
+     - ``PSLVERR`` and no effect for writes to read-only registers, zero reads
+       of ``FAULT_CLEAR``
+   * - ``apb_unmapped``
+     - Every unmapped word, read and write, and the ignored ``PADDR[1:0]``
+   * - ``apb_back_to_back``
+     - 3000 random transfers with and without idle cycles against a model
+   * - ``apb_commit_disabled``
+     - Apply at edge 1, the read of ``COMMIT`` straight behind the request,
+       strobes of a request
+   * - ``apb_commit_forced``
+     - Apply at a forced wrap, a wrap inside an event, merged requests, shadow
+       writes while pending, a shadow write and a request at the apply edge,
+       ``CTRL.ENABLE`` cleared while pending
+   * - ``apb_commit_wrap``
+     - Apply at a wrap of the running carrier
+   * - ``apb_coef_lock``
+     - The bank lock through a bank swap, sign extension of coefficients
+   * - ``apb_commands``
+     - ``fault_clear_o`` and ``vref_go_o`` timing and strobes, direct registers
+   * - ``apb_status_fields``
+     - Field positions of every read-only register, telemetry capture
+   * - ``apb_irq``
+     - Every source, W1C with strobes, enables, an event against its own clear
+   * - ``apb_reset_mid``
+     - Reset in a setup cycle and in an access cycle, transfers held through
+       the reset
+   * - ``apb_first_access``
+     - An access whose setup is the clock in which ``rst_ni`` rises, and one a
+       clock later

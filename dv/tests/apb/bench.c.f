@@ -1,0 +1,1 @@
+${AG_ROOT}/dv/tests/apb/apb_header.c

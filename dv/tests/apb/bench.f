@@ -1,0 +1,4 @@
+// top: tb_apb
+-f ${AG_ROOT}/rtl/ag_top.f
++incdir+${AG_ROOT}/dv/tests/apb
+${AG_ROOT}/dv/tests/apb/tb_apb.sv
