@@ -130,6 +130,21 @@ times 2^6 and clears the error history. The bank is taken from the committed
 ``COMP_CFG.BANK`` at the start of each update, so a swap falls between two
 updates and keeps the history.
 
+The following rules settle the cases that the formula leaves open:
+
+- ``vref``, the bank and the duty limits are taken in the clock of the beat
+  that closes the control period. The coefficients are read while the
+  products are formed, so software must never write the bank in use.
+- When ``DUTY_MIN`` is above ``DUTY_MAX`` the output is ``DUTY_MAX``, because
+  the upper limit is applied last.
+- A change of ``RATE`` discards the partial average and starts a fresh one.
+  ``RATE`` values above 4 act as 4.
+- A preset also discards the partial average and cancels an update that has
+  not yet been issued. It sets the duty output directly without an update
+  pulse, since the phase manager reads the duty level.
+- While the converter is stopped the partial average is cleared. An update
+  whose closing beat was already taken still completes.
+
 Register access
 ---------------
 

@@ -21,7 +21,10 @@ void model_comp_init(model_comp_t *comp) {
 
 void model_comp_config(model_comp_t *comp, int rate_log2, uint32_t duty_min,
                        uint32_t duty_max) {
-  comp->rate_log2 = rate_log2 > MODEL_COMP_RATE_MAX ? MODEL_COMP_RATE_MAX : rate_log2;
+  int rate = rate_log2 > MODEL_COMP_RATE_MAX ? MODEL_COMP_RATE_MAX : rate_log2;
+  /* a new rate starts a fresh average */
+  if (rate != comp->rate_log2) model_comp_flush(comp);
+  comp->rate_log2 = rate;
   comp->duty_min = duty_min & 0xFFFFu;
   comp->duty_max = duty_max & 0xFFFFu;
 }
@@ -70,10 +73,12 @@ uint32_t model_comp_update(model_comp_t *comp, uint32_t v_avg, uint32_t vref,
   /* clamp, then into the history */
   out = floor_shift(acc, MODEL_COMP_AFRAC);
   comp->saturated = 0;
+  /* the upper limit is applied last, so it wins when the limits cross */
   if (out < lo) {
     out = lo;
     comp->saturated = 1;
-  } else if (out > hi) {
+  }
+  if (out > hi) {
     out = hi;
     comp->saturated = 1;
   }
