@@ -55,6 +55,9 @@ def bench_files(bench, build):
     if not match:
         raise ValueError(f"{sv_list}: first line must name the top")
     top = match.group(1)
+    lines = sv_list.read_text().splitlines()
+    dut_match = re.match(r"//\s*dut:\s*(\S+)", lines[1]) if len(lines) > 1 else None
+    dut = dut_match.group(1) if dut_match else None
     build.mkdir(parents=True, exist_ok=True)
     expanded = build / "bench.f"
     text = expand(sv_list.read_text())
@@ -68,7 +71,7 @@ def bench_files(bench, build):
             line = line.split("#", 1)[0].strip()
             if line:
                 c_files.append(expand(line))
-    return top, expanded, c_files
+    return top, dut, expanded, c_files
 
 
 def seed_of(args):
@@ -127,7 +130,7 @@ def run_one(test, options, lock_table):
             passed = proc.returncode == 0 and f"PASS {name}" in output
         else:
             build = options.build / options.sim / bench.replace("/", "_")
-            top, filelist, c_files = bench_files(bench, build)
+            top, dut, filelist, c_files = bench_files(bench, build)
             args = test["args"]
             if options.seed is not None:
                 args = [a for a in args if not a.startswith("+SEED=")]
@@ -151,7 +154,12 @@ def run_one(test, options, lock_table):
                     raise RuntimeError("AG_SIM_CMD is not set (see tools/)")
                 cmd = shlex.split(template.format(
                     filelist=filelist, top=top, seed=seed))
-                cmd += c_files + args
+                cmd += c_files
+                # Random start state of the unit under test, where the bench names it
+                random_start = os.environ.get("AG_SIM_RANDOM")
+                if random_start and dut:
+                    cmd += shlex.split(random_start.format(seed=seed, dut=dut))
+                cmd += args
                 run_dir = build / f"run_{name}"
                 run_dir.mkdir(exist_ok=True)
                 proc = subprocess.run(cmd, capture_output=True, text=True,

@@ -1,4 +1,5 @@
 // top: tb_top
+// dut: ag_top
 --timescale 1ns/1ps
 -f ${AG_ROOT}/rtl/ag_top.f
 +incdir+${AG_ROOT}/dv/tb

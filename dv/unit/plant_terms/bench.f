@@ -1,4 +1,5 @@
 // top: tb_plant_terms
+// dut: ag_plant_terms
 +incdir+${AG_ROOT}/rtl/common
 ${AG_ROOT}/rtl/common/ag_pkg.sv
 ${AG_ROOT}/rtl/common/ag_newton_seed.sv
