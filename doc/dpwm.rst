@@ -118,13 +118,27 @@ every ``s * P`` below 8192.
      - 8192
 
 ``cstart_o[p]`` is high in the cycle in which the master count equals ``O[p]``,
-so every phase has exactly one carrier start in each master cycle. Phase p's
-carrier is 0 in that cycle and counts up by one each cycle until the next
-carrier start. With a steady configuration it runs from 0 to ``P - 1``.
+provided phase p is a member, so every member has exactly one carrier start in
+each master cycle. Phase p's carrier is 0 in that cycle and counts up by one
+each cycle until the next carrier start. With a steady configuration it runs
+from 0 to ``P - 1``. A phase without carrier starts holds its carrier at 2047.
 
-After reset the master count is 163 with a period of 167, and every offset is 0.
-The first cycle after reset release is therefore a capture cycle, and the first
-wrap is the fifth cycle. No phase has a carrier start before that wrap.
+Phase p is a member in cycle c when it was in ``active_i`` in the capture cycle
+of the values in force in cycle c and in every cycle from that capture cycle to
+cycle c - 1. Idle phases therefore have no carrier starts, and a phase that
+leaves ``active_i`` has none until a capture has seen it back.
+
+We need this for a phase that joins after the capture, for example in a fast
+add late in the master cycle. The offsets in force at the next wrap were
+captured with its idle slot 0, so without the rule it would start in step with
+slot 0 for a whole cycle. Instead it keeps its low side on and starts at its own
+offset after the next capture, one master cycle later, while the phases already
+running keep the old spacing until then.
+
+After reset the master count is 163 with a period of 167, every offset is 0 and
+no phase is a member. The first cycle after reset release is therefore a capture
+cycle, and the first wrap is the fifth cycle. No phase has a carrier start
+before that wrap.
 
 Modulator
 ---------
@@ -155,7 +169,8 @@ A phase's pulse is armed at its carrier start. The modulator asks for the high
 side while the pulse is armed and the carrier is below ``K``, and for the low
 side otherwise. The pulse is disarmed in any cycle in which the phase is not
 enabled (``run_i`` low or the phase not in ``active_i``), so a phase enabled in
-mid-cycle starts with its low side and waits for its next carrier start.
+mid-cycle starts with its low side and waits for its next carrier start, and a
+phase that has just joined ``active_i`` waits for its first one.
 
 A phase is enabled when ``run_i`` is high and it is in ``active_i``. A disabled
 phase asks for neither switch.
@@ -391,6 +406,10 @@ and is compared with a model of the guard rules alone.
      - Period, slot count and slot changes at random points of the master
        cycle, many next to the capture cycle. Master cycle lengths and carrier
        starts against the captured values.
+   * - ``dpwm_late_add``
+     - Phases 4 to 7 join with new slots three cycles and one cycle before a
+       wrap. No start or pulse of theirs in the next master cycle, old spacing
+       kept there, new spacing from the one after.
 
 Results
 ~~~~~~~
@@ -401,13 +420,13 @@ Results
    * - Run
      - Result
    * - Every test, seed 1, in the simulator
-     - 9 of 9 pass, about 3 s in all
+     - 10 of 10 pass, about 9 s in all
    * - Every test, seed 1, in Verilator with random initial values
-     - 9 of 9 pass
+     - 10 of 10 pass
    * - Every test, seeds 1 to 60, in the simulator
-     - 540 of 540 pass
+     - 600 of 600 pass
    * - Synthesis of ``ag_dpwm`` at the slow corner, 3.0 ns
-     - 6,880 cells, 822 registers, clock met
+     - 7,193 cells, 838 registers, clock met
 
 Coverage, formal proofs and gate-level simulation have not been run on this unit
 yet.

@@ -259,8 +259,10 @@ phase in the next clock when no event is open. If fewer than COUNT phases are
 active, not counting a leaving phase, any running handover is cancelled (its
 leaving phase stays as a normal phase), the window grows to COUNT and is
 re-spaced, v is set to COUNT, and both dwell counters clear. The DPWM starts
-each new phase at its own next carrier start. Otherwise the pulse changes
-nothing. Sheds after a fast add need the full shed dwell again.
+each new phase at its first carrier start with the new slot. When the add falls
+after the DPWM's capture, that start is one master cycle later (DPWM and gate
+guard, section Master carrier). Otherwise the pulse changes nothing. Sheds
+after a fast add need the full shed dwell again.
 
 Rotation
 --------

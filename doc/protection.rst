@@ -4,8 +4,8 @@ Protection supervisor
 ``ag_prot`` watches the phase currents, the output voltage, the sensor health
 flags and the gate-driver fault bits, and owns the one signal that turns every
 gate off, ``kill_o``. It runs every clock and is a single pipeline stage: every
-input is judged in the clock it arrives, and every output is a register, so
-each response appears in the clock after its cause.
+input except ``blank_i`` is judged in the clock it arrives, and every output is
+a register, so each response appears in the clock after its cause.
 
 We keep two kinds of overcurrent action apart. The cycle-by-cycle cut ends one
 phase's high side for the rest of that phase's switching cycle and is part of
@@ -82,8 +82,15 @@ clock:
 
 * ``enable_i`` is high and ``kill_o`` is low,
 * phase p is in ``carry_i``,
-* ``blank_i[p]`` is low,
+* ``blank_i[p]`` was low 2 clocks earlier,
 * phase p has no cut yet, or ``cstart_i[p]`` is high in the same clock.
+
+The sense front end issues ``over_i`` exactly 2 clocks after the strobe of the
+sample that completes the pair, so the blanking test looks at the strobe clock.
+We keep a 2-clock delay of ``blank_i`` for it. A sample strobed inside blanking
+therefore never cuts, even when blanking has ended by the time its pulse
+arrives, and a sample strobed before a new high-side pulse still cuts although
+that pulse is blanked when ``over_i`` comes.
 
 ``oc_cut_o[p]`` and ``oc_event_o[p]`` rise in the next clock. The cut stays
 until the clock after ``cstart_i[p]``. A pulse that coincides with the carrier
@@ -137,6 +144,11 @@ Sensor and driver faults are levels and are seen in every clock in which they
 are high. OC cannot be detected while ``kill_o`` is high, since no cut starts
 then.
 
+A phase's sensor fault is judged only while the phase is in ``carry_i``, from
+the clock in which it joins. The sense front end holds the count of a phase out
+of ``carry_i`` at zero (Sense front end, section Persistence and sensor fault),
+so a phase that rejoins brings no stale fault with it.
+
 Kill bounds
 -----------
 
@@ -185,7 +197,7 @@ started just before ``kill_o`` can therefore run for ``MIN_ON`` clocks
 
 Notes on the table:
 
-* OC: ``over_i`` arrives at most 2 clocks after its strobe, so the cut of the
+* OC: ``over_i`` arrives 2 clocks after its strobe, so the cut of the
   faulting phase's own high side (``oc_cut_o`` from clock 3, gate low from
   clock 4 at most) needs no minimum on-time, since the pulse is past blanking.
   The escalation itself takes ``OC_ESCALATE`` switching cycles, which are not
@@ -212,11 +224,12 @@ Response
 A detection is a new fault when ``kill_o`` is low in its clock, or when it falls
 in the same clock as a ``clear_i`` that releases a latch. A new fault raises
 ``kill_o`` and ``fault_new_o`` in the next clock. It latches when any class
-detected in that clock has its ``PROT_RESP`` latch bit set, or when the retry
-count already equals ``PROT_RESP`` retries (``RETRIES``). Otherwise it starts a
-hiccup and the retry count goes up by one. With ``RETRIES`` = 3 the first three
-faults hiccup and the fourth latches, and with ``RETRIES`` = 0 every fault
-latches.
+detected in that clock has its ``PROT_RESP`` latch bit set, when the retry
+count already equals ``PROT_RESP`` retries (``RETRIES``), or when a latch is
+held and not cleared in that clock. Otherwise it starts a hiccup and the retry
+count goes up by one. With ``RETRIES`` = 3 the first three faults hiccup and
+the fourth latches, and with ``RETRIES`` = 0 every fault latches. The latch and
+a hiccup are never held together.
 
 Hiccup
 ~~~~~~
@@ -249,7 +262,9 @@ clock, cuts and escalation runs are cleared and a hiccup in progress is dropped
 without a restart. The sticky status, the first fault, the retry count and the
 latch are kept. If the latch is set when ``enable_i`` rises again, ``kill_o``
 rises in the next clock without a ``fault_new_o`` pulse, so a latched fault
-always needs ``FAULT_CLEAR``. A reset returns every field to zero.
+always needs ``FAULT_CLEAR``. A fault detected in that clock is new, because
+``kill_o`` is still low, and it joins the latch without a hiccup or a retry. A
+reset returns every field to zero.
 
 Status
 ------
@@ -327,6 +342,9 @@ clocks from pins and strobes to gates are checked at the top level.
      - Covers
    * - ``prot_oc_cut``
      - cut start and end, blanking, phases not carried, pulse at carrier start, disable
+   * - ``prot_blank_strobe``
+     - sample strobed in the last clock of blanking, sample strobed just before a
+       blanked pulse
    * - ``prot_oc_escalate``
      - run reset by a clean cycle, escalation at the third cut, latch and clear, escalation 0
    * - ``prot_hiccup``
@@ -334,3 +352,5 @@ clocks from pins and strobes to gates are checked at the top level.
    * - ``prot_classes``
      - UV with power good, sensor channels, latch per class, faults under kill,
        enable low, clear with a fault, first-fault priority
+   * - ``prot_relatch``
+     - a hiccup-class fault in the clock in which enable rises over a held latch

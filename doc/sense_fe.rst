@@ -107,8 +107,9 @@ is a free-running 16-bit count of clocks that starts at 0 out of reset.
      - s + T + 2
 
 With the nominal spacing of 8 clocks a sample leaves 10 clocks after its own
-strobe. ``switching_i`` is sampled in the strobe clock. The other settings and
-``oc_limit_i`` are read in clock s + 1.
+strobe. ``switching_i`` and ``carry_i`` are sampled in the strobe clock for the
+stuck check, and in the clock of the count for the persistence. The other
+settings and ``oc_limit_i`` are read in clock s + 1.
 
 Verdict
 -------
@@ -139,10 +140,11 @@ lo <= code <= hi, and a current code must also differ from 0 and 1023.
 
 The stuck check keeps a run count per channel. A sample whose code equals the
 previous sample's code adds one to the count (saturating at 65535). A sample with
-a different code, or any sample taken while ``switching_i`` is low, sets it to 0.
-The sample is stuck when ``stuck_*`` is non-zero and the count after it is at
-least ``stuck_*``. With ``stuck_*`` = N, the N+1-th equal code in a row while
-switching is therefore the first stuck sample.
+a different code sets it to 0, and so does any sample taken while ``switching_i``
+is low or, on a phase current, while the phase is out of ``carry_i``. The sample
+is stuck when ``stuck_*`` is non-zero and the count after it is at least
+``stuck_*``. With ``stuck_*`` = N, the N+1-th equal code in a row while switching
+(and carried) is therefore the first stuck sample.
 
 Missing strobe
 --------------
@@ -221,8 +223,23 @@ Each channel counts suspect samples in a row, saturating at 255. A beat with
 ``ok`` low and each further timeout add one, and a beat with ``ok`` high sets the
 count to 0. The channel's ``sensor_fault_o`` bit is high while ``persist_*`` is
 non-zero and the count is at least ``persist_*``, so the fault drops with the
-first valid beat. ``persist_*`` = 0 switches the fault off. A channel that never
-strobes after reset raises its fault after ``persist_*`` timeouts.
+first valid beat. ``persist_*`` = 0 switches the fault off. A voltage channel
+that never strobes after reset raises its fault after ``persist_*`` timeouts.
+
+A phase current is counted only while its phase is carried and the phases
+switch. For phase p, in every clock:
+
+- with ``carry_i[p]`` low, the count is set to 0,
+- with ``carry_i[p]`` high and ``switching_i`` low, a valid beat still sets the
+  count to 0, but suspect beats and timeouts leave it unchanged,
+- with both high, the count runs as above.
+
+An idle phase reads a flat code near zero current, or is not strobed at all,
+and it must be able to rejoin the sum (after an add, a fast add or a rotation)
+without a fault that the protection supervisor would take as live in the clock
+it joins. The verdicts themselves are unchanged, so an idle phase's samples are
+still flagged for range, missing strobes and outliers. A carried phase keeps its
+fault when switching stops, so a saturated sensor still shows under a kill.
 
 Overcurrent
 -----------
@@ -231,7 +248,9 @@ The overcurrent check works on raw samples, before the outlier verdict. A phase
 sample is over when its code is above ``oc_limit_i`` or equals 1023. ``over_o[p]``
 pulses for one clock in s + 2 when the sample strobed in s and the previous sample
 of phase p are both over, so one outlier never trips it. There is no time limit
-between the two samples.
+between the two samples. The latency of 2 clocks is fixed, because the
+protection supervisor judges blanking at the strobe by delaying ``blank_i`` by
+the same amount.
 
 Summed current
 --------------
@@ -306,7 +325,11 @@ default plant's slopes unless a test says otherwise.
    * - ``sense_missing``
      - strobes stopped for several timeouts, verdict at the timeout
    * - ``sense_saturated``
-     - current codes at 0, 1023 and above the OC limit
+     - current codes at 0, 1023 and above the OC limit, switching from half way
+       (no fault before it)
+   * - ``sense_idle``
+     - phases out of the sum at an end code, at a flat code and without strobes,
+       then carried again, with no sensor fault and no stuck verdict
    * - ``sense_allten``
      - all ten strobes in one clock
    * - ``sense_unaligned``

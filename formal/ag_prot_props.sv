@@ -52,11 +52,25 @@ module ag_prot_props
   run_t        run_next    [NumPhases];
 
   assign vout_valid  = vout_i.beat && vout_i.ok;
+
+  // Blanking as it stood at the sample's strobe, two clocks before its over_i pulse
+  phase_mask_t blank_d1_q;
+  phase_mask_t blank_at_strobe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blank_d1_q        <= '0;
+      blank_at_strobe_q <= '0;
+    end else begin
+      blank_d1_q        <= blank_i;
+      blank_at_strobe_q <= blank_d1_q;
+    end
+  end
   assign escalate_at = (cfg_i.oc_escalate == '0) ? run_t'(1) : cfg_i.oc_escalate;
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
-      cut_start[p] = enable_i && !kill_o && carry_i[p] && over_i[p] && !blank_i[p]
+      cut_start[p] = enable_i && !kill_o && carry_i[p] && over_i[p] && !blank_at_strobe_q[p]
                      && (!oc_cut_o[p] || cstart_i[p]);
       run_base[p] = (cstart_i[p] && !oc_cut_o[p]) ? '0 : run_model_q[p];
       run_next[p] = (run_base[p] == RunMax) ? RunMax : run_base[p] + run_t'(1);
@@ -103,7 +117,8 @@ module ag_prot_props
   assign must_latch     = |(new_class & cfg_i.latch)
                           || (|new_class && forgiven_never && status_o.retry_count >= cfg_i.retries);
   assign must_hiccup    = |new_class && !(|(seen & cfg_i.latch)) && forgiven_never
-                          && status_o.retry_count < cfg_i.retries;
+                          && status_o.retry_count < cfg_i.retries
+                          && !(status_o.latched && !clear_i);
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin

@@ -205,7 +205,15 @@ module ag_plant_terms
 
   always_ff @(posedge clk_i) begin
     if (state_q == StLoad) begin
-      numer_q   <= numer;
+      numer_q <= numer;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_max_q <= '1;
+      zero_q    <= 1'b0;
+    end else if (state_q == StLoad) begin
       out_max_q <= out_max;
       zero_q    <= force_zero;
     end
@@ -244,7 +252,14 @@ module ag_plant_terms
     if (recip_valid) begin
       recip_q       <= recip;
       recip_shift_q <= recip_shift;
-      den_zero_q    <= recip_zero;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      den_zero_q <= 1'b0;
+    end else if (recip_valid) begin
+      den_zero_q <= recip_zero;
     end
   end
 

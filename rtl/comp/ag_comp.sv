@@ -185,9 +185,16 @@ module ag_comp
 
   always_ff @(posedge clk_i) begin
     if (start) begin
+      run_min_q <= pend_head.duty_min;
+      run_max_q <= pend_head.duty_max;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_bank_q <= 1'b0;
+    end else if (start) begin
       run_bank_q <= pend_head.bank;
-      run_min_q  <= pend_head.duty_min;
-      run_max_q  <= pend_head.duty_max;
     end
   end
 
@@ -305,9 +312,16 @@ module ag_comp
 
   always_ff @(posedge clk_i) begin
     if (issue && (step == StepLast)) begin
+      clamp_min_q <= run_min_q;
+      clamp_max_q <= run_max_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clamp_bank_q <= 1'b0;
+    end else if (issue && (step == StepLast)) begin
       clamp_bank_q <= run_bank_q;
-      clamp_min_q  <= run_min_q;
-      clamp_max_q  <= run_max_q;
     end
   end
 

@@ -37,6 +37,7 @@ module ag_dpwm
       .period_i      (cfg_i.period),
       .slot_i        (slot_i),
       .n_slots_i     (n_slots_i),
+      .active_i      (active_i),
       .period_o      (period),
       .period_ahead_o(period_ahead),
       .wrap_o        (wrap_o),

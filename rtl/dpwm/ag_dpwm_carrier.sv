@@ -7,6 +7,7 @@ module ag_dpwm_carrier
     input  period_t                     period_i,
     input  phase_idx_t  [NumPhases-1:0] slot_i,
     input  phase_cnt_t                  n_slots_i,
+    input  phase_mask_t                 active_i,
     output period_t                     period_o,        // in force this cycle
     output period_t                     period_ahead_o,  // in force two cycles later
     output logic                        wrap_o,
@@ -99,6 +100,25 @@ module ag_dpwm_carrier
     end
   end
 
+  // MEMBERSHIP
+  // A phase has carrier starts only once a capture has seen it active and it
+  // has stayed active since. A phase added after the capture would otherwise
+  // start at the stale offset of its idle slot, in step with slot 0, for a
+  // whole cycle.
+  phase_mask_t capture_member_q;
+  phase_mask_t member_q;
+  phase_mask_t member_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_member_q <= '0;
+    end else if (at_capture) begin
+      capture_member_q <= active_i;
+    end else begin
+      capture_member_q <= capture_member_q & active_i;
+    end
+  end
+
   // OFFSET STAGE
   period_t [NumPhases-1:0] staged_offset_q;
   period_t [NumPhases-1:0] offset_q;
@@ -119,6 +139,7 @@ module ag_dpwm_carrier
   // APPLY AT THE WRAP
   assign period_d = at_end ? capture_period_q : period_q;
   assign offset_d = at_end ? staged_offset_q : offset_q;
+  assign member_d = (at_end ? capture_member_q : member_q) & active_i;
 
   phase_mask_t cstart_d;
   phase_mask_t cstart_q;
@@ -128,7 +149,7 @@ module ag_dpwm_carrier
 
   always_comb begin
     for (int unsigned p = 0; p < NumPhases; p++) begin
-      cstart_d[p] = master_d == offset_d[p];
+      cstart_d[p] = member_d[p] && (master_d == offset_d[p]);
     end
   end
 
@@ -139,6 +160,7 @@ module ag_dpwm_carrier
       master_q <= PeriodMin - CaptureLead;
       period_q <= PeriodMin;
       offset_q <= '0;
+      member_q <= '0;
       cstart_q <= '0;
       wrap_q   <= 1'b0;
       ahead_q  <= 1'b0;
@@ -146,6 +168,7 @@ module ag_dpwm_carrier
       master_q <= master_d;
       period_q <= period_d;
       offset_q <= offset_d;
+      member_q <= member_d;
       cstart_q <= cstart_d;
       wrap_q   <= at_end;
       ahead_q  <= ahead_d;
@@ -164,6 +187,7 @@ module ag_dpwm_carrier
   `AG_ASSERT(PeriodInRange, period_q >= PeriodMin && period_q <= PeriodMax)
   `AG_ASSERT(WrapIsMasterZero, wrap_q == (master_q == '0))
   `AG_ASSERT_KNOWN(CstartKnown, cstart_q)
+  `AG_ASSERT_NEVER(IdleCstart, |(cstart_q & ~member_q))
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_check
     `AG_ASSERT(OffsetInPeriod, offset_q[p] < period_q)

@@ -66,10 +66,22 @@ module ag_dpwm_modulator
   end
 
   // CARRIER
+  // A phase without carrier starts (idle, or added since the last capture)
+  // holds its carrier at the top value.
+  localparam carrier_t CarrierTop = '1;
+
   carrier_t carrier_q;
   carrier_t carrier_d;
 
-  assign carrier_d = cstart_next_i ? '0 : carrier_q + carrier_t'(1);
+  always_comb begin
+    if (cstart_next_i) begin
+      carrier_d = '0;
+    end else if (carrier_q == CarrierTop) begin
+      carrier_d = carrier_q;
+    end else begin
+      carrier_d = carrier_q + carrier_t'(1);
+    end
+  end
 
   // PULSE ARMING
   // A pulse is armed only at its carrier start. When an override ends, the rest
@@ -98,6 +110,6 @@ module ag_dpwm_modulator
   assign hold_high_o = carrier_q < carrier_t'(hold_ticks_i);
 
   // CHECKS
-  `AG_ASSERT_NEVER(CarrierOverflow, carrier_q == '1)
+  `AG_ASSERT_NEVER(CarrierOverflow, armed_q && (carrier_q == CarrierTop))
 
 endmodule

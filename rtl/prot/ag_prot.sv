@@ -32,6 +32,7 @@ module ag_prot
   localparam int unsigned HiccupW = $bits(cfg_i.hiccup_time) + HiccupUnitShift;
   localparam int unsigned GoodRunW = 16;  // 65536 clocks of power good
   localparam int unsigned ChanW = 4;
+  localparam int unsigned OverLatency = 2;  // front end, strobe to over_i
 
   localparam logic [RunW-1:0] RunMax = '1;
   localparam logic [GoodRunW-1:0] GoodRunLast = '1;
@@ -80,6 +81,23 @@ module ag_prot
     end
   endfunction
 
+  // BLANKING AT THE STROBE
+  // over_i comes exactly OverLatency clocks after its sample's strobe. blank_i
+  // is delayed to match, so that a sample strobed late in blanking cannot cut
+  // after blanking has ended.
+  phase_mask_t [OverLatency-1:0] blank_q;
+  phase_mask_t                   blank_at_strobe;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blank_q <= '0;
+    end else begin
+      blank_q <= {blank_q[OverLatency-2:0], blank_i};
+    end
+  end
+
+  assign blank_at_strobe = blank_q[OverLatency-1];
+
   // CYCLE-BY-CYCLE OVERCURRENT
   logic                   oc_armed;
   logic        [RunW-1:0] escalate_at;
@@ -95,7 +113,7 @@ module ag_prot
       logic [RunW-1:0] run_next;
 
       // A cstart ends the cut, and a cut may begin again in the same clock
-      cut_start[p] = oc_armed && carry_i[p] && over_i[p] && !blank_i[p]
+      cut_start[p] = oc_armed && carry_i[p] && over_i[p] && !blank_at_strobe[p]
                      && (!cut_q[p] || cstart_i[p]);
 
       // The run survives a cycle boundary only if the cycle that ends had a cut
@@ -169,6 +187,8 @@ module ag_prot
   // RESPONSE
   logic              any_hit;
   logic              release_latch;
+  logic              latch_held;
+  logic              latch_class;
   logic              new_fault;
   logic              latch_now;
   logic              good_done;
@@ -179,7 +199,12 @@ module ag_prot
   assign new_fault     = any_hit && (!kill_q || release_latch);
   assign good_done     = enable_i && pgood_i && !kill_q && (good_q == GoodRunLast);
   assign retry_base    = (clear_i || good_done) ? '0 : retry_q;
-  assign latch_now     = (|(class_hit & cfg_i.latch)) || (retry_base >= cfg_i.retries);
+
+  // A new fault meets a held latch only in the clock in which enable_i rises
+  // again. It joins the latch, so that a latch and a hiccup are never held together.
+  assign latch_held    = latched_q && !clear_i;
+  assign latch_class   = |(class_hit & cfg_i.latch);
+  assign latch_now     = latch_class || (retry_base >= cfg_i.retries) || latch_held;
 
   always_comb begin
     latched_d = latched_q && !clear_i;

@@ -22,7 +22,9 @@ module ag_sense_chan
     input logic [TimeoutW-1:0] timeout_i,
     input logic [         7:0] tol_i,
     input logic [         7:0] persist_i,
-    input logic                switching_i,
+    input logic                switching_i,      // taken at the strobe
+    input logic                suspect_count_i,  // suspect samples add to the persistence
+    input logic                persist_clear_i,
 
     // ADC
     input logic             stb_i,
@@ -334,15 +336,17 @@ module ag_sense_chan
 
   // PERSISTENCE
   // A timeout with no sample pending issues no beat but still counts once.
+  // An idle phase reads a flat code or gets no strobes, so its count is held
+  // at zero to let it rejoin the sum without a fault.
   logic                idle_timeout_q;
   logic [PersistW-1:0] persist_q;
   logic [PersistW-1:0] persist_d;
   logic                fault_q;
 
   always_comb begin
-    if (beat_q && ok_q) begin
+    if (persist_clear_i || (beat_q && ok_q)) begin
       persist_d = '0;
-    end else if ((beat_q || idle_timeout_q) && (persist_q != '1)) begin
+    end else if (suspect_count_i && (beat_q || idle_timeout_q) && (persist_q != '1)) begin
       persist_d = persist_q + 1'b1;
     end else begin
       persist_d = persist_q;

@@ -154,6 +154,11 @@ module tb_comp;
         step_pct    = 2;
         min_updates = 3000;
       end
+      "comp_reset_flags": begin
+        cycles      = 4000;
+        swap_pct    = 2;
+        min_updates = 20;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -315,6 +320,14 @@ module tb_comp;
     bias         = -int'(0.3 * real'(1 << 22) / dc_gain[0]);
 
     repeat (3) @(negedge clk);
+
+    // Bank flags take their reset values
+    if (test_name == "comp_reset_flags" &&
+        (u_dut.run_bank_q !== 1'b0 || u_dut.clamp_bank_q !== 1'b0)) begin
+      fail($sformatf("bank flags in reset: run %b, clamp %b", u_dut.run_bank_q, u_dut.clamp_bank_q
+           ));
+    end
+
     rst_n = 1'b1;
     @(negedge clk);
     run = 1'b1;

@@ -1,4 +1,5 @@
 // top: tb_dpwm
+// dut: ag_dpwm
 --timescale 1ns/10ps
 +incdir+${AG_ROOT}/rtl/common
 +incdir+${AG_ROOT}/dv/unit/dpwm

@@ -458,6 +458,7 @@ module tb_dpwm;
       "dpwm_kill":       test_kill();
       "dpwm_reset":      test_reset();
       "dpwm_commit":     test_commit();
+      "dpwm_late_add":   test_late_add();
       default:           $fatal(1, "unknown test %s", test_name);
     endcase
 

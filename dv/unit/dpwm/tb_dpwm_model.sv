@@ -28,6 +28,7 @@ module tb_dpwm_model
   localparam int PeriodMin = 167;
   localparam int PeriodMax = 667;
   localparam int CaptureLead = 4;
+  localparam int CarrierTop = 2047;
 
   typedef enum int {
     KindHigh,
@@ -41,6 +42,8 @@ module tb_dpwm_model
   int offset[NumPhases];
   int captured_period;
   int captured_offset[NumPhases];
+  bit captured_member[NumPhases];  // active at the capture and ever since
+  bit member[NumPhases];  // may have carrier starts
 
   // MODULATOR STATE
   int on_time[NumPhases];  // ticks x 16
@@ -94,6 +97,7 @@ module tb_dpwm_model
     kind_e order[3];
     int    order_length[3];
     bit    cstart_next;
+    bit    next_member;
     int    next_carrier;
     int    next_ticks;
     int    sum;
@@ -107,6 +111,8 @@ module tb_dpwm_model
       for (int p = 0; p < NumPhases; p++) begin
         offset[p]          <= 0;
         captured_offset[p] <= 0;
+        captured_member[p] <= 0;
+        member[p]          <= 0;
         on_time[p]         <= 0;
         on_ticks[p]        <= 0;
         accumulator[p]     <= 0;
@@ -134,6 +140,11 @@ module tb_dpwm_model
           slot = int'(slot_i[p]);
           if (slot >= slots) slot = 0;
           captured_offset[p] <= slot * clamp_period(int'(cfg_i.period)) / slots;
+          captured_member[p] <= active_i[p];
+        end
+      end else begin
+        for (int p = 0; p < NumPhases; p++) begin
+          captured_member[p] <= captured_member[p] && active_i[p];
         end
       end
 
@@ -181,8 +192,10 @@ module tb_dpwm_model
 
       // phases
       for (int p = 0; p < NumPhases; p++) begin
-        cstart_next  = next_master == next_offset[p];
-        next_carrier = cstart_next ? 0 : carrier[p] + 1;
+        next_member = (master == period - 1 ? captured_member[p] : member[p]) && active_i[p];
+        cstart_next = next_member && next_master == next_offset[p];
+        member[p] <= next_member;
+        next_carrier = cstart_next ? 0 : (carrier[p] == CarrierTop ? CarrierTop : carrier[p] + 1);
         next_ticks   = on_ticks[p];
         if (cstart_next) begin
           if (cfg_i.dither_en) begin
@@ -239,7 +252,7 @@ module tb_dpwm_model
   always_comb begin
     wrap_o = master == 0;
     for (int p = 0; p < NumPhases; p++) begin
-      cstart_o[p] = master == offset[p];
+      cstart_o[p] = member[p] && master == offset[p];
     end
   end
 

@@ -62,7 +62,9 @@
               end
             end
           end
-          if (found != 1) fail($sformatf("phase %0d: %0d carrier starts in one cycle", p, found));
+          if (found != int'(active[p])) begin
+            fail($sformatf("phase %0d: %0d carrier starts in one cycle", p, found));
+          end
         end
 
         for (int j = 0; j < cstart_log[p].size(); j++) begin
@@ -606,4 +608,66 @@
     end
     if (track_wraps < 40) fail($sformatf("only %0d wraps tracked", track_wraps));
     track_en = 1'b0;
+  endtask
+
+  // PHASES ADDED LATE IN A CYCLE
+  // Phases 4 to 7 join with their new slots after the capture, as a fast add
+  // does. They wait for the capture that holds their slots, and the phases
+  // already running keep the old spacing until then.
+  task automatic test_late_add();
+    localparam int Period = 333;
+    int positions[2] = '{Period - 3, Period - 1};
+
+    foreach (positions[i]) begin
+      cfg.period = period_t'(Period);
+      n_slots    = phase_cnt_t'(4);
+      for (int p = 0; p < NumPhases; p++) begin
+        active[p] = p < 4;
+        slot[p]   = phase_idx_t'(p < 4 ? p : 0);
+      end
+      wait_wraps(3);
+      wait_master(positions[i]);
+
+      active  = '1;
+      n_slots = phase_cnt_t'(NumPhases);
+      for (int p = 0; p < NumPhases; p++) slot[p] = phase_idx_t'(p);
+      clear_logs();
+      wait_wraps(3);
+      step();
+      if (wrap_log.size() != 3) fail($sformatf("%0d wraps logged", wrap_log.size()));
+
+      for (int p = 0; p < NumPhases; p++) begin
+        for (int w = 0; w < 2; w++) begin
+          int expected;
+          int found;
+          int rises;
+          expected = (p < 4) ? expected_offset(p, Period, (w == 0) ? 4 : NumPhases) :
+                               ((w == 0) ? -1 : expected_offset(p, Period, NumPhases));
+          found = 0;
+          rises = 0;
+          foreach (cstart_log[p][j]) begin
+            if (cstart_log[p][j] >= wrap_log[w] && cstart_log[p][j] < wrap_log[w+1]) begin
+              found++;
+              if (cstart_log[p][j] - wrap_log[w] != expected) begin
+                fail($sformatf("added at %0d: phase %0d starts %0d after wrap %0d, expected %0d",
+                               positions[i], p, cstart_log[p][j] - wrap_log[w], w, expected));
+              end
+            end
+          end
+          foreach (high_rise_log[p][j]) begin
+            if (high_rise_log[p][j] >= wrap_log[w] && high_rise_log[p][j] < wrap_log[w+1]) begin
+              rises++;
+            end
+          end
+          if (found != int'(expected >= 0)) begin
+            fail($sformatf("added at %0d: phase %0d has %0d carrier starts after wrap %0d",
+                           positions[i], p, found, w));
+          end
+          if (expected < 0 && rises != 0) begin
+            fail($sformatf("added at %0d: phase %0d switched before its slot was in force",
+                           positions[i], p));
+          end
+        end
+      end
+    end
   endtask

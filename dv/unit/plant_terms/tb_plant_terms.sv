@@ -137,6 +137,18 @@ module tb_plant_terms;
     cfg.esr_uohm = 16'd300;
     cfg.vin_mv   = 16'd12000;
     repeat (3) @(negedge clk);
+
+    // Control flags of the divider take their reset values
+    if (test_name == "plant_terms_reset" &&
+        (u_dut.zero_q !== 1'b0 || u_dut.den_zero_q !== 1'b0 || u_dut.out_max_q !== '1)) begin
+      fail($sformatf(
+           "flags in reset: zero %b, den_zero %b, out_max %h",
+           u_dut.zero_q,
+           u_dut.den_zero_q,
+           u_dut.out_max_q
+           ));
+    end
+
     rst_n = 1'b1;
     @(negedge clk);
     if (terms.valid) fail("valid before the first set");
@@ -144,6 +156,11 @@ module tb_plant_terms;
     // Before any Vin sample the register value is used
     repeat (2 * RefreshBound) @(negedge clk);
     compare(int'(cfg.vin_mv));
+    if (test_name == "plant_terms_reset") begin
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("PASS %s", test_name);
+      $finish;
+    end
     send_vin(vincode_t'(1000), 1'b0);
     repeat (2 * RefreshBound) @(negedge clk);
     compare(int'(cfg.vin_mv));

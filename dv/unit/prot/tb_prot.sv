@@ -3,6 +3,7 @@ module tb_prot;
   import ag_pkg::*;
 
   localparam int unsigned WatchdogClocks = 200_000;
+  localparam int unsigned OverLatency = 2;  // front end, strobe to over pulse
 
   // DUT SIGNALS
   logic          clk;
@@ -162,8 +163,9 @@ module tb_prot;
     start_cycle(2);
     check(!oc_cut[2], "cut ended by cstart");
 
-    // Blanked pulses and pulses of phases not carried are ignored
+    // Pulses of samples strobed in blanking and of phases not carried are ignored
     blank[3] = 1'b1;
+    step(OverLatency);
     pulse_over(3);
     check(oc_cut == '0, "blanked pulse cut");
     blank[3] = 1'b0;
@@ -189,6 +191,60 @@ module tb_prot;
     enable = 1'b0;
     step();
     check(oc_cut == '0, "cut survives disable");
+  endtask
+
+  // Blanking counts in the strobe clock of the sample, OverLatency clocks
+  // before its over pulse
+  task automatic test_blank_strobe();
+    enable = 1'b1;
+    step();
+
+    // Strobed in the last clock of blanking, over pulse after it
+    blank[1] = 1'b1;
+    step();
+    blank[1] = 1'b0;
+    step(OverLatency - 1);
+    pulse_over(1);
+    check(oc_cut == '0 && oc_event == '0, "sample strobed in blanking cut");
+
+    // Strobed just before a new pulse blanks, over pulse inside blanking
+    step();
+    blank[1] = 1'b1;
+    step(OverLatency - 1);
+    pulse_over(1);
+    check(oc_cut == 8'b0000_0010 && oc_event == 8'b0000_0010, "sample strobed before blanking");
+    blank[1] = 1'b0;
+    start_cycle(1);
+    check(oc_cut == '0, "cut ended by cstart");
+    expect_clean();
+  endtask
+
+  // A fault in the clock in which enable rises over a held latch joins the
+  // latch and starts no hiccup
+  task automatic test_relatch();
+    cfg.latch[FaultSensor] = 1'b1;
+    enable = 1'b1;
+    step();
+    sensor_fault.vout = 1'b1;
+    step();
+    sensor_fault.vout = 1'b0;
+    check(kill && status.latched, "sensor fault did not latch");
+    enable = 1'b0;
+    step(2);
+    check(!kill && status.latched, "disable drops kill and keeps the latch");
+    enable = 1'b1;
+    drv_fault = 8'b0000_0001;
+    step();
+    drv_fault = '0;
+    check(kill && fault_new, "fault at re-enable");
+    check(status.latched && !status.hiccup, "fault at re-enable hiccups beside the latch");
+    check(status.retry_count == '0, "retry counted under the latch");
+    check(status.sticky == 5'b11000, "sticky after re-enable");
+    step(3000);
+    check(kill && status.latched && !restart, "latch released without a clear");
+    clear = 1'b1;
+    step();
+    check(!kill && restart && !status.latched, "clear does not release");
   endtask
 
   task automatic test_oc_escalate();
@@ -448,7 +504,7 @@ module tb_prot;
     reset_dut();
 
     case (test_name)
-      "prot_oc_cut": test_oc_cut();
+      "prot_oc_cut":       test_oc_cut();
       "prot_oc_escalate": begin
         test_oc_escalate();
         defaults();
@@ -461,13 +517,15 @@ module tb_prot;
         reset_dut();
         test_good_run();
       end
+      "prot_blank_strobe": test_blank_strobe();
+      "prot_relatch":      test_relatch();
       "prot_classes": begin
         test_classes();
         defaults();
         reset_dut();
         test_driver_bound();
       end
-      default:       $fatal(1, "unknown test %s", test_name);
+      default:             $fatal(1, "unknown test %s", test_name);
     endcase
 
     step(4);

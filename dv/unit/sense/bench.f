@@ -1,4 +1,5 @@
 // top: tb_sense
+// dut: ag_sense_fe
 --timescale 1ns/1ps
 +incdir+${AG_ROOT}/rtl/common
 ${AG_ROOT}/rtl/common/ag_pkg.sv

@@ -69,6 +69,7 @@ static context_t context[RING];
 static valid_t valid[NUM_PHASES][VALID_HIST];
 static int valid_count[NUM_PHASES];
 static int over_last[NUM_PHASES];
+static int count_due[NUM_CHANS]; /* count event of the clock, applied with its inputs */
 static int oc_limit, isum_age;
 static int64_t now_abs;
 static int in_reset = 1;
@@ -121,6 +122,7 @@ static void reset_all(int64_t cycle) {
   memset(ring, 0, sizeof ring);
   memset(valid_count, 0, sizeof valid_count);
   memset(over_last, 0, sizeof over_last);
+  memset(count_due, 0, sizeof count_due);
   now_abs = 0;
 }
 
@@ -233,6 +235,18 @@ static void sum_for(int64_t beat_at, int64_t tv_abs) {
   e->isum_ts = (int)(tv_abs & 0xffff);
 }
 
+/* persistence: a phase out of the sum is held at zero, and its suspect
+   samples count only while it is carried and the phases switch */
+static void count_chan(int c, int live, int clear) {
+  chan_t *ch = &chans[c];
+  if (clear || count_due[c] == 2) {
+    ch->count = 0;
+  } else if (count_due[c] == 1 && live && ch->count < 255) {
+    ch->count++;
+  }
+  count_due[c] = 0;
+}
+
 static void step_chan(int c, int64_t cycle, int stb, int code, int switching) {
   chan_t *ch = &chans[c];
   if (stb) {
@@ -305,8 +319,16 @@ void sm_cycle(int cycle32, int rst_n, int vout_stb, int vout_code, int vin_stb, 
   }
   in_reset = 0;
 
+  for (int c = 0; c < NUM_CHANS; c++) {
+    if (c < NUM_PHASES) {
+      count_chan(c, switching && phase_carry[c], !phase_carry[c]);
+    } else {
+      count_chan(c, 1, 0);
+    }
+  }
+
   for (int p = 0; p < NUM_PHASES; p++) {
-    step_chan(p, cycle, phase_stb[p], phase_code[p], switching);
+    step_chan(p, cycle, phase_stb[p], phase_code[p], switching && phase_carry[p]);
     if (phase_stb[p]) {
       int over_now = phase_code[p] > oc_limit || phase_code[p] == I_TOP;
       if (over_now && over_last[p]) slot_of(cycle + 2)->over |= 1 << p;
@@ -349,14 +371,7 @@ void sm_expect_misc(int cycle32, int *over, int *fault, int *now, int *isum_beat
   *isum_amps = e->isum_amps;
   *isum_ts = e->isum_ts;
 
-  for (int c = 0; c < NUM_CHANS; c++) {
-    chan_t *ch = &chans[c];
-    if (e->count_event[c] == 2) {
-      ch->count = 0;
-    } else if (e->count_event[c] == 1 && ch->count < 255) {
-      ch->count++;
-    }
-  }
+  for (int c = 0; c < NUM_CHANS; c++) count_due[c] = e->count_event[c];
   memset(e, 0, sizeof *e);
 }
 

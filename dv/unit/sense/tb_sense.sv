@@ -69,6 +69,8 @@ module tb_sense;
   localparam int WhyStuck = 2;
   localparam int WhyMissing = 4;
   localparam int WhyOutlier = 8;
+  localparam int IdleEnd = 3000;  // idle phases of sense_idle rejoin the sum here
+  localparam int SaturatedSwitchFrom = 4000;
   localparam real ClockPeriod = 3.0;
 
   // DUT
@@ -196,6 +198,7 @@ module tb_sense;
   int over_count[NumPhases];
   int fault_rises[NumChans];
   int fault_falls[NumChans];
+  int fault_first[NumChans];  // cycle of the first rise, -1 none
   int intent_errors;
   int align_checked;
   int align_worst;
@@ -339,6 +342,9 @@ module tb_sense;
         level[4] = 890.0;
         level[5] = 700.0;
         outlier_every = 50;
+        // flat currents, so that only the end codes and the OC limit matter
+        slope_up_q = 0;
+        slope_down_q = 0;
       end
       "sense_wander": begin
         run_cycles = 24000;
@@ -415,6 +421,18 @@ module tb_sense;
           jitter[p] = 3;
         end
       end
+      "sense_idle": begin
+        // phases 5 to 7 out of the sum at zero current (end code, flat code,
+        // no strobes), phase 4 carried but flat
+        run_cycles = 6000;
+        cfg.stuck_i = 16'd20;
+        cfg.persist_i = 8'd8;
+        hold_code[4] = int'(IZeroCode);
+        hold_code[5] = 0;
+        hold_code[6] = int'(IZeroCode);
+        quiet_from[7] = 500;
+        quiet_to[7] = IdleEnd;
+      end
       "sense_reset": begin
         run_cycles = 6000;
         outlier_every = 300;
@@ -454,6 +472,9 @@ module tb_sense;
   function automatic phase_mask_t carry_at(int cycle);
     if (test_name == "sense_unaligned" && cycle >= 4000 && cycle < 9000) begin
       return 8'b0111_0111;
+    end
+    if (test_name == "sense_idle" && cycle < IdleEnd) begin
+      return 8'b0001_1111;
     end
     return '1;
   endfunction
@@ -514,18 +535,24 @@ module tb_sense;
   endfunction
 
   // SWITCHING
-  // The stuck test holds codes with switching low first, then high.
+  // The stuck test holds codes with switching low first, then high, and the
+  // saturated test starts switching half way.
   function automatic bit switching_window();
     if (test_name == "sense_stuck") begin
       return cycle_now >= 1500 && cycle_now < 4500;
     end
-    return test_name != "sense_cold" && test_name != "sense_cold_noise" &&
-           test_name != "sense_saturated";
+    if (test_name == "sense_saturated") begin
+      return cycle_now >= SaturatedSwitchFrom;
+    end
+    return test_name != "sense_cold" && test_name != "sense_cold_noise";
   endfunction
 
   function automatic bit hold_active(int c);
     if (test_name == "sense_stuck") begin
       return cycle_now >= 500 && cycle_now < 4000;
+    end
+    if (test_name == "sense_idle") begin
+      return c == 4 || cycle_now < IdleEnd;
     end
     return 1'b1;
   endfunction
@@ -727,7 +754,10 @@ module tb_sense;
       over_count[p] += int'(over[p]);
     end
     for (int c = 0; c < NumChans; c++) begin
-      if (mask[c] && !fault_last[c]) fault_rises[c]++;
+      if (mask[c] && !fault_last[c]) begin
+        if (fault_rises[c] == 0) fault_first[c] = cycle;
+        fault_rises[c]++;
+      end
       if (!mask[c] && fault_last[c]) fault_falls[c]++;
     end
     fault_last = mask;
@@ -854,6 +884,22 @@ module tb_sense;
         end
         if (why_count[0][0] < 100 || why_count[1][0] < 100) intent("end codes not out of range");
         if (fault_rises[0] != 1 || fault_rises[1] != 1) intent("end codes raised no fault");
+        if (fault_first[0] < SaturatedSwitchFrom || fault_first[1] < SaturatedSwitchFrom) begin
+          intent("end codes counted before the phases switched");
+        end
+      end
+      "sense_idle": begin
+        for (int p = 5; p < NumPhases; p++) begin
+          if (fault_rises[p] != 0) begin
+            intent($sformatf("idle phase %0d raised a sensor fault at cycle %0d", p, fault_first[p]
+                   ));
+          end
+        end
+        if (why_count[5][0] == 0 || why_count[7][2] == 0) begin
+          intent("idle samples not flagged out of range or missing");
+        end
+        if (why_count[6][1] != 0) intent("idle phase 6 flagged stuck");
+        if (why_count[4][1] == 0 || fault_rises[4] != 1) intent("carried flat phase 4 not stuck");
       end
       "sense_ripple", "sense_ripple_slope": begin
         int total, suspect;
@@ -891,6 +937,9 @@ module tb_sense;
     errors = 0;
     intent_errors = 0;
     fault_last = 0;
+    for (int c = 0; c < NumChans; c++) begin
+      fault_first[c] = -1;
+    end
     rst_n = 1'b0;
     terms = '0;
     carry = '0;
