@@ -190,24 +190,129 @@ listed in ``rtl/common/macro_models.f`` for simulation only.
 Coefficient design
 ------------------
 
-``dv/scripts/comp_design.py`` designs the type-III for a plant:
+``dv/scripts/comp_design.py`` designs the type-III for a plant. The compensator
+has an integrator, two zeros at 0.7 of the LC resonance (1.0 or 0.5 if that does
+better), a pole at the ESR zero and a second pole. It is mapped with the bilinear
+transform prewarped at the crossover, and the modulator gain Vin and the 0.5 mV
+and Q2.22 scales are folded into the register values.
 
-- two zeros at 0.7 of the LC resonance (1.0 or 0.5 if that does better), a pole at
-  the ESR zero and one at half the control rate, and the integrator,
-- the bilinear transform prewarped at the crossover, with the modulator gain Vin
-  and the 0.5 mV and Q2.22 scales folded into the register values,
-- a loop delay of 1.5 control periods plus half the spacing of phase updates,
-  1/(2 N fsw),
-- the largest crossover up to fsw/4 with at least 50 degrees of phase margin and
-  10 dB of gain margin, checked on the rounded registers.
+With few phases the switching ripple at the sampler is large, and the ripple
+frequency N fsw is not far above the crossover. Every gain that the compensator
+has there turns into duty ripple, which the latching modulator folds down to low
+frequencies, so the script tries the structures below in this order:
 
-The script checks the poles of the sampled closed loop, the margins, and a 50 A
-load step run with the integer arithmetic of the compensator. It exits 1 unless the
-loop is stable with at least 45 degrees. ``--table FILE`` also writes the default
-bank and a table for 1, 4 and 8 phases, 0.5, 1 and 2 MHz, 5 and 12 V in and 0.5, 1.0
-and 1.5 V out (dv/tests/cases/comp_coef.txt)::
+- R = 4, 8 and 16, since a longer average covers more of the ripple period,
+- for each R, the second pole at half the control rate and, when it is lower, at
+  half the ripple frequency, N fsw / 2.
+
+The loop delay is made of 29 clocks of pipeline (24 clocks from the strobe to a
+duty that a carrier start can latch, plus margin), the group delay of the
+average, (R - 1) / 2 strobes, and D / fsw for the trailing-edge modulator that
+latches the duty at its carrier start. The last term agrees with the switched
+simulation below, whose load-step undershoot and rebound follow it closely also at
+D = 0.3.
+
+For each structure and for crossovers from 1.3 times the LC resonance up to fsw/4
+(or a quarter of the control Nyquist rate) the script rounds the registers and
+keeps a design when all of the following hold on the rounded values:
+
+- the sampled closed loop is stable, with at least 50 degrees of phase margin and
+  10 dB of gain margin,
+- the sum of the b_i, which is the integrator gain, is within 15% of its exact
+  value, because it is only a few units and the integrator gets slow when it
+  rounds down,
+- the duty ripple estimated from the fundamental of the stage ripple, the average
+  and the compensator gain at N fsw is below 1.5% p-p.
+
+The designs are ranked by crossover, and a later structure must beat an earlier
+one by more than 5%. The first one that passes the switching check is taken.
+
+Switching check
+~~~~~~~~~~~~~~~
+
+The check runs the closed loop against the switched stage. The summed phase
+current and the capacitor voltage are stepped exactly between switch-node edges,
+with 4 ticks of dead time, a 0.7 V body diode and 0.2 mOhm of DCR per phase. The
+sampler adds 2 LSB rms of noise every strobe, the compensator averages R samples
+and runs the interface arithmetic in integers, and the duty reaches the modulator
+24 clocks after the last strobe. Each phase latches the newest duty at its carrier
+start and applies its own 4-bit dither. The run starts from zero with a soft start
+at the testbench slew (a quarter of the rated 25 A per phase into the capacitor,
+at most 20 mV/us), applies 40% of the rated load at the end of the ramp and
+measures a 20 us window 80 us later, for seeds 1 to 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity in the window
+     - Limit
+   * - compensator duty p-p, without noise
+     - 2%
+   * - output ripple p-p, with noise
+     - ripple of the stage alone plus 0.5% of Vout
+   * - mean output error, with noise
+     - 1.5 mV
+
+The ripple of the stage alone is the periodic steady state with a fixed on-time.
+Without noise the duty p-p holds the ripple that passes the compensator and the
+dither.
+
+Table
+~~~~~
+
+``--table FILE`` writes the default bank and a table for 1, 4 and 8 phases, 0.5, 1
+and 2 MHz, 5 and 12 V in and 0.5, 1.0 and 1.5 V out
+(dv/tests/cases/comp_coef.txt). The default bank is designed at R = 4, the reset
+value of ``COMP_CFG.RATE``. The run takes three to six minutes on eight cores::
 
     python3 dv/scripts/comp_design.py --table dv/tests/cases/comp_coef.txt
+
+Twelve points have no design that passes, and they are left out of the table:
+
+- one phase at 0.5 MHz, every input and output,
+- one phase at 1 MHz from 5 V to 1.0 and 1.5 V,
+- four and eight phases at 0.5 MHz from 5 V to 1.0 and 1.5 V.
+
+At these points the ripple or the modulator delay of D / fsw (up to 600 ns) allows
+only a low crossover with the zeros at half the LC resonance. The integrator then
+falls behind the soft-start ramp, and the error is still above 1.5 mV 80 us
+after the ramp. The script exits 1 while any point is missing.
+
+The operating points of the closed-loop tests get these designs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - R
+     - Second pole
+     - Crossover
+     - Phase margin
+   * - 8 phases, 1 MHz, 12 V to 1.0 V (default bank)
+     - 4
+     - 5.2 MHz
+     - 249 kHz
+     - 52.0 deg
+   * - 1 phase, 1 MHz, 12 V to 1.0 V
+     - 8
+     - 500 kHz
+     - 94 kHz
+     - 55.4 deg
+   * - 4 phases, 2 MHz, 5 V to 0.5 V
+     - 4
+     - 5.2 MHz
+     - 244 kHz
+     - 58.7 deg
+   * - 8 phases, 0.5 MHz, 12 V to 1.5 V
+     - 4
+     - 5.2 MHz
+     - 125 kHz
+     - 52.7 deg
+   * - 8 phases, 1 MHz, 5 V to 1.5 V
+     - 4
+     - 5.2 MHz
+     - 113 kHz
+     - 50.8 deg
 
 The default plant (8 x 120 nH, 1000 uF, 0.3 mOhm, 12 V, 1.0 V, 1 MHz, R = 4) gives a
 crossover of 249 kHz with 52.0 degrees of phase margin and 22.6 dB of gain margin.
@@ -240,6 +345,10 @@ crossover of 249 kHz with 52.0 degrees of phase margin and 22.6 dB of gain margi
      - 169170
      - 0x0294D2
 
+For a single plant the script prints the design, the switching check and a 50 A
+load step run with the integer arithmetic against the averaged plant. It exits 1
+unless the design passes with at least 45 degrees and the step settles.
+
 Verification
 ------------
 
@@ -257,9 +366,13 @@ Verification
      - presets, freezes and run drops, also during an update
    * - ``comp_bank``
      - bank swaps under load while the idle bank is rewritten
+   * - ``comp_reset_flags``
+     - reset values of the bank flags behind ``bank_o``, then bank swaps
    * - ``newton``
      - both Newton blocks against double precision
    * - ``plant_terms``
      - every term against exact quotients, saturation and the Vin source
+   * - ``plant_terms_reset``
+     - reset values of the divider's zero, saturation and limit flags, first set
    * - ``ram_sp``
      - the flop and the macro mappings against a reference memory

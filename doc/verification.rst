@@ -373,8 +373,8 @@ the same verdicts.
      - pass
      - error 0.14 mV, ripple 2.4 mV
    * - ``steady_1ph_1v0``
-     - fail
-     - error 0.64 mV, ripple 11.3 mV (seed 2), and error -4.1 mV at seed 6
+     - pass
+     - error -2.0 to -0.3 mV, ripple 3.7 to 6.6 mV over seeds 1 to 24
    * - ``steady_4ph_2mhz_0v5``
      - pass
      - error 0.38 mV, ripple 1.8 mV
