@@ -30,7 +30,7 @@ The unit is split into five modules.
    * - ``ag_pm_cycle_avg``
      - Per-phase accumulators, one shared divide-by-count pipeline
    * - ``ag_pm_balance``
-     - Latest averages, the two means, trim integrators, trimmed duties
+     - Latest averages, the two means, trim integrators and proportional path, trimmed duties
    * - ``ag_pm_handover``
      - Ramp of the leaving phase's target and its gate-off condition
    * - ``ag_pm_recip``
@@ -197,27 +197,46 @@ N = 1..8::
 One multiplier serves both means on alternate clocks. Each is refreshed every
 2 clocks and lags the averages by about 5 clocks.
 
-When the average A of phase p arrives, its trim integrator, a signed
-accumulator with 15 fraction bits, is updated::
+When the average A of phase p arrives, its trim is updated. The integrator
+is a signed accumulator with 15 fraction bits, and the trim adds the error of
+the same average with a fixed proportional gain of 8 duty LSB per current LSB::
 
     target = M, or the ramp target T for the leaving phase
     e      = target - A
     acc    = clamp(acc + e * 2^(15 - s), -L * 2^15, L * 2^15)
-    trim   = clamp(floor(acc / 2^15), -L, L)
+    trim   = clamp(floor(acc / 2^15) + 8 * e, -L, L)
 
 The update is skipped for the first average of a phase after it joins, which
 only seeds A[p], because the mean it would be compared with does not contain
 the phase yet. It is also skipped while M has no phase in it. The trims of idle
 phases are held at zero.
 
-The gain is 2^-s duty LSB per current LSB per switching cycle. The plant
-integrates a duty offset, so the loop relies on each phase's series resistance
-R for damping. With g the current change per cycle per duty LSB, g = Vin T /
-(L_phase x 65536 x 93.75 mA) (0.0163 on the default plant), the loop settles,
-to first order and ignoring the one-cycle delay of the average, when
-2^-s g < T R / L_phase. At s = 6 this holds on the default plant for any
-R above about 30 uOhm. A plant model without series resistance grows a slow
-oscillation (about 1.3e-4 per cycle at s = 6).
+Loop gains
+----------
+
+A duty offset of one LSB moves a phase current by
+g = Vin T / (L_phase x 65536 x 93.75 mA) current LSB per switching cycle. This
+is 0.0163 on the default plant and ranges from 0.003 (5 V, 2 MHz, 129 nH) to
+0.036 (12 V, 0.5 MHz, 108 nH). The winding resistance adds a pull of only
+T R / L_phase per cycle (0.0017 at 0.2 mOhm and 1 MHz), so over the time the
+loop acts the plant is an integrator. A trim takes effect about one and a half
+cycles after the middle of the window whose average produced it.
+
+An integrator alone on this plant is a double integrator that only the winding
+resistance damps, and the delay of the average takes that damping away. On the
+default plant at s = 4 the phase currents would swing by several amperes with a
+period of 150 to 200 us. The proportional term gives the loop a crossover at
+about 8g rad per cycle (0.13 on the default plant) and puts the integrator's
+zero at 2^-s / 8. With the delay included, the loop is stable for every s over
+the range of g above, and its damping ratio is at least 0.6 for s >= 3 (the
+lowest value is set by the delay at 12 V and 0.5 MHz). We use s = 4 to 6.
+
+The spread that remains is set by the compensator duty. Each phase latches the
+duty at its own carrier start, and the duty varies from one latch to the next
+(about 180 duty LSB rms at the default point, more at 5 V and with fewer
+phases). Every phase therefore takes its own random steps of current, which the
+loop suppresses only within its bandwidth. On the default plant this leaves
+well under 1 A between phases averaged over 50 us.
 
 Trimmed duty
 ------------
@@ -226,7 +245,7 @@ Trimmed duty
 
     phase_duty_o[p] = clamp(duty_i + trim[p], 0, 0xFFFF)
 
-The register follows ``duty_i`` one clock later. A trim changes 7 to 14 clocks
+The register follows ``duty_i`` one clock later. A trim changes 8 to 15 clocks
 after the carrier start of its own phase and never near the next one (the
 period is at least 167 clocks), so the DPWM latches a consistent pair at each
 carrier start. Idle phases show ``duty_i`` from the previous clock.
@@ -299,8 +318,15 @@ first wrap, with no event open, after an average of that phase with both
 clock. A shed re-spaces the remaining phases in that clock, and a rotation
 moves the base. The handover ends only on this condition, so it lasts at
 least H cycles under load, and in practice as long as the balance loop takes to
-bring the phase to zero (about 140 cycles at 100 current LSB per phase in the
-unit bench).
+bring the phase to zero (about 40 cycles at 200 current LSB per phase with
+H = 32 in the unit bench).
+
+Note that a real phase resists being taken below half its ripple current. Once
+its valley current turns negative, the high-side body diode conducts in the
+low-to-high dead time and adds about t_dead / T to its effective duty (787 duty
+LSB for 4 ticks at a period of 333). A trim limit L below that step parks the
+leaving phase near half its ripple, so the handover then ends only when Z is
+at least half the ripple or the load falls.
 
 A handover is cancelled when more phases are wanted than remain after it: a
 commit that raises the count, a rise of v in LINEAR_SHED, or a fast add. The
@@ -376,12 +402,22 @@ Unit bench
 ----------
 
 The bench (``dv/unit/pm``) drives the unit with a carrier model (period 167,
-offsets slot x period / n_slots) and a cycle-level current model per phase: a
-pull of 0.02 per cycle towards the equal share plus a per-phase offset, and a
-drift of 0.02 current LSB per cycle per duty LSB of trim against the mean.
-Samples arrive every 8 clocks with a symmetric ripple of plus or minus 10 LSB,
-and one in sixteen is suspect. A scoreboard checks every cycle average
-bit-exactly against the rules above. Every test also checks that the active
+offsets slot x period / n_slots) and a cycle-level current model per phase.
+At each of its carrier starts a phase moves by:
+
+- 0.1 of the difference between the equal share and the mean of the active
+  phases, which stands for the voltage loop,
+- 0.002 of the difference between its open-loop share (the equal share plus a
+  per-phase offset) and its current, which stands for the winding resistance,
+- 0.02 current LSB per duty LSB of its duty against the mean duty.
+
+A phase starts at its open-loop share when ``run_i`` rises and at zero when it
+joins later. Samples arrive every 8 clocks with a symmetric ripple of plus or
+minus 10 LSB, and one in sixteen is suspect. A scoreboard checks every cycle
+average bit-exactly against the rules above. In ``pm_reset_run`` and
+``pm_balance`` a second scoreboard repeats the trim arithmetic on every average
+and checks ``phase_duty_o`` of every active phase in every clock, with the new
+trim due 4 clocks after the average. Every test also checks that the active
 set is one window, that slots are unique outside a rotation, that idle phases
 carry ``duty_i``, and that every gated-off phase is within Z + 8 current LSB.
 
@@ -393,7 +429,8 @@ carry ``duty_i``, and that every gated-off phase is within Z + 8 current LSB.
    * - ``pm_reset_run``
      - Reset set, run-low set following a commit, trims cleared with run low
    * - ``pm_balance``
-     - Four phases with offsets of +60, -40, +20 and -40 LSB balance within 8 LSB
+     - Four phases with offsets of +60, -40, +20 and -40 LSB come within 8 LSB
+       after 43 cycles and then stay within 3 LSB for 600 cycles
    * - ``pm_rotate``
      - Three phases, rotation every 40 cycles, each rotation steps the set by one
    * - ``pm_shed_add``
@@ -402,4 +439,4 @@ carry ``duty_i``, and that every gated-off phase is within Z + 8 current LSB.
      - Commit from 8 to 6 held by an open event, two handovers, raise to 8 applied at once
 
 All five tests pass in both simulators for seeds 1 to 3, and the whole set
-runs in about 2 seconds in the simulator.
+runs in about 3 seconds in the simulator.

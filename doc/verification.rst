@@ -391,8 +391,8 @@ the same verdicts.
      - pass
      - tracking 5.4 mV at 2 mV/us and 7.4 mV at 5 mV/us
    * - ``current_balance``
-     - fail
-     - phase currents wander between 6 and 25 A, spread 7.6 A after 2 ms
+     - pass
+     - spread 0.42 A after 2 ms (1.05 A in the first window), seeds 1 to 3 at most 0.60 A
    * - ``driver_fault_kill``
      - pass
      - all gates off 4 clocks after the pin edge (bound 13)

@@ -32,6 +32,8 @@ module ag_pm_balance
   localparam int unsigned TrimFracW = 15;
   localparam int unsigned AccW = TrimW + TrimFracW + 2;
   localparam int unsigned DutySumW = DutyW + 2;
+  localparam int unsigned ProportionalShift = 3;  // gain of 8 duty LSB per current LSB
+  localparam int unsigned TrimSumW = ErrW + ProportionalShift + 2;
 
   typedef logic signed [QuadW-1:0] quad_t;
   typedef logic signed [TotalW-1:0] total_t;
@@ -39,6 +41,7 @@ module ag_pm_balance
   typedef logic signed [ErrW-1:0] err_t;
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic signed [DutySumW-1:0] duty_sum_t;
+  typedef logic signed [TrimSumW-1:0] trim_sum_t;
 
   localparam mean_prod_t MeanRoundHalf = mean_prod_t'(1) <<< (MeanFracW - 1);
   localparam mean_prod_t MeanMax = mean_prod_t'((1 << (IValW - 1)) - 1);
@@ -250,21 +253,68 @@ module ag_pm_balance
     end
   end
 
+  // PROPORTIONAL PATH
+  // The plant integrates a duty offset, so the integrator alone would leave a
+  // double integration that only the winding resistance damps.
+  logic                       trim_valid_q;
+  phase_idx_t                 trim_phase_q;
+  err_t                       trim_err_q;
+  trim_sum_t                  integral;
+  trim_sum_t                  proportional;
+  trim_sum_t                  trim_sum;
+  trim_sum_t                  trim_limit;
+  trim_t                      trim_next;
+  trim_t      [NumPhases-1:0] trim_q;
+
+  assign integral = trim_sum_t'(acc_q[trim_phase_q] >>> TrimFracW);
+  assign proportional = trim_sum_t'(trim_err_q) <<< ProportionalShift;
+  assign trim_sum = integral + proportional;
+  assign trim_limit = trim_sum_t'(bal_trim_max_i);
+
+  always_comb begin
+    if (trim_sum > trim_limit) begin
+      trim_next = trim_t'(trim_limit);
+    end else if (trim_sum < -trim_limit) begin
+      trim_next = -trim_t'(trim_limit);
+    end else begin
+      trim_next = trim_t'(trim_sum);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_valid_q <= 1'b0;
+      trim_phase_q <= '0;
+      trim_err_q   <= '0;
+      trim_q       <= '0;
+    end else begin
+      trim_valid_q <= update_valid_q && !clear_i;
+      trim_phase_q <= update_phase_q;
+      trim_err_q   <= update_err_q;
+
+      for (int p = 0; p < NumPhases; p++) begin
+        if (clear_i || !carry_i[p]) begin
+          trim_q[p] <= '0;
+        end else if (trim_valid_q && trim_phase_q == phase_idx_t'(p)) begin
+          trim_q[p] <= trim_next;
+        end
+      end
+    end
+  end
+
   // TRIMMED DUTIES
-  // The output clamp repeats the integrator clamp so that a lower limit from a
+  // The output clamp repeats the trim clamp so that a lower limit from a
   // commit holds at once rather than at each phase's next update.
   trim_t [NumPhases-1:0] trim;
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
-      acc_t whole;
-      whole = acc_q[p] >>> TrimFracW;
-      if (whole > acc_t'(bal_trim_max_i)) begin
+      if (trim_q[p] > $signed({1'b0, bal_trim_max_i})) begin
         trim[p] = trim_t'(bal_trim_max_i);
-      end else if (whole < -acc_t'(bal_trim_max_i)) begin
+      end else if (trim_q[p] < -$signed({1'b0, bal_trim_max_i})) begin
         trim[p] = -trim_t'(bal_trim_max_i);
       end else begin
-        trim[p] = trim_t'(whole);
+        trim[p] = trim_q[p];
       end
     end
   end
@@ -291,7 +341,7 @@ module ag_pm_balance
   for (genvar p = 0; p < NumPhases; p++) begin : g_checks
     `AG_ASSERT(TrimInLimit, trim[p] <= $signed({1'b0, bal_trim_max_i}) && trim[p] >= -$signed(
                {1'b0, bal_trim_max_i}))
-    `AG_ASSERT(IdleTrimZero, $past(carry_i[p]) || acc_q[p] == '0)
+    `AG_ASSERT(IdleTrimZero, $past(carry_i[p]) || (acc_q[p] == '0 && trim_q[p] == '0))
   end
   `AG_ASSERT(HaveOnlyCarry, (have_q & ~$past(carry_i)) == '0)
   `AG_ASSERT_KNOWN(PhaseDutyKnown, phase_duty_o)

@@ -1,6 +1,6 @@
 // Phases with unequal inductance and winding resistance must share the load.
-// The balance integrator runs at shift 4, the fastest that stays damped with
-// 0.2 mOhm of winding resistance, and needs about a millisecond.
+// The balance loop runs with integrator shift 4 and settles within about a
+// millisecond.
 task automatic test_current_balance();
   localparam real BalanceAmps = 1.5;  // per phase, from the mean
   localparam real WindowUs = 50.0;

@@ -4,7 +4,8 @@ module tb_pm;
   localparam int Period = 167;
   localparam int SampleSpacing = 8;
   localparam int WatchdogClocks = 2_000_000;
-  localparam real PullRate = 0.02;  // per cycle, towards the equal share
+  localparam real LoopRate = 0.1;  // per cycle, common current towards the load
+  localparam real ResistivePull = 0.002;  // per cycle, towards the open-loop share
   localparam real DutyGain = 0.02;  // current LSB per cycle per duty LSB
 
   // CLOCK AND RESET
@@ -76,8 +77,11 @@ module tb_pm;
   end
 
   // CURRENT MODEL
-  // Each phase moves once per own cycle: a pull towards the equal share plus
-  // its offset, and a drift from its duty against the mean duty.
+  // Each phase moves once per own cycle. The voltage loop pulls the mean of the
+  // active phases to the load quickly, the winding resistance pulls each phase
+  // slowly towards its open-loop share (the equal share plus its offset), and
+  // the phase's duty against the mean duty adds a drift. A phase starts at its
+  // open-loop share when run rises and at zero when it joins later.
   real current[NumPhases];
   real offset[NumPhases];
   real load = 0.0;
@@ -93,22 +97,32 @@ module tb_pm;
 
   always @(posedge clk) begin
     real mean_duty;
+    real mean_current;
     int  n;
     mean_duty = 0.0;
+    mean_current = 0.0;
     n = 0;
     for (int p = 0; p < NumPhases; p++) begin
       if (active[p]) begin
         mean_duty += real'(phase_duty[p]);
+        mean_current += current[p];
         n++;
       end
     end
-    if (n > 0) mean_duty /= n;
+    if (n > 0) begin
+      mean_duty /= n;
+      mean_current /= n;
+    end
     for (int p = 0; p < NumPhases; p++) begin
-      if (!run || !active[p]) begin
+      if (!active[p]) begin
         current[p]  <= 0.0;
         position[p] <= 0;
+      end else if (!run) begin
+        current[p]  <= load / n + offset[p];
+        position[p] <= 0;
       end else if (cstart[p]) begin
-        current[p] <= current[p] + PullRate * (load / n + offset[p] - current[p])
+        current[p] <= current[p] + LoopRate * (load / n - mean_current)
+            + ResistivePull * (load / n + offset[p] - current[p])
             + DutyGain * (real'(phase_duty[p]) - mean_duty);
         position[p] <= 0;
       end else begin
@@ -247,6 +261,107 @@ module tb_pm;
     end
   end
 
+  // TRIM SCOREBOARD
+  // Mirrors the balance loop arithmetic on the checked averages. It runs only
+  // in tests without a handover or a change of the window, where averages of
+  // different phases arrive far enough apart for the mean to have settled.
+  localparam int MeanShift = 15;
+  localparam int TrimFracBits = 15;
+  localparam int ProportionalGain = 8;  // duty LSB per current LSB
+  localparam int TrimLatency = 4;  // clocks from an average to phase_duty
+
+  bit     trim_check_on = 1'b0;
+  bit     model_have           [NumPhases];
+  int     model_avg            [NumPhases];
+  longint model_acc            [NumPhases];
+  int     model_trim           [NumPhases];
+  int     model_trim_next      [NumPhases];
+  int     model_trim_wait      [NumPhases];
+  int     trims_checked = 0;
+
+  function automatic int mean_recip(int n);
+    int table_k[8] = '{32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
+    return table_k[n-1];
+  endfunction
+
+  function automatic longint clamp(longint value, longint limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  function automatic int model_trim_update(int p, int average);
+    longint sum;
+    int     n;
+    longint mean;
+    longint error;
+    longint limit;
+    sum = 0;
+    n   = 0;
+    for (int q = 0; q < NumPhases; q++) begin
+      if (active[q] && model_have[q]) begin
+        sum += model_avg[q];
+        n++;
+      end
+    end
+    if (!model_have[p] || n == 0) return model_trim[p];
+    mean = clamp((sum * mean_recip(n) + (1 << (MeanShift - 1))) >>> MeanShift, 1023);
+    if (mean < -1024) mean = -1024;
+    error = mean - average;
+    limit = longint'(cfg.bal_trim_max);
+    model_acc[p] = clamp(model_acc[p] + (error <<< (TrimFracBits - int'(cfg.bal_shift))),
+                         limit <<< TrimFracBits);
+    return int'(clamp((model_acc[p] >>> TrimFracBits) + ProportionalGain * error, limit));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && trim_check_on) begin
+      for (int p = 0; p < NumPhases; p++) begin
+        if (!active[p]) begin
+          model_have[p] = 0;
+          model_acc[p] = 0;
+          model_trim[p] = 0;
+          model_trim_wait[p] = 0;
+        end else if (!run) begin
+          // Run low clears the trims one clock later, and the duty follows a clock after that.
+          model_have[p] = 0;
+          model_acc[p]  = 0;
+          if (model_trim_wait[p] > 2 || (model_trim_wait[p] == 0 && model_trim[p] != 0)) begin
+            model_trim_next[p] = 0;
+            model_trim_wait[p] = 2;
+          end else if (model_trim_wait[p] > 0) begin
+            model_trim_next[p] = 0;
+            model_trim_wait[p]--;
+            if (model_trim_wait[p] == 0) model_trim[p] = 0;
+          end
+        end else if (model_trim_wait[p] > 0) begin
+          model_trim_wait[p]--;
+          if (model_trim_wait[p] == 0) model_trim[p] = model_trim_next[p];
+        end
+        if (model_trim_wait[p] == 0 && active[p]) begin
+          int want;
+          want = int'(duty_last) + model_trim[p];
+          if (want < 0) want = 0;
+          if (want > 65535) want = 65535;
+          if (int'(phase_duty[p]) != want) begin
+            $error("phase %0d: duty %0d, model %0d (trim %0d)", p, phase_duty[p], want,
+                   model_trim[p]);
+            errors++;
+          end
+          trims_checked++;
+        end
+      end
+      if (run && dut.avg_valid && active[dut.avg_phase]) begin
+        int p;
+        p = int'(dut.avg_phase);
+        model_trim_next[p] = model_trim_update(p, int'(dut.avg_fresh));
+        model_trim_wait[p] = TrimLatency;
+        model_avg[p] = int'(dut.avg_fresh);
+        model_have[p] = 1;
+      end
+    end
+  end
+
   // GATE-OFF CHECK
   // A phase that stops switching outside a run-low or fast add must be near zero.
   int gate_offs = 0;
@@ -272,6 +387,19 @@ module tb_pm;
     end
   end
 
+  // HANDOVER LENGTH
+  int handover_start = 0;
+  int handover_longest = 0;
+  int handovers = 0;
+  always @(posedge clk) begin
+    if (dut.leaving != '0 && handover_start == 0) handover_start <= clocks;
+    if (dut.leaving == '0 && handover_start != 0) begin
+      handover_start <= 0;
+      handovers++;
+      if (clocks - handover_start > handover_longest) handover_longest = clocks - handover_start;
+    end
+  end
+
   // HELPERS
   task automatic wait_cycles(int n);
     repeat (n * Period) @(posedge clk);
@@ -291,8 +419,9 @@ module tb_pm;
     end
   endtask
 
-  function automatic bit balanced(real tolerance);
+  function automatic real imbalance();
     real mean;
+    real worst;
     int  n;
     mean = 0.0;
     n = 0;
@@ -303,12 +432,16 @@ module tb_pm;
       end
     end
     mean /= n;
+    worst = 0.0;
     for (int p = 0; p < NumPhases; p++) begin
-      if (active[p] && (current[p] - mean > tolerance || mean - current[p] > tolerance)) begin
-        return 0;
-      end
+      if (active[p] && current[p] - mean > worst) worst = current[p] - mean;
+      if (active[p] && mean - current[p] > worst) worst = mean - current[p];
     end
-    return 1;
+    return worst;
+  endfunction
+
+  function automatic bit balanced(real tolerance);
+    return imbalance() <= tolerance;
   endfunction
 
   function automatic phase_mask_t mask_of(int base, int count);
@@ -329,6 +462,7 @@ module tb_pm;
     run = 1'b1;
     for (int p = 0; p < NumPhases; p++) offset[p] = (p % 2) ? 40.0 : -40.0;
     load = 500.0;
+    trim_check_on = 1'b1;
     wait_cycles(200);
     check(dut.u_balance.trim != '0, "no trim after 200 cycles of imbalance");
     run = 1'b0;
@@ -338,6 +472,7 @@ module tb_pm;
   endtask
 
   task automatic test_balance();
+    real worst;
     cfg_core.phases = 4'd4;
     do_commit();
     offset[0] = 60.0;
@@ -345,11 +480,22 @@ module tb_pm;
     offset[2] = 20.0;
     offset[3] = -40.0;
     load = 400.0;
+    trim_check_on = 1'b1;
+    repeat (2) @(negedge clk);
     run = 1'b1;
-    wait_cycles(30);
+    wait_cycles(3);
+    $display("imbalance %0.2f LSB after 3 cycles", imbalance());
     check(!balanced(20.0), "model starts balanced, test is void");
-    wait_cycles(400);
-    check(balanced(8.0), "currents not balanced within 8 LSB after 430 cycles");
+    wait_cycles(40);
+    check(balanced(8.0), "currents not within 8 LSB after 43 cycles");
+    worst = 0.0;
+    repeat (600) begin
+      wait_cycles(1);
+      if (imbalance() > worst) worst = imbalance();
+    end
+    $display("worst imbalance %0.2f LSB over 600 cycles", worst);
+    check(worst < 3.0, $sformatf("imbalance reached %0.2f LSB after settling", worst));
+    check(trims_checked > 1000, $sformatf("only %0d trims checked", trims_checked));
   endtask
 
   task automatic test_rotate();
@@ -464,8 +610,9 @@ module tb_pm;
     endcase
 
     check(averages_checked > 50, $sformatf("only %0d cycle averages checked", averages_checked));
-    $display("averages checked %0d, gate-offs %0d, worst residual %0.1f LSB", averages_checked,
-             gate_offs, worst_gate_off);
+    $display("averages checked %0d, trims checked %0d, gate-offs %0d, worst residual %0.1f LSB",
+             averages_checked, trims_checked, gate_offs, worst_gate_off);
+    $display("%0d handovers, longest %0d cycles", handovers, handover_longest / Period);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS %s", test_name);
     $finish;
