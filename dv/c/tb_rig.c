@@ -54,6 +54,7 @@ void tb_iadc_stuck(int phase, int samples);
 void tb_iadc_drop(int phase, int strobes);
 void tb_vinadc_config(double noise_lsb);
 long long tb_adc_outliers(void);
+void tb_iadc_pairs(int phase, double pair_fraction);
 
 void tb_drv_fault(int phase, int on);
 int tb_drv_overlaps(void);
@@ -279,3 +280,6 @@ void tb_drv_fault(int phase, int on) {
 
 int tb_drv_overlaps(void) { return overlap_count; }
 long long tb_drv_first_overlap(void) { return first_overlap; }
+
+/* OUTLIER PAIRS ON A CURRENT CHANNEL */
+void tb_iadc_pairs(int phase, double pair_fraction) { iadc[phase].pair_fraction = pair_fraction; }

@@ -62,6 +62,7 @@ import "DPI-C" function void tb_iadc_stuck(input int phase, input int samples);
 import "DPI-C" function void tb_iadc_drop(input int phase, input int strobes);
 import "DPI-C" function void tb_vinadc_config(input real noise_lsb);
 import "DPI-C" function longint tb_adc_outliers();
+import "DPI-C" function void tb_iadc_pairs(input int phase, input real pair_fraction);
 
 // DRIVERS
 import "DPI-C" function void tb_drv_fault(input int phase, input int on);

@@ -295,6 +295,13 @@ module tb_top;
   `include "tests/outlier_cases.svh"
   `include "tests/comp_freq_drive.svh"
   `include "tests/ramp_steps.svh"
+  `include "tests/pin_watch.svh"
+  `include "tests/shed_cases.svh"
+  `include "tests/handover_cases.svh"
+  `include "tests/sensor_loop.svh"
+  `include "tests/kill_bounds.svh"
+  `include "tests/corner_steps.svh"
+  `include "tests/reset_load.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -341,6 +348,21 @@ module tb_top;
   `TB_TEST("isum_single_reject", test_isum_single_reject())
   `TB_TEST("comp_freq_drive", test_comp_freq_drive())
   `TB_TEST("ramp_steps", test_ramp_steps())
+  `TB_TEST("shed_step_100", test_shed_step(100.0))
+  `TB_TEST("shed_step_150", test_shed_step(150.0))
+  `TB_TEST("shed_ramp", test_shed_ramp())
+  `TB_TEST("rotate_load", test_rotate_load())
+  `TB_TEST("commit_shed_load", test_commit_shed_load())
+  `TB_TEST("sensor_noise_loop", test_sensor_noise_loop())
+  `TB_TEST("sensor_stuck_kill", test_sensor_stuck_kill())
+  `TB_TEST("sensor_missing_kill", test_sensor_missing_kill())
+  `TB_TEST("sensor_sat_stuck", test_sensor_sat_stuck())
+  `TB_TEST("kill_bound_oc", test_kill_bound_oc())
+  `TB_TEST("kill_bound_ov", test_kill_bound_ov())
+  `TB_TEST("kill_bound_uv", test_kill_bound_uv())
+  `TB_TEST("step_in_ramp", test_step_in_ramp())
+  `TB_TEST("step_low_vin", test_step_low_vin())
+  `TB_TEST("reset_under_load", test_reset_under_load())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its

@@ -1,0 +1,101 @@
+localparam real HandoverBandV = 0.010;  // 1% of the reference
+
+// Follows the switching set for a time and prints every change of it.
+task automatic handover_follow(input real duration_us, output int changes);
+  phase_mask_t previous;
+  longint start;
+  changes = 0;
+  previous = watch_live;
+  start = watch_now;
+  while (watch_now - start < longint'(duration_us * ClockMhz)) begin
+    tb_wait_clocks(watch_period / 4);
+    if (watch_live != previous) begin
+      changes++;
+      $display("  %8.2f us: switching set 0x%02h -> 0x%02h, output %0.4f V", tb_us(), previous,
+               watch_live, tb_vout());
+      previous = watch_live;
+    end
+  end
+endtask
+
+function automatic void handover_judge(input string where, input int stops_from, input real target);
+  real low;
+  real high;
+  real band;
+  int unsigned unused;
+  band = (HandoverZeroLsb + HandoverSlackLsb) * AmpsPerLsb;
+  low = tb_stats_vmin() - target;
+  high = tb_stats_vmax() - target;
+  $display("%s: output from %0.2f mV to %0.2f mV around %0.3f V, %0d phases gated off",
+           where, 1000.0 * low, 1000.0 * high, target, watch_stop_phase.size() - stops_from);
+  tb_check(low > -HandoverBandV && high < HandoverBandV,
+           $sformatf("%s: output left the 1%% band (%0.2f mV, %0.2f mV)", where, 1000.0 * low,
+                     1000.0 * high));
+  unused = watch_check_stops(stops_from, band, where);
+endfunction
+
+// Rotation of four phases out of eight at 100 A.
+task automatic test_rotate_load();
+  localparam int RotateCycles = 40;
+  localparam real WatchUs = 1100.0;
+  tb_op_t op;
+  longint pgood_clocks;
+  int stops_from;
+  int changes;
+  int unsigned status;
+
+  tb_watchdog(700_000);
+  op = tb_op(4, 1000, 12000, 1000, 1.0);
+  watch_period = tb_period_ticks(op.fsw_khz);
+  ag_reg_write(ag_reg("PM_ROTATE"), RotateCycles);
+  watch_trim_limit();
+  tb_start(op, 20_000, pgood_clocks);
+  tb_wait_us(40.0);
+
+  stops_from = watch_stop_phase.size();
+  tb_stats_clear();
+  $display("rotation every %0d cycles, 4 phases at %0.1f A:", RotateCycles, tb_iload());
+  handover_follow(WatchUs, changes);
+  handover_judge("rotation", stops_from, op.vout_mv / 1000.0);
+  ag_reg_read(ag_reg("STATUS"), status);
+  $display("rotation: %0d set changes, STATUS.ACTIVE 0x%02h, N_ACTIVE %0d", changes,
+           status[23:16], status[11:8]);
+  tb_check(watch_stop_phase.size() - stops_from >= 2,
+           $sformatf("%0d rotations completed in %0.0f us at a %0d-cycle interval",
+                     watch_stop_phase.size() - stops_from, WatchUs, RotateCycles));
+  tb_check(watch_count_live() == 4 || watch_count_live() == 5,
+           $sformatf("%0d phases switching with a count of 4", watch_count_live()));
+  tb_expect_no_fault("rotation under load");
+endtask
+
+// A commit from 8 to 6 phases at 150 A hands two phases over in turn.
+task automatic test_commit_shed_load();
+  localparam real WatchUs = 900.0;
+  tb_op_t op;
+  longint pgood_clocks;
+  int stops_from;
+  int changes;
+  int unsigned status;
+
+  tb_watchdog(500_000);
+  op = tb_op(8, 1000, 12000, 1000, 0.75);
+  watch_period = tb_period_ticks(op.fsw_khz);
+  watch_trim_limit();
+  tb_start(op, 20_000, pgood_clocks);
+  tb_wait_us(40.0);
+
+  stops_from = watch_stop_phase.size();
+  tb_stats_clear();
+  $display("commit of 6 phases at %0.1f A:", tb_iload());
+  ag_phases(6);
+  ag_commit();
+  handover_follow(WatchUs, changes);
+  handover_judge("commit 8 to 6", stops_from, op.vout_mv / 1000.0);
+  ag_reg_read(ag_reg("STATUS"), status);
+  $display("commit 8 to 6: STATUS.ACTIVE 0x%02h, N_ACTIVE %0d, %0d phases switching",
+           status[23:16], status[11:8], watch_count_live());
+  tb_check(watch_live == 8'h3f, $sformatf("switching set 0x%02h after the commit, expected 0x3f",
+                                          watch_live));
+  tb_check(status[11:8] == 4'd6, $sformatf("STATUS.N_ACTIVE %0d after the commit", status[11:8]));
+  tb_expect_no_fault("commit under load");
+endtask
