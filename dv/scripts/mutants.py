@@ -40,6 +40,9 @@ SKIP = re.compile(
     r"^\s*($|//|`|module\b|endmodule|input\b|output\b|logic\b|localparam\b|parameter\b|"
     r"typedef\b|import\b|end\b|endcase|begin\b|else\s*begin\s*$|\.|\)|\(|genvar|"
     r"always|initial|assign\s+\w+\s*=\s*\w+;\s*$|default:\s*;)")
+# Reset branches, loop headers and constant loads give faults that no test
+# can tell apart from a random start state, so they are not drawn
+EXCLUDE = re.compile(r"rst_ni|\bfor\s*\(|^\s*[\w\[\]\.]+\s*<?=\s*(\d*'[bdh]?[0-9a-fA-F_]+|'[01]|\w+'\([^)]*\))\s*;")
 CONTROL = re.compile(r"\bif\b|\bcase\b|\?|==|!=|&&|\|\||state|_q\s*<=\s*1'b")
 
 
@@ -63,11 +66,10 @@ def candidates(unit_files):
     lines = []
     for unit, files in unit_files.items():
         for path in files:
-            in_assert = False
             for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
                 if "AG_ASSERT" in text or "AG_COVER" in text or "assert" in text:
                     continue
-                if SKIP.match(text):
+                if SKIP.match(text) or EXCLUDE.search(text):
                     continue
                 code = text.split("//", 1)[0]
                 operator, new = mutate(code)
