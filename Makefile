@@ -2,11 +2,13 @@ AG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export AG_ROOT
 
 include $(AG_ROOT)/tools/tools.mk
-export AG_SIM_CMD
+export AG_SIM_CMD AG_SIM_RANDOM
 
 TEST ?=
 SEED ?=
 SIM ?= default
+AG_SIM = $(SIM)
+export AG_SIM
 JOBS ?= $(shell nproc)
 
 RTL_LIST := $(AG_ROOT)/rtl/ag_top.f
@@ -26,7 +28,7 @@ lint-slang:
 
 test:
 	python3 $(AG_ROOT)/dv/scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) \
-	  $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
+	  $(if $(TEST),--test '$(TEST)') $(if $(SEED),--seed $(SEED))
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -40,3 +42,88 @@ ci:
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS AND LAYOUT
+# Cells of the kit at the slow (SS) and fast (FF) corners, regular threshold only.
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_FAST_LIBS := $(subst _SS_,_FF_,$(ASAP7_SLOW_LIBS))
+
+SYNTH_DIR ?= $(BUILD)/synth
+PNR_DIR ?= $(BUILD)/pnr
+PNR_RESULTS := $(PNR_DIR)/results/asap7/ag_top/base
+NUM_CORES ?= $(shell nproc)
+
+.PHONY: synth pnr
+
+synth: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
+synth: export AG_SYNTH_SDC = $(AG_ROOT)/syn/ag_top.sdc
+synth: export AG_SYNTH_OUT = $(SYNTH_DIR)
+synth: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS)
+synth: export AG_SYNTH_TECH_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef
+synth: export AG_SYNTH_CELL_LEF = $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+synth: export AG_SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+synth: export AG_SYNTH_TIE_HIGH = TIEHIx1_ASAP7_75t_R H
+synth: export AG_SYNTH_TIE_LOW = TIELOx1_ASAP7_75t_R L
+synth: export AG_SYNTH_THREADS = $(NUM_CORES)
+synth: export AG_STA_OUT = $(SYNTH_DIR)
+synth: export AG_STA_NETLIST = $(SYNTH_DIR)/ag_top.v
+synth: export AG_STA_TOP = ag_top
+synth: export AG_STA_SDC = $(AG_ROOT)/syn/ag_top.sdc
+synth: export AG_STA_RESET_CELLS = u_reset_sync*
+synth: export AG_STA_SPEF =
+synth: export AG_STA_SLOW_LIBS = $(ASAP7_SLOW_LIBS)
+synth: export AG_STA_FAST_LIBS = $(ASAP7_FAST_LIBS)
+synth:
+	mkdir -p $(SYNTH_DIR)
+	cd $(SYNTH_DIR) && rm -f ag_top.v ag_top_ref.v synth_summary.txt sta_summary.txt report.txt
+	cd $(SYNTH_DIR) && $(AG_SYNTH_CMD) > synth.log 2>&1 || { tail -n 20 synth.log; exit 1; }
+	cd $(SYNTH_DIR) && sta -no_splash -exit $(AG_ROOT)/syn/sta_corners.tcl > sta.log 2>&1 \
+	  || { tail -n 20 sta.log; exit 1; }
+	python3 $(AG_ROOT)/syn/synth_report.py --synth $(SYNTH_DIR)/synth_summary.txt \
+	  --sta $(SYNTH_DIR)/sta_summary.txt --output $(SYNTH_DIR)/report.txt
+
+# The flow runs every stage anew on each call, from the netlist of make synth.
+pnr: export AG_STA_OUT = $(PNR_DIR)
+pnr: export AG_STA_NETLIST = $(PNR_RESULTS)/6_final.v
+pnr: export AG_STA_SPEF = $(PNR_RESULTS)/6_final.spef
+pnr: export AG_STA_TOP = ag_top
+pnr: export AG_STA_SDC = $(PNR_RESULTS)/6_final.sdc
+pnr: export AG_STA_SLOW_LIBS = $(ASAP7_SLOW_LIBS)
+pnr: export AG_STA_FAST_LIBS = $(ASAP7_FAST_LIBS)
+pnr: synth
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)/equivalence/in/lib
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(AG_ROOT)/syn/config.mk \
+	  WORK_HOME=$(PNR_DIR) AG_SYNTH_DIR=$(SYNTH_DIR) OPENROAD_EXE=$(AG_PNR_EXE) NUM_CORES=$(NUM_CORES) \
+	  > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+	cd $(PNR_DIR) && sta -no_splash -exit $(AG_ROOT)/syn/sta_corners.tcl > sta.log 2>&1 \
+	  || { tail -n 20 sta.log; exit 1; }
+	cp $(SYNTH_DIR)/ag_top_ref.v $(SYNTH_DIR)/ag_top_ref.v.boxes $(PNR_DIR)/equivalence/in/
+	cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/equivalence/in/ag_top.v
+	cp -r $(SYNTH_DIR)/stages $(PNR_DIR)/equivalence/in/stages
+	cp $(ASAP7_SLOW_LIBS) $(PNR_DIR)/equivalence/in/lib/
+	cd $(PNR_DIR)/equivalence && { $(AG_EQUIV_CMD) > equivalence.log 2>&1; echo $$? > exit_code; }
+	python3 $(AG_ROOT)/syn/pnr_report.py --logs $(PNR_DIR)/logs/asap7/ag_top/base \
+	  --sta $(PNR_DIR)/sta_summary.txt --equivalence $(PNR_DIR)/equivalence/exit_code \
+	  --output $(PNR_DIR)/report.txt
+
+# FORMAL PROOFS
+# Every job runs to the end. sby exits non-zero on a failed, undecided or
+# timed-out task, and the target fails once all jobs have run.
+FORMAL_JOBS := gate_guard dpwm prot
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@failed=""; \
+	for job in $(FORMAL_JOBS); do \
+	  if (cd $(AG_ROOT)/formal && sby -f --prefix $(BUILD)/formal/$$job $$job.sby) \
+	      > $(BUILD)/formal/$$job.log 2>&1; then :; else failed="$$failed $$job"; fi; \
+	  grep -h -e "DONE" -e "failed assertion" -e "Elapsed clock" $(BUILD)/formal/$$job.log; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
+	echo "formal: all jobs passed"

@@ -1,0 +1,34 @@
+export PLATFORM = asap7
+export DESIGN_NAME = ag_top
+export DESIGN_NICKNAME = ag_top
+
+ifeq ($(AG_ROOT),)
+AG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+endif
+AG_SYNTH_DIR ?= $(AG_ROOT)/build/synth
+
+# DESIGN
+# The flow takes the netlist of make synth as it stands and synthesizes nothing itself.
+export SYNTH_NETLIST_FILES = $(AG_SYNTH_DIR)/ag_top.v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(AG_ROOT)/syn/ag_top.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+export TNS_END_PERCENT = 100
+
+# FINISHING
+# The kit's fake memories have no GDS of their own.
+export GDS_ALLOW_EMPTY = fake.*

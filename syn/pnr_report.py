@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import sys
+
+STA_KEYS = [
+    ("setup_slack_slow_ps", "Setup slack, slow corner (ps)"),
+    ("setup_tns_slow_ps", "Setup TNS, slow corner (ps)"),
+    ("setup_slack_fast_ps", "Setup slack, fast corner (ps)"),
+    ("hold_slack_slow_ps", "Hold slack, slow corner (ps)"),
+    ("hold_slack_fast_ps", "Hold slack, fast corner (ps)"),
+    ("hold_tns_fast_ps", "Hold TNS, fast corner (ps)"),
+]
+
+METRICS = {
+    "5_1_grt": ["globalroute__design__nets"],
+    "5_2_route": ["detailedroute__route__net", "detailedroute__route__net__special",
+                  "detailedroute__route__drc_errors"],
+    "6_report": ["finish__design__instance__count__stdcell", "finish__design__instance__area__stdcell",
+                 "finish__design__instance__utilization", "finish__design__core__area",
+                 "finish__timing__drv__hold_violation_count",
+                 "finish__design__instance__count__class:timing_repair_buffer"],
+}
+
+
+def read_metrics(log_dir, errors):
+    values = {}
+    for step, keys in METRICS.items():
+        path = os.path.join(log_dir, f"{step}.json")
+        try:
+            with open(path, encoding="utf-8") as handle:
+                data = json.load(handle)
+        except (OSError, ValueError) as error:
+            errors.append(f"{path}: {error}")
+            continue
+        for key in keys:
+            if key not in data:
+                errors.append(f"{path}: no {key}")
+            else:
+                values[key] = data[key]
+    return values
+
+
+def read_sta(path, errors):
+    values = {}
+    try:
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 2:
+                    values[words[0]] = words[1]
+    except OSError as error:
+        errors.append(f"{path}: {error.strerror}")
+        return values
+    for key, _ in STA_KEYS:
+        try:
+            values[key] = float(values[key])
+        except (KeyError, ValueError):
+            errors.append(f"{path}: no number for {key}")
+    return values
+
+
+def read_equivalence(path, errors):
+    try:
+        with open(path, encoding="utf-8") as handle:
+            return int(handle.read().strip())
+    except (OSError, ValueError) as error:
+        errors.append(f"{path}: {error}")
+        return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Layout sign-off report")
+    parser.add_argument("--logs", required=True, help="folder of the flow's step metrics")
+    parser.add_argument("--sta", required=True, help="summary of routed timing")
+    parser.add_argument("--equivalence", required=True, help="file with the checker's exit code")
+    parser.add_argument("--output", required=True, help="report to write")
+    args = parser.parse_args()
+
+    errors = []
+    metrics = read_metrics(args.logs, errors)
+    sta = read_sta(args.sta, errors)
+    equivalence = read_equivalence(args.equivalence, errors)
+    if errors:
+        for error in errors:
+            print(f"pnr_report: {error}", file=sys.stderr)
+        return 1
+
+    nets = metrics["globalroute__design__nets"]
+    routed = metrics["detailedroute__route__net"] + metrics["detailedroute__route__net__special"]
+    drc = metrics["detailedroute__route__drc_errors"]
+    checks = [
+        ("Every net routed", f"{routed} of {nets}", routed == nets),
+        ("Router DRC violations", drc, drc == 0),
+    ]
+    for key, label in STA_KEYS:
+        if "tns" in key:
+            continue
+        checks.append((label, f"{sta[key]:.1f}", sta[key] >= 0))
+    verdicts = {0: "equivalent", 1: "not equivalent", 2: "no answer"}
+    checks.append(("Equivalence to the RTL",
+                   f"{verdicts.get(equivalence, 'not run')} (exit {equivalence})", equivalence == 0))
+
+    lines = ["Layout sign-off", ""]
+    rows = [(label, value, "pass" if ok else "FAIL") for label, value, ok in checks]
+    rows += [
+        ("Standard cells", metrics["finish__design__instance__count__stdcell"], ""),
+        ("Timing repair buffers", metrics["finish__design__instance__count__class:timing_repair_buffer"], ""),
+        ("Cell area (um2)", f"{metrics['finish__design__instance__area__stdcell']:.1f}", ""),
+        ("Core area (um2)", f"{metrics['finish__design__core__area']:.1f}", ""),
+        ("Utilization", f"{metrics['finish__design__instance__utilization']:.3f}", ""),
+        ("Hold violations after repair", metrics["finish__timing__drv__hold_violation_count"], ""),
+        ("Setup TNS, slow corner (ps)", f"{sta['setup_tns_slow_ps']:.1f}", ""),
+        ("Hold TNS, fast corner (ps)", f"{sta['hold_tns_fast_ps']:.1f}", ""),
+    ]
+    widths = [max(len(str(row[column])) for row in rows) for column in range(3)]
+    for row in rows:
+        lines.append("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
+
+    text = "\n".join(lines) + "\n"
+    with open(args.output, "w", encoding="utf-8") as handle:
+        handle.write(text)
+    print(text, end="")
+    return 0 if all(ok for _, _, ok in checks) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
