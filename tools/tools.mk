@@ -8,3 +8,19 @@ AG_ELAB_CMD = gatesyn lint --top ag_top --rules chip --no-latches -f $(AG_ROOT)/
 
 AG_SIM_VERSION_CMD = poppy --version
 AG_SYNTH_VERSION_CMD = gatesyn --version
+
+# Synthesis of the whole design: a gatesyn script whose settings come from AG_SYNTH_* in the
+# environment. It writes the netlist, the reports, a plain summary and the inner stages that
+# guide the equivalence check.
+AG_SYNTH_CMD = gatesyn $(AG_ROOT)/tools/synth.tcl
+
+# Router: the stock OpenROAD flow runs with laypnr in place of openroad
+AG_PNR_EXE = $(shell command -v laypnr)
+AG_PNR_VERSION_CMD = laypnr -version
+
+# Equivalence of the routed netlist to the RTL, run in a folder that holds the inputs in in/
+AG_EQUIV_CMD = eqcheck --config $(AG_ROOT)/tools/eqcheck.yaml
+AG_EQUIV_VERSION_CMD = eqcheck --version
+
+# Random two-state start of the unit under test named by a bench's "// dut:" line
+AG_SIM_RANDOM = --two-state=random:{seed} --two-state-module {dut}
