@@ -32,7 +32,7 @@ The unit is split into five modules.
    * - ``ag_pm_balance``
      - Latest averages, the two means, trim integrators and proportional path, trimmed duties
    * - ``ag_pm_handover``
-     - Ramp of the leaving phase's target and its gate-off condition
+     - Ramp of the leaving phase's target, its gate-off condition and timeout
    * - ``ag_pm_recip``
      - Constant table round(2^16/n) for n = 1..255
 
@@ -206,6 +206,11 @@ the same average with a fixed proportional gain of 8 duty LSB per current LSB::
     acc    = clamp(acc + e * 2^(15 - s), -L * 2^15, L * 2^15)
     trim   = clamp(floor(acc / 2^15) + 8 * e, -L, L)
 
+The leaving phase of a handover uses its own limit and shift in these
+formulas, L = 8191 (one eighth of the period) and s = min(s, 1), and keeps
+them for every average that arrives while it is leaving. The reason is given
+under Handover.
+
 The update is skipped for the first average of a phase after it joins, which
 only seeds A[p], because the mean it would be compared with does not contain
 the phase yet. It is also skipped while M has no phase in it. The trims of idle
@@ -230,6 +235,12 @@ about 8g rad per cycle (0.13 on the default plant) and puts the integrator's
 zero at 2^-s / 8. With the delay included, the loop is stable for every s over
 the range of g above, and its damping ratio is at least 0.6 for s >= 3 (the
 lowest value is set by the delay at 12 V and 0.5 MHz). We use s = 4 to 6.
+
+The leaving phase runs the same loop with s = min(s, 1). With the delay
+included its damping ratio is 0.28 at g = 0.003, 0.76 on the default plant
+and 0.41 at g = 0.036. That is less than the staying phases get, but the
+handover ends the first time the phase is inside the zero band, so an
+overshoot costs time rather than current.
 
 The spread that remains is set by the compensator duty. Each phase latches the
 duty at its own carrier start, and the duty varies from one latch to the next
@@ -316,17 +327,58 @@ With H = 0 the target is zero at once. The leaving phase is gated off at the
 first wrap, with no event open, after an average of that phase with both
 \|A\| <= Z and \|T\| <= Z. It then leaves ``active_o`` and ``carry_o`` in the same
 clock. A shed re-spaces the remaining phases in that clock, and a rotation
-moves the base. The handover ends only on this condition, so it lasts at
-least H cycles under load, and in practice as long as the balance loop takes to
-bring the phase to zero (about 40 cycles at 200 current LSB per phase with
-H = 32 in the unit bench).
+moves the base. A handover under load therefore lasts at least H cycles, and
+in practice as long as the loop takes to bring the phase to zero.
 
-Note that a real phase resists being taken below half its ripple current. Once
-its valley current turns negative, the high-side body diode conducts in the
-low-to-high dead time and adds about t_dead / T to its effective duty (787 duty
-LSB for 4 ticks at a period of 333). A trim limit L below that step parks the
-leaving phase near half its ripple, so the handover then ends only when Z is
-at least half the ripple or the load falls.
+A phase resists being taken below half its ripple current. While its valley
+current is positive it loses the low-to-high dead time from its duty. Once the
+valley turns negative, the high-side body diode conducts in that dead time and
+the phase gets its whole duty back, which is a step of dead_lh / P in duty
+(787 LSB for 4 ticks at a period of 333, 1570 LSB at a period of 167). To
+reach zero average current the leaving phase needs a trim beyond that step,
+and its error near the step is only half the ripple. This is why the leaving
+phase has the wide limit of 8191 and the faster integrator given under
+Balance loop. With the balance limit (L = 512) and s = 6 it would park at half its
+ripple, about 3.6 A on the default plant, and never reach a band of Z = 16.
+The wide limit covers a dead time of up to one eighth of the period less what
+the ramp needs.
+
+A handover is bounded. When it has counted H + 128 wraps with no event open,
+the leaving phase is gated off at the next counted wrap whatever its current.
+This is meant for a phase that gives no usable average, for example one whose
+samples are all suspect, or a dead time beyond the wide limit. The sum then
+loses the current the phase carried, which the timeout does not bound.
+
+In the closed-loop testbench on the default plant (1 MHz, 12 V to 1.0 V,
+Z = 16) we measured over seeds 1 to 8:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Handovers
+     - Counted wraps
+     - Plant current at gate-off
+   * - Commit from 8 to 6 phases at 150 A, H = 32
+     - 16
+     - 50 to 68
+     - 0.99 to 1.53 A
+   * - Rotation of 4 phases at 100 A, H = 32
+     - 124
+     - 33 to 62
+     - -0.37 to 1.56 A
+   * - Sheds at 2 A, H = 16
+     - 56
+     - 1
+     - below 0.8 A
+   * - Sheds on a ramp down at about 7 A per phase, H = 16
+     - 56
+     - 59 to 67
+     - 1.27 to 1.56 A
+
+None ended on the timeout. At 2 MHz, commits from 8 to 6 phases at 12 V and
+from 4 to 2 phases at 5 V took 36 to 55 wraps, and at 0.5 MHz (12 V to 1.5 V)
+36 to 37 wraps.
 
 A handover is cancelled when more phases are wanted than remain after it: a
 commit that raises the count, a rise of v in LINEAR_SHED, or a fast add. The
@@ -334,9 +386,9 @@ leaving phase then becomes a normal phase, and the window is re-spaced (a
 cancelled rotation keeps both phases and ends with n phases in n slots).
 
 ``carry_o`` is equal to ``active_o``, because a leaving phase switches until
-it is gated off and is not switched again afterwards. At gate-off its current
-is within Z, which the sum then loses for the time the driver takes to bring
-it to zero.
+it is gated off and is not switched again afterwards. At gate-off its average
+is within Z, unless the handover timed out, and the sum loses that current for
+the time the driver takes to bring it to zero.
 
 Commits and events
 ------------------
@@ -395,7 +447,9 @@ Assertions
   handover runs.
 - Every active phase's slot is below ``n_slots_o``, and slots are unique among
   active phases outside a rotation's handover.
-- Every trim is within plus or minus L, and idle phases have zero trim.
+- Every trim is within plus or minus L, or 8191 for the leaving phase, and
+  idle phases have zero trim.
+- A timeout always ends the handover.
 - The averaging arbiter grants one pending phase at a time.
 
 Unit bench
@@ -413,13 +467,18 @@ At each of its carrier starts a phase moves by:
 
 A phase starts at its open-loop share when ``run_i`` rises and at zero when it
 joins later. Samples arrive every 8 clocks with a symmetric ripple of plus or
-minus 10 LSB, and one in sixteen is suspect. A scoreboard checks every cycle
-average bit-exactly against the rules above. In ``pm_reset_run`` and
+minus 10 LSB, and one in sixteen is suspect. Two handover tests change the
+model. One scales the ripple to plus or minus 40 LSB and adds the dead-time
+step, 785 duty LSB (2 ticks of 167) taken off the duty of a phase whose
+current is above half its ripple, and a share of it over the 12 LSB below.
+The other makes every sample of one phase suspect. A scoreboard checks every
+cycle average bit-exactly against the rules above. In ``pm_reset_run`` and
 ``pm_balance`` a second scoreboard repeats the trim arithmetic on every average
 and checks ``phase_duty_o`` of every active phase in every clock, with the new
 trim due 4 clocks after the average. Every test also checks that the active
 set is one window, that slots are unique outside a rotation, that idle phases
-carry ``duty_i``, and that every gated-off phase is within Z + 8 current LSB.
+carry ``duty_i``, and that every gated-off phase with valid samples is within
+Z + 8 current LSB.
 
 .. list-table::
    :header-rows: 1
@@ -437,6 +496,13 @@ carry ``duty_i``, and that every gated-off phase is within Z + 8 current LSB.
      - Shed from 6 to MIN = 2, add back to 6 under load, shed again, OC adds all six at once
    * - ``pm_commit_hold``
      - Commit from 8 to 6 held by an open event, two handovers, raise to 8 applied at once
+   * - ``pm_handover_dead``
+     - Commit from 8 to 6 at 200 LSB per phase with the dead-time step, both
+       handovers end in the zero band within 72 counted wraps (56 to 62 seen)
+   * - ``pm_handover_timeout``
+     - Commit from 8 to 7 with phase 7 blind and a 20-cycle event inside, the
+       phase is gated off at exactly H + 129 counted wraps (360 to 380 LSB in
+       this model, where its trim is frozen)
 
-All five tests pass in both simulators for seeds 1 to 3, and the whole set
-runs in about 3 seconds in the simulator.
+All seven tests pass in both simulators for seeds 1 to 3, and the whole set
+runs in about 5 seconds in the simulator.

@@ -30,10 +30,12 @@ module ag_pm_balance
   localparam int unsigned MeanProdW = TotalW + MeanRecipW + 1;
   localparam int unsigned ErrW = IValW + 1;
   localparam int unsigned TrimFracW = 15;
-  localparam int unsigned AccW = TrimW + TrimFracW + 2;
+  localparam int unsigned WideTrimW = TrimW + 2;  // leaving phase, one eighth of the period
+  localparam int unsigned AccW = WideTrimW + TrimFracW + 1;
   localparam int unsigned DutySumW = DutyW + 2;
   localparam int unsigned ProportionalShift = 3;  // gain of 8 duty LSB per current LSB
-  localparam int unsigned TrimSumW = ErrW + ProportionalShift + 2;
+  localparam int unsigned TrimSumW = ErrW + ProportionalShift + 3;
+  localparam logic [3:0] LeaveShift = 4'd1;  // leaving phase integrator shift at most
 
   typedef logic signed [QuadW-1:0] quad_t;
   typedef logic signed [TotalW-1:0] total_t;
@@ -42,12 +44,14 @@ module ag_pm_balance
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic signed [DutySumW-1:0] duty_sum_t;
   typedef logic signed [TrimSumW-1:0] trim_sum_t;
+  typedef logic signed [WideTrimW-1:0] wide_trim_t;
 
   localparam mean_prod_t MeanRoundHalf = mean_prod_t'(1) <<< (MeanFracW - 1);
   localparam mean_prod_t MeanMax = mean_prod_t'((1 << (IValW - 1)) - 1);
   localparam mean_prod_t MeanMin = -mean_prod_t'(1 << (IValW - 1));
   localparam logic [3:0] ShiftTop = 4'(TrimFracW);
   localparam duty_sum_t DutyTop = duty_sum_t'((1 << DutyW) - 1);
+  localparam wide_trim_t LeaveTrimMax = wide_trim_t'((1 << (WideTrimW - 1)) - 1);
 
   // 1/N in Q1.15 for N active phases
   function automatic logic [MeanRecipW-1:0] mean_recip(phase_cnt_t n);
@@ -203,8 +207,11 @@ module ag_pm_balance
   // it would be compared with does not contain it yet.
   logic                       update_valid_q;
   phase_idx_t                 update_phase_q;
+  wide_trim_t                 update_limit_q;
+  logic       [          3:0] update_shift_q;
   err_t                       update_err_q;
   acc_t       [NumPhases-1:0] acc_q;
+  logic                       leaving;
   acc_t                       acc_limit;
   logic       [          3:0] shift;
   acc_t                       increment;
@@ -217,8 +224,13 @@ module ag_pm_balance
   assign usable = carry_i[avg_phase_i] && have_q[avg_phase_i]
       && (leaving_i[avg_phase_i] || bal_ok_q);
 
-  assign acc_limit = acc_t'(bal_trim_max_i) <<< TrimFracW;
-  assign shift = ShiftTop - bal_shift_i;
+  // The leaving phase must reach the duty of zero current, which the dead time
+  // moves by up to dead_lh / period once its valley current turns negative, so
+  // it has its own wider limit and a faster integrator.
+  assign leaving = leaving_i[avg_phase_i];
+
+  assign acc_limit = acc_t'(update_limit_q) <<< TrimFracW;
+  assign shift = ShiftTop - update_shift_q;
   assign increment = acc_t'(update_err_q) <<< shift;
   assign acc_sum = acc_q[update_phase_q] + increment;
 
@@ -236,11 +248,15 @@ module ag_pm_balance
     if (!rst_ni) begin
       update_valid_q <= 1'b0;
       update_phase_q <= '0;
+      update_limit_q <= '0;
+      update_shift_q <= '0;
       update_err_q   <= '0;
       acc_q          <= '0;
     end else begin
       update_valid_q <= avg_valid_i && usable && !clear_i;
       update_phase_q <= avg_phase_i;
+      update_limit_q <= leaving ? LeaveTrimMax : wide_trim_t'(bal_trim_max_i);
+      update_shift_q <= (leaving && bal_shift_i > LeaveShift) ? LeaveShift : bal_shift_i;
       update_err_q   <= err_t'(target) - err_t'(avg_i);
 
       for (int p = 0; p < NumPhases; p++) begin
@@ -259,25 +275,26 @@ module ag_pm_balance
   logic                       trim_valid_q;
   phase_idx_t                 trim_phase_q;
   err_t                       trim_err_q;
+  wide_trim_t                 trim_limit_q;
   trim_sum_t                  integral;
   trim_sum_t                  proportional;
   trim_sum_t                  trim_sum;
   trim_sum_t                  trim_limit;
-  trim_t                      trim_next;
-  trim_t      [NumPhases-1:0] trim_q;
+  wide_trim_t                 trim_next;
+  wide_trim_t [NumPhases-1:0] trim_q;
 
   assign integral = trim_sum_t'(acc_q[trim_phase_q] >>> TrimFracW);
   assign proportional = trim_sum_t'(trim_err_q) <<< ProportionalShift;
   assign trim_sum = integral + proportional;
-  assign trim_limit = trim_sum_t'(bal_trim_max_i);
+  assign trim_limit = trim_sum_t'(trim_limit_q);
 
   always_comb begin
     if (trim_sum > trim_limit) begin
-      trim_next = trim_t'(trim_limit);
+      trim_next = wide_trim_t'(trim_limit);
     end else if (trim_sum < -trim_limit) begin
-      trim_next = -trim_t'(trim_limit);
+      trim_next = -wide_trim_t'(trim_limit);
     end else begin
-      trim_next = trim_t'(trim_sum);
+      trim_next = wide_trim_t'(trim_sum);
     end
   end
 
@@ -286,11 +303,13 @@ module ag_pm_balance
       trim_valid_q <= 1'b0;
       trim_phase_q <= '0;
       trim_err_q   <= '0;
+      trim_limit_q <= '0;
       trim_q       <= '0;
     end else begin
       trim_valid_q <= update_valid_q && !clear_i;
       trim_phase_q <= update_phase_q;
       trim_err_q   <= update_err_q;
+      trim_limit_q <= update_limit_q;
 
       for (int p = 0; p < NumPhases; p++) begin
         if (clear_i || !carry_i[p]) begin
@@ -304,15 +323,18 @@ module ag_pm_balance
 
   // TRIMMED DUTIES
   // The output clamp repeats the trim clamp so that a lower limit from a
-  // commit holds at once rather than at each phase's next update.
-  trim_t [NumPhases-1:0] trim;
+  // commit, or the end of a cancelled handover, holds at once rather than at
+  // the phase's next update.
+  wide_trim_t [NumPhases-1:0] limit;
+  wide_trim_t [NumPhases-1:0] trim;
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
-      if (trim_q[p] > $signed({1'b0, bal_trim_max_i})) begin
-        trim[p] = trim_t'(bal_trim_max_i);
-      end else if (trim_q[p] < -$signed({1'b0, bal_trim_max_i})) begin
-        trim[p] = -trim_t'(bal_trim_max_i);
+      limit[p] = leaving_i[p] ? LeaveTrimMax : wide_trim_t'(bal_trim_max_i);
+      if (trim_q[p] > limit[p]) begin
+        trim[p] = limit[p];
+      end else if (trim_q[p] < -limit[p]) begin
+        trim[p] = -limit[p];
       end else begin
         trim[p] = trim_q[p];
       end
@@ -339,8 +361,10 @@ module ag_pm_balance
 
   // CHECKS
   for (genvar p = 0; p < NumPhases; p++) begin : g_checks
-    `AG_ASSERT(TrimInLimit, trim[p] <= $signed({1'b0, bal_trim_max_i}) && trim[p] >= -$signed(
-               {1'b0, bal_trim_max_i}))
+    `AG_ASSERT(TrimInLimit, trim[p] <= limit[p] && trim[p] >= -limit[p])
+    `AG_ASSERT(StayingTrimInLimit,
+               leaving_i[p] || (trim[p] <= wide_trim_t'(bal_trim_max_i)
+               && trim[p] >= -wide_trim_t'(bal_trim_max_i)))
     `AG_ASSERT(IdleTrimZero, $past(carry_i[p]) || (acc_q[p] == '0 && trim_q[p] == '0))
   end
   `AG_ASSERT(HaveOnlyCarry, (have_q & ~$past(carry_i)) == '0)

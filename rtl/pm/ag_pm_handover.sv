@@ -26,6 +26,10 @@ module ag_pm_handover
   localparam int unsigned RampFracW = 16;
   localparam int unsigned RampW = IValW + RampFracW + 1;
   localparam int unsigned CycleW = 8;
+  localparam int unsigned ElapsedW = CycleW + 1;
+  localparam int unsigned OverrunCycles = 128;  // counted wraps allowed past the ramp
+
+  typedef logic [ElapsedW-1:0] elapsed_t;
 
   typedef logic signed [RampW-1:0] ramp_t;
 
@@ -66,18 +70,22 @@ module ag_pm_handover
   assign cycles_recip_signed = {1'b0, cycles_recip_q};
 
   // RAMP
-  logic               running_q;
-  logic  [CycleW-1:0] cycle_q;
-  ival_t              start_q;
-  ramp_t              step_q;
-  ramp_t              ramp_q;
-  ival_t              target_q;
-  logic               done_q;
-  ramp_t              ramp_rounded;
-  ival_t              ramp_clamped;
-  logic               ramp_over;
-  logic               in_band;
-  ival_t              zero_band;
+  logic                  running_q;
+  logic     [CycleW-1:0] cycle_q;
+  ival_t                 start_q;
+  ramp_t                 step_q;
+  ramp_t                 ramp_q;
+  ival_t                 target_q;
+  logic                  done_q;
+  elapsed_t              elapsed_q;
+  logic                  timeout_q;
+  elapsed_t              elapsed_limit;
+  logic                  elapsed_over;
+  ramp_t                 ramp_rounded;
+  ival_t                 ramp_clamped;
+  logic                  ramp_over;
+  logic                  in_band;
+  ival_t                 zero_band;
 
   assign ramp_rounded = (ramp_q + RampHalf) >>> RampFracW;
 
@@ -91,6 +99,8 @@ module ag_pm_handover
     end
   end
   assign ramp_over = cycle_q >= cycles_i;
+  assign elapsed_limit = elapsed_t'(cycles_i) + elapsed_t'(OverrunCycles);
+  assign elapsed_over = elapsed_q >= elapsed_limit;
   assign zero_band = ival_t'(zero_i);
   assign in_band = avg_fresh_i <= zero_band && avg_fresh_i >= -zero_band
       && target_q <= zero_band && target_q >= -zero_band;
@@ -104,6 +114,8 @@ module ag_pm_handover
       ramp_q    <= '0;
       target_q  <= '0;
       done_q    <= 1'b0;
+      elapsed_q <= '0;
+      timeout_q <= 1'b0;
     end else begin
       step_q <= start_q * cycles_recip_signed;
 
@@ -113,6 +125,8 @@ module ag_pm_handover
         ramp_q    <= '0;
         target_q  <= '0;
         done_q    <= 1'b0;
+        elapsed_q <= '0;
+        timeout_q <= 1'b0;
       end else if (start_i) begin
         running_q <= 1'b1;
         cycle_q   <= '0;
@@ -120,14 +134,23 @@ module ag_pm_handover
         ramp_q    <= ramp_t'(start_avg) <<< RampFracW;
         target_q  <= cycles_i == '0 ? '0 : start_avg;
         done_q    <= 1'b0;
+        elapsed_q <= '0;
+        timeout_q <= 1'b0;
       end else if (running_q) begin
         if (wrap_i && !hold_i && !ramp_over) begin
           cycle_q <= cycle_q + 1'b1;
           ramp_q  <= ramp_q - step_q;
         end
+        if (wrap_i && !hold_i && !elapsed_over) begin
+          elapsed_q <= elapsed_q + 1'b1;
+        end
         target_q <= ramp_over ? '0 : ramp_clamped;
         if (avg_valid_i && leaving_i[avg_phase_i] && in_band) begin
           done_q <= 1'b1;
+        end
+        if (elapsed_over && !done_q) begin
+          done_q    <= 1'b1;
+          timeout_q <= 1'b1;
         end
       end
     end
@@ -139,6 +162,8 @@ module ag_pm_handover
   // CHECKS
   `AG_ASSERT(LeavingOneHot, $onehot0(leaving_i))
   `AG_ASSERT(DoneWhileRunning, !done_q || running_q)
+  `AG_ASSERT(TimeoutEndsHandover, !timeout_q || done_q)
   `AG_ASSERT(TargetZeroAfterRamp, !(running_q && ramp_over && $past(ramp_over)) || target_q == '0)
+  `AG_COVER(CoverTimeout, timeout_q && !$past(timeout_q))
 
 endmodule

@@ -48,7 +48,6 @@ task automatic test_rotate_load();
   op = tb_op(4, 1000, 12000, 1000, 1.0);
   watch_period = tb_period_ticks(op.fsw_khz);
   ag_reg_write(ag_reg("PM_ROTATE"), RotateCycles);
-  watch_trim_limit();
   tb_start(op, 20_000, pgood_clocks);
   tb_wait_us(40.0);
 
@@ -80,7 +79,6 @@ task automatic test_commit_shed_load();
   tb_watchdog(500_000);
   op = tb_op(8, 1000, 12000, 1000, 0.75);
   watch_period = tb_period_ticks(op.fsw_khz);
-  watch_trim_limit();
   tb_start(op, 20_000, pgood_clocks);
   tb_wait_us(40.0);
 

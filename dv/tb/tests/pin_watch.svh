@@ -9,17 +9,6 @@ localparam real AmpsPerLsb = 0.09375;
 localparam int HandoverZeroLsb = 16;  // PM_HANDOVER zero band after reset
 localparam int HandoverSlackLsb = 4;  // the block judges sampled means, we judge the plant's
 
-// The reset trim limit of 512 duty LSB is below the step that the high-side
-// body diode adds once a phase's valley current turns negative (787 LSB on the
-// default plant), which parks a leaving phase near half its ripple. Handover
-// tests therefore raise it.
-localparam int HandoverTrimLimit = 1024;
-localparam int HandoverBalanceShift = 4;
-
-task automatic watch_trim_limit();
-  ag_reg_write(ag_reg("PM_BALANCE"), (HandoverTrimLimit << 16) | HandoverBalanceShift);
-endtask
-
 int          watch_period = 333;
 longint      watch_now = -1;
 phase_mask_t watch_high_q = '0;

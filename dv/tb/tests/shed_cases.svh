@@ -14,7 +14,6 @@ task automatic shed_start(input tb_op_t op, input int shed_dwell, input int ramp
   tb_wait_us(10.0);
   ag_reg_write(ag_reg("PM_DWELL"), (shed_dwell << 16) | 4);
   ag_reg_write(ag_reg("PM_HANDOVER"), (HandoverZeroLsb << 16) | ramp_cycles);
-  watch_trim_limit();
   ag_phases_min(1);
   ag_mode(LINEAR_SHED);
   ag_commit();

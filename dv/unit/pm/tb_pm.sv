@@ -7,6 +7,8 @@ module tb_pm;
   localparam real LoopRate = 0.1;  // per cycle, common current towards the load
   localparam real ResistivePull = 0.002;  // per cycle, towards the open-loop share
   localparam real DutyGain = 0.02;  // current LSB per cycle per duty LSB
+  localparam real DeadStep = 785.0;  // duty LSB, 2 ticks of dead time in the period
+  localparam real DeadWidth = 12.0;  // current LSB over which the valley crosses zero
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -86,6 +88,23 @@ module tb_pm;
   real offset[NumPhases];
   real load = 0.0;
   int position[NumPhases];
+  int ripple_scale = 1;  // sample ripple of plus or minus 10 LSB times this
+  bit dead_time = 1'b0;
+  phase_mask_t blind = '0;  // phases whose samples are all suspect
+
+  // While its valley current is positive, a phase loses the low-to-high dead
+  // time from its duty. Once the valley turns negative, the high-side diode
+  // conducts in the dead time and the phase gets the whole duty.
+  function automatic real effective_duty(int p);
+    real half_ripple;
+    real share;
+    if (!dead_time) return real'(phase_duty[p]);
+    half_ripple = 10.0 * ripple_scale;
+    share = (current[p] - (half_ripple - DeadWidth)) / DeadWidth;
+    if (share > 1.0) share = 1.0;
+    if (share < 0.0) share = 0.0;
+    return real'(phase_duty[p]) - DeadStep * share;
+  endfunction
 
   initial begin
     for (int p = 0; p < NumPhases; p++) begin
@@ -98,13 +117,15 @@ module tb_pm;
   always @(posedge clk) begin
     real mean_duty;
     real mean_current;
-    int  n;
+    real duty_now[NumPhases];
+    int n;
     mean_duty = 0.0;
     mean_current = 0.0;
     n = 0;
     for (int p = 0; p < NumPhases; p++) begin
+      duty_now[p] = effective_duty(p);
       if (active[p]) begin
-        mean_duty += real'(phase_duty[p]);
+        mean_duty += duty_now[p];
         mean_current += current[p];
         n++;
       end
@@ -123,7 +144,7 @@ module tb_pm;
       end else if (cstart[p]) begin
         current[p] <= current[p] + LoopRate * (load / n - mean_current)
             + ResistivePull * (load / n + offset[p] - current[p])
-            + DutyGain * (real'(phase_duty[p]) - mean_duty);
+            + DutyGain * (duty_now[p] - mean_duty);
         position[p] <= 0;
       end else begin
         position[p] <= position[p] + 1;
@@ -138,11 +159,12 @@ module tb_pm;
       int ripple;
       int value;
       ripple = position[p] < Period / 2 ? position[p] / 4 - 10 : 10 - (position[p] - Period / 2) / 4;
-      value = $rtoi(current[p] + (current[p] < 0 ? -0.5 : 0.5)) + ripple + ($urandom() % 3) - 1;
+      value = $rtoi(current[p] + (current[p] < 0 ? -0.5 : 0.5)) + ripple_scale * ripple +
+          ($urandom() % 3) - 1;
       if (value > 1023) value = 1023;
       if (value < -1024) value = -1024;
       iph[p].beat <= rst_n && ((clocks + p) % SampleSpacing == 0);
-      iph[p].ok   <= ($urandom() % 16) != 0;
+      iph[p].ok   <= ($urandom() % 16) != 0 && !blind[p];
       iph[p].why  <= '0;
       iph[p].amps <= ival_t'(value);
       iph[p].ts   <= ts_t'(clocks);
@@ -363,8 +385,11 @@ module tb_pm;
   end
 
   // GATE-OFF CHECK
-  // A phase that stops switching outside a run-low or fast add must be near zero.
+  // A phase that stops switching outside a run-low or fast add must be near
+  // zero. A phase without valid samples can only leave on the handover timeout,
+  // so its current is recorded instead.
   int gate_offs = 0;
+  real blind_gate_off = 0.0;
   logic run_last = 1'b0;
   phase_mask_t active_last = '0;
   real worst_gate_off = 0.0;
@@ -377,6 +402,10 @@ module tb_pm;
           real residual;
           residual = current[p] < 0 ? -current[p] : current[p];
           gate_offs++;
+          if (blind[p]) begin
+            blind_gate_off = current[p];
+            continue;
+          end
           if (residual > worst_gate_off) worst_gate_off = residual;
           if (residual > real'(cfg.handover_zero) + 8.0) begin
             $error("phase %0d gated off at %0.1f current LSB", p, current[p]);
@@ -388,14 +417,20 @@ module tb_pm;
   end
 
   // HANDOVER LENGTH
+  // Counted wraps are those with no event open, the gate-off wrap included.
   int handover_start = 0;
   int handover_longest = 0;
   int handovers = 0;
+  int handover_wraps = 0;
+  int handover_counted[$];
   always @(posedge clk) begin
     if (dut.leaving != '0 && handover_start == 0) handover_start <= clocks;
+    if (dut.leaving != '0 && wrap && !event_open) handover_wraps <= handover_wraps + 1;
     if (dut.leaving == '0 && handover_start != 0) begin
       handover_start <= 0;
       handovers++;
+      handover_counted.push_back(handover_wraps);
+      handover_wraps <= 0;
       if (clocks - handover_start > handover_longest) handover_longest = clocks - handover_start;
     end
   end
@@ -569,6 +604,65 @@ module tb_pm;
     check(active == '1 && n_slots == 8, "raising commit not applied at once");
   endtask
 
+  // A commit from 8 to 6 phases at about 19 A each, with a ripple of plus or
+  // minus 40 LSB and the dead-time step in the current model. Both leaving
+  // phases must cross the step and end in the zero band, not on the timeout.
+  task automatic test_handover_dead();
+    localparam int Limit = 32 + 40;  // ramp plus settling, in counted wraps
+    cfg_core.phases = 4'd8;
+    do_commit();
+    ripple_scale = 4;
+    dead_time = 1'b1;
+    load = 1600.0;
+    run = 1'b1;
+    wait_cycles(100);
+    cfg_core.phases = 4'd6;
+    do_commit();
+    wait_cycles(2 * Limit + 20);
+    check(active == mask_of(0, 6) && n_slots == 6, "commit to 6 phases did not finish");
+    check(handover_counted.size() == 2, $sformatf(
+          "%0d handovers, expected 2", handover_counted.size()));
+    foreach (handover_counted[i]) begin
+      $display("handover %0d: %0d counted wraps", i, handover_counted[i]);
+      check(handover_counted[i] <= Limit, $sformatf(
+            "handover %0d took %0d wraps, limit %0d", i, handover_counted[i], Limit));
+    end
+    check(gate_offs == 2, $sformatf("%0d gate-offs, expected 2", gate_offs));
+  endtask
+
+  // Phase 7 has no valid sample once its handover starts, so no average can
+  // end it. It must be gated off on the timeout, with an event in between that
+  // holds the count.
+  task automatic test_handover_timeout();
+    localparam int Ramp = 32;
+    localparam int Overrun = 128;
+    localparam int EventCycles = 20;
+    cfg_core.phases = 4'd8;
+    do_commit();
+    load = 1600.0;
+    run  = 1'b1;
+    wait_cycles(100);
+    cfg_core.phases = 4'd7;
+    do_commit();
+    wait (dut.leaving != '0);
+    blind = 8'h80;
+    wait_cycles(60);
+    event_open = 1'b1;
+    wait_cycles(EventCycles);
+    event_open = 1'b0;
+    wait_cycles(Ramp + Overrun - 60 + 10);
+    check(active == mask_of(0, 7), "phase 7 still active after the timeout");
+    check(handover_counted.size() == 1, "no handover ended");
+    if (handover_counted.size() == 1) begin
+      $display("timeout after %0d counted wraps, phase 7 gated off at %0.1f current LSB",
+               handover_counted[0], blind_gate_off);
+      check(handover_counted[0] == Ramp + Overrun + 1, $sformatf(
+            "timeout after %0d counted wraps, expected %0d", handover_counted[0], Ramp + Overrun + 1
+            ));
+    end
+    blind = '0;
+  endtask
+
   // MAIN
   string test_name;
   initial begin
@@ -606,6 +700,8 @@ module tb_pm;
       "pm_rotate":    test_rotate();
       "pm_shed_add":  test_shed_add();
       "pm_commit_hold": test_commit_hold();
+      "pm_handover_dead": test_handover_dead();
+      "pm_handover_timeout": test_handover_timeout();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
