@@ -292,7 +292,9 @@ The access types are:
      - ``MODE``
      - RW, shadow
      - 0x00000000
-     - [1:0] 0 LINEAR, 1 LINEAR_SHED, 2 TOB, 3 TOB_ADAPTIVE (0)
+     - [1:0] 0 LINEAR, 1 LINEAR_SHED, 2 TOB, 3 TOB_ADAPTIVE (0). The
+       transient path is not built, so TOB and TOB_ADAPTIVE are accepted,
+       read back, and run exactly as LINEAR.
    * - 0x044
      - ``PHASES``
      - RW, shadow
