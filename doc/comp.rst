@@ -19,20 +19,28 @@ Every voltage beat with ``ok`` high is added to a running sum while ``run_i`` is
 ``e[n] = vref - (sum >> RATE)`` in the same clock and queues it, with the bank and
 the duty limits of that clock, in a two-entry pending queue. Two entries are needed
 because a freeze can stall a running update while the next one waits, and the first
-beat after the freeze can add another. From there the update runs through a MAC with
-one registered 24 x 24 signed multiplier:
+beat after the freeze can add another. From there the update runs through a
+pipelined MAC with one 24 x 24 signed multiplier:
 
 - one product is issued per clock in the order b0, b1, b2, b3, a3, a2, a1, so seven
   clocks per update,
-- operands are registered after the coefficient and history multiplexers, the
-  product is registered, and a 60-bit accumulator adds ``b_i e 2^20`` or subtracts
-  ``a_i u``,
+- operands are registered after the coefficient and history multiplexers,
+- the four products of the 12-bit operand halves are registered without being added,
+- a carry-save accumulator of two 60-bit words adds the four parts of ``b_i e 2^20``
+  or subtracts those of ``a_i u``,
+- the two words are added in two clocks, the low 30 bits first,
 - the clamp stage compares ``acc >>> 20`` with the limits, writes the clamped value
   into the output history and registers ``duty_o``, ``sat_o`` and ``bank_o``.
 
-The accumulator cannot overflow, because the worst case of all seven terms is below
-2^58. The u[n-1] product goes last, so a new update can start seven clocks after the
-previous one and still read the history after it was written.
+A product is subtracted as its four inverted parts, and the four missing ones enter
+at the free low bits of the carry words. No stage holds a carry chain of more than
+about 30 bits, to keep the MAC inside the clock at the slow corner. The accumulator
+cannot overflow, because the worst case of all seven terms is below 2^58.
+
+The output history moves down when the u[n-1] product is issued, and the clamp
+writes u[n] into its first entry. A new update can therefore start seven clocks
+after the previous one. Its a3 and a2 products read entries that have already
+moved, and its a1 product is issued two clocks after the previous clamp.
 
 Timing
 ~~~~~~
@@ -49,16 +57,16 @@ We count clocks from the clock in which the last beat of an average is taken.
    * - first MAC step, when the MAC is idle
      - 1
    * - ``update_o`` high, new ``duty_o``, ``sat_o`` and ``bank_o``
-     - 11
+     - 13
    * - earliest first step of the next update
      - 8
 
 In general an update starts one clock after its last beat or seven clocks after the
-start of the previous update, whichever is later, and ``update_o`` follows ten clocks
-after the start. At R = 1 the beats are eight clocks apart on average, so the MAC
-keeps up with the verdict jitter of the sense front end. The coefficients are read
-while the steps are issued, so software must write only the bank that is not in use
-(``bank_o``) and must not write a bank that a pending update has selected.
+start of the previous update, whichever is later, and ``update_o`` follows twelve
+clocks after the start. At R = 1 the beats are eight clocks apart on average, so the
+MAC keeps up with the verdict jitter of the sense front end. The coefficients are
+read while the steps are issued, so software must write only the bank that is not in
+use (``bank_o``) and must not write a bank that a pending update has selected.
 
 Rules
 ~~~~~
@@ -96,7 +104,7 @@ Formats
    * - a_i
      - signed Q3.20
    * - accumulator
-     - signed 60 bits
+     - signed 60 bits, as a sum and a carry word
 
 Note that b_i has no fraction bits. The four b_i of a type-III with zeros near the LC
 resonance nearly cancel, and their sum (the integrator gain) is only a few units at
@@ -107,13 +115,17 @@ Plant terms
 
 The sequencer takes a snapshot of Vin, vref, L, ESR and N, computes the seven terms
 one after another and publishes them together. ``terms_o.valid`` rises with the first
-complete set, about 140 clocks after reset, and a refresh takes 136 clocks. Vin is
+complete set, about 160 clocks after reset, and a refresh takes 157 clocks. Vin is
 four times the code of the latest valid Vin sample, or ``PLANT_VIN`` before any.
 
 Each term is the exact floor of an integer quotient, saturated to its field. The
 quotient is estimated with the Newton reciprocal of the denominator and a 26-bit cut
 of the numerator, then corrected by a few add or subtract steps against the
-remainder, so no divide is built.
+remainder, so no divide is built. The shared 26 x 26 multiplier registers its
+operands, the four products of their 13-bit halves, the low half of the sum with
+its carry and then the high half. The remainder is kept to 29 bits and the
+correction steps change only the low 26 bits of the quotient, since the estimate is
+within a few denominators of the result.
 
 .. list-table::
    :header-rows: 1
@@ -149,12 +161,15 @@ rounded ``slope_up`` and ``slope_down``.
 Newton reciprocal and square root
 ---------------------------------
 
-Both blocks accept one operand per clock. They count leading zeros, normalize, read
-a 64-entry seed of 10 bits (``ag_newton_seed``, written by
-``rtl/common/gen_newton_seed.py``) and take two Newton steps, the first at about 18
-bits and the second at full width. The square root runs the inverse square root
-iteration and multiplies by the mantissa at the end. A power of two gives an exact
-reciprocal of 1.0, and a power of four an exact root of 1.0.
+Both blocks accept one operand per clock. They count leading zeros, normalize and
+read a 64-entry seed of 10 bits (``ag_newton_seed``, written by
+``rtl/common/gen_newton_seed.py``) in one clock, and take two Newton steps, the
+first at about 18 bits and the second at full width. The wide products are formed
+from registered part products of the operand halves and added up in the next clock,
+and the last two square root products cut the mantissa into thirds. The square root
+runs the inverse square root iteration and multiplies by the mantissa at the end. A
+power of two gives an exact reciprocal of 1.0, and a power of four an exact root of
+1.0.
 
 .. list-table::
    :header-rows: 1
@@ -165,11 +180,11 @@ reciprocal of 1.0, and a power of four an exact root of 1.0.
      - Error against double precision (LSB of Q1.24)
    * - ``ag_newton_recip``
      - ``recip_o`` = 1/m with x = m 2^(InW-1-shift_o), m in [1, 2)
-     - 7
+     - 8
      - -1.25 to +0.35 measured, -1.5 to +0.5 checked
    * - ``ag_newton_sqrt``
      - ``root_o`` = sqrt(x) / 2^shift_o, in [1, 2)
-     - 12
+     - 15
      - -2.04 to +0.22 measured, -2.5 to +0.5 checked
 
 The errors are measured by the testbench over 54,000 operands of every magnitude for
@@ -369,7 +384,7 @@ Verification
    * - ``comp_reset_flags``
      - reset values of the bank flags behind ``bank_o``, then bank swaps
    * - ``newton``
-     - both Newton blocks against double precision
+     - both Newton blocks against double precision, and their latency
    * - ``plant_terms``
      - every term against exact quotients, saturation and the Vin source
    * - ``plant_terms_reset``

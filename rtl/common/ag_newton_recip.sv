@@ -17,7 +17,7 @@ module ag_newton_recip #(
   `include "ag_assert.svh"
 
   // WIDTHS
-  localparam int unsigned Latency = 7;
+  localparam int unsigned Latency = 8;
   localparam int unsigned IndexW = 6;
   localparam int unsigned SeedW = 10;  // Q0.10
   localparam int unsigned MantW = FracW + 2;  // Q1.(FracW+1)
@@ -28,6 +28,11 @@ module ag_newton_recip #(
   localparam int unsigned Prod1W = SeedW + MidW;
   localparam int unsigned Prod2W = MantW + MidW;
   localparam int unsigned Prod3W = MidW + FineW;
+
+  // Split points of the second-step products
+  localparam int unsigned MidLowW = (MidW + 1) / 2;
+  localparam int unsigned MantLowW = MantW / 2;
+  localparam int unsigned FineLowW = FineW / 2;
 
   typedef logic [InW-1:0] in_t;
   typedef logic [ShiftW-1:0] shift_t;
@@ -66,20 +71,9 @@ module ag_newton_recip #(
     end
   end
 
-  // NORMALIZE
-  in_t    norm_q;
-  shift_t shift_a_q;
-  logic   zero_a_q;
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      shift_a_q <= leading_zeros(in_q);
-      norm_q    <= in_q << leading_zeros(in_q);
-      zero_a_q  <= (in_q == '0);
-    end
-  end
-
-  // SEED
+  // NORMALIZE AND SEED
+  shift_t                 zeros;
+  in_t                    norm;
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [InW+MantW-1:0] norm_wide;  // bits below the mantissa are dropped
   /* verilator lint_on UNUSEDSIGNAL */
@@ -91,7 +85,9 @@ module ag_newton_recip #(
   logic                   zero_b_q;
   logic                   exact_b_q;
 
-  assign norm_wide = {norm_q, MantW'(0)};
+  assign zeros = leading_zeros(in_q);
+  assign norm = in_q << zeros;
+  assign norm_wide = {norm, MantW'(0)};
   assign mant = norm_wide[InW+MantW-1-:MantW];
 
   ag_newton_seed #(
@@ -102,12 +98,12 @@ module ag_newton_recip #(
   );
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
+    if (valid_q[0]) begin
       mant_q    <= mant;
       seed_q    <= seed;
-      shift_b_q <= shift_a_q;
-      zero_b_q  <= zero_a_q;
-      exact_b_q <= (norm_q[InW-2:0] == '0);
+      shift_b_q <= zeros;
+      zero_b_q  <= (in_q == '0);
+      exact_b_q <= (norm[InW-2:0] == '0);
     end
   end
 
@@ -136,7 +132,7 @@ module ag_newton_recip #(
   assign prod1 = Prod1W'(seed_c_q) * Prod1W'(two_minus_p0);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
+    if (valid_q[1]) begin
       p0_q      <= prod0[Prod0W-1-:MidW];
       mant_c_q  <= mant_q;
       seed_c_q  <= seed_q;
@@ -144,7 +140,7 @@ module ag_newton_recip #(
       zero_c_q  <= zero_b_q;
       exact_c_q <= exact_b_q;
     end
-    if (valid_q[3]) begin
+    if (valid_q[2]) begin
       y1_q      <= prod1[Prod1W-1-:MidW];
       mant_d_q  <= mant_c_q;
       shift_d_q <= shift_c_q;
@@ -154,6 +150,16 @@ module ag_newton_recip #(
   end
 
   // SECOND STEP
+  // Each product is formed from four registered part products of the
+  // operand halves, and added up in the following clock.
+  localparam int unsigned Part2W = MantW - MantLowW + MidLowW;
+  localparam int unsigned Part3W = MidLowW + FineW - FineLowW;
+
+  typedef logic [Part2W-1:0] part2_t;
+  typedef logic [Part3W-1:0] part3_t;
+
+  part2_t              part2_q      [4];
+  part3_t              part3_q      [4];
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [Prod2W-1:0] prod2;
   logic   [Prod3W-1:0] prod3;
@@ -161,29 +167,60 @@ module ag_newton_recip #(
   fine_t               p1_q;
   fine_t               two_minus_p1;
   mid_t                y1_e_q;
+  mid_t                y1_f_q;
   logic   [   FracW:0] recip_q;
   shift_t              shift_e_q;
+  shift_t              shift_f_q;
+  shift_t              shift_g_q;
   shift_t              shift_q;
   logic                zero_e_q;
+  logic                zero_f_q;
+  logic                zero_g_q;
   logic                zero_q;
   logic                exact_e_q;
+  logic                exact_f_q;
+  logic                exact_g_q;
 
-  assign prod2 = Prod2W'(mant_d_q) * Prod2W'(y1_q);
+  // Part 2 i + j is the mantissa half i times the y1 half j.
+  assign prod2 = Prod2W'(part2_q[0]) + (Prod2W'(part2_q[1]) << MidLowW) +
+      (Prod2W'(part2_q[2]) << MantLowW) + (Prod2W'(part2_q[3]) << (MantLowW + MidLowW));
   assign two_minus_p1 = ~p1_q;
-  assign prod3 = Prod3W'(y1_e_q) * Prod3W'(two_minus_p1);
+
+  // Part 2 i + j is the y1 half i times the (2 - p1) half j.
+  assign prod3 = Prod3W'(part3_q[0]) + (Prod3W'(part3_q[1]) << FineLowW) +
+      (Prod3W'(part3_q[2]) << MidLowW) + (Prod3W'(part3_q[3]) << (MidLowW + FineLowW));
 
   always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
+      part2_q[0] <= Part2W'(mant_d_q[MantLowW-1:0]) * Part2W'(y1_q[MidLowW-1:0]);
+      part2_q[1] <= Part2W'(mant_d_q[MantLowW-1:0]) * Part2W'(y1_q[MidW-1:MidLowW]);
+      part2_q[2] <= Part2W'(mant_d_q[MantW-1:MantLowW]) * Part2W'(y1_q[MidLowW-1:0]);
+      part2_q[3] <= Part2W'(mant_d_q[MantW-1:MantLowW]) * Part2W'(y1_q[MidW-1:MidLowW]);
+      y1_e_q     <= y1_q;
+      shift_e_q  <= shift_d_q;
+      zero_e_q   <= zero_d_q;
+      exact_e_q  <= exact_d_q;
+    end
     if (valid_q[4]) begin
       p1_q      <= prod2[Prod2W-2-:FineW];
-      y1_e_q    <= y1_q;
-      shift_e_q <= shift_d_q;
-      zero_e_q  <= zero_d_q;
-      exact_e_q <= exact_d_q;
+      y1_f_q    <= y1_e_q;
+      shift_f_q <= shift_e_q;
+      zero_f_q  <= zero_e_q;
+      exact_f_q <= exact_e_q;
     end
     if (valid_q[5]) begin
-      recip_q <= exact_e_q ? (FracW + 1)'(1) << FracW : prod3[Prod3W-2-:FracW+1];
-      shift_q <= shift_e_q;
-      zero_q  <= zero_e_q;
+      part3_q[0] <= Part3W'(y1_f_q[MidLowW-1:0]) * Part3W'(two_minus_p1[FineLowW-1:0]);
+      part3_q[1] <= Part3W'(y1_f_q[MidLowW-1:0]) * Part3W'(two_minus_p1[FineW-1:FineLowW]);
+      part3_q[2] <= Part3W'(y1_f_q[MidW-1:MidLowW]) * Part3W'(two_minus_p1[FineLowW-1:0]);
+      part3_q[3] <= Part3W'(y1_f_q[MidW-1:MidLowW]) * Part3W'(two_minus_p1[FineW-1:FineLowW]);
+      shift_g_q  <= shift_f_q;
+      zero_g_q   <= zero_f_q;
+      exact_g_q  <= exact_f_q;
+    end
+    if (valid_q[6]) begin
+      recip_q <= exact_g_q ? (FracW + 1)'(1) << FracW : prod3[Prod3W-2-:FracW+1];
+      shift_q <= shift_g_q;
+      zero_q  <= zero_g_q;
     end
   end
 

@@ -26,11 +26,13 @@ module ag_plant_terms
   localparam int unsigned MulW = 26;
   localparam int unsigned ProdW = 2 * MulW;
   localparam int unsigned QuotW = ProdW;
-  localparam int unsigned RemW = ProdW + 2;  // signed
+  localparam int unsigned WideRemW = ProdW + 2;
+  localparam int unsigned RemW = DenW + 5;  // signed, holds 16 denominators
   localparam int unsigned OutMaxW = 24;
+  localparam int unsigned FixW = OutMaxW + 2;  // quotient bits that a fix step can change
   localparam int unsigned CountW = 4;
-  localparam int unsigned RecipLatency = 7;
-  localparam int unsigned MulLatency = 2;
+  localparam int unsigned RecipLatency = 8;
+  localparam int unsigned MulLatency = 3;
   localparam int unsigned MaxFixes = 8;
   localparam int unsigned SatMargin = 16;  // estimate slack before a quotient is called saturated
   localparam int unsigned EstShiftBase = RecipFracW + DenW - 1;
@@ -47,7 +49,9 @@ module ag_plant_terms
   typedef logic [MulW-1:0] mul_t;
   typedef logic [ProdW-1:0] prod_t;
   typedef logic [QuotW-1:0] quot_t;
+  typedef logic [FixW-1:0] fix_t;
   typedef logic signed [RemW-1:0] rem_t;
+  typedef logic signed [WideRemW-1:0] wide_rem_t;
   typedef logic signed [HalfMvW-1:0] half_mv_t;
   typedef logic [CountW-1:0] count_t;
 
@@ -263,22 +267,6 @@ module ag_plant_terms
     end
   end
 
-  // SHARED MULTIPLIER
-  // Two registered halves, summed in the second stage.
-  localparam int unsigned HalfW = MulW / 2;
-
-  mul_t                   mul_a;
-  mul_t                   mul_b;
-  logic  [MulW+HalfW-1:0] part_lo_q;
-  logic  [MulW+HalfW-1:0] part_hi_q;
-  prod_t                  prod_q;
-
-  always_ff @(posedge clk_i) begin
-    part_lo_q <= mul_a * mul_b[HalfW-1:0];
-    part_hi_q <= mul_a * mul_b[MulW-1:HalfW];
-    prod_q    <= prod_t'(part_lo_q) + (prod_t'(part_hi_q) << HalfW);
-  end
-
   // ESTIMATE
   // q = (n R) >> (47 - s - k) with the numerator cut to n = Num >> k.
   logic   [          5:0] numer_msb;
@@ -289,10 +277,17 @@ module ag_plant_terms
   quot_t                  quot_q;
   rem_t                   rem_q;
   count_t                 fixes_q;
+  fix_t                   quot_up;
+  fix_t                   quot_down;
 
   assign numer_msb   = msb_index(numer_q);
   assign numer_shift = (numer_msb >= 6'(MantW)) ? NumShiftW'(numer_msb - 6'(MantW - 1)) : '0;
   assign est_shift   = 6'(EstShiftBase) - 6'(recip_shift_q) - 6'(numer_shift_q);
+
+  // A quotient that reaches the fix steps is below 2^25, so they work on
+  // its low FixW bits only.
+  assign quot_up     = fix_t'(quot_q) + 1'b1;
+  assign quot_down   = fix_t'(quot_q) - 1'b1;
 
   always_ff @(posedge clk_i) begin
     if (state_q == StRecip) begin
@@ -301,14 +296,57 @@ module ag_plant_terms
     end
   end
 
-  always_comb begin
-    mul_a = mant_q;
-    mul_b = mul_t'(recip_q);
-    if (state_q == StRemainder) begin
-      mul_a = mul_t'(quot_q);
-      mul_b = mul_t'(denom_q);
-    end
+  // SHARED MULTIPLIER
+  // The operands are registered after their select, then the four part
+  // products of the operand halves, then the low half of their sum with its
+  // carry, and last the high half. The remainder operands are selected
+  // from StCheck on, when the estimate is already in quot_q.
+  localparam int unsigned HalfW = MulW / 2;
+  localparam int unsigned PartW = 2 * HalfW;
+
+  typedef logic [PartW-1:0] part_t;
+  typedef logic [PartW+1:0] low_t;  // two carry bits
+  typedef logic [ProdW-1:PartW] high_t;
+
+  logic                  mul_remainder;
+  mul_t                  mul_a_q;
+  mul_t                  mul_b_q;
+  part_t                 part_q        [4];
+  low_t                  low_sum;
+  low_t                  low_q;
+  logic  [PartW-1:HalfW] cross_a_q;
+  logic  [PartW-1:HalfW] cross_b_q;
+  part_t                 top_q;
+  prod_t                 prod_q;
+
+  assign mul_remainder = (state_q == StCheck) || (state_q == StRemainder);
+  assign low_sum = low_t'(part_q[0]) + (low_t'(part_q[1][HalfW-1:0]) << HalfW) +
+      (low_t'(part_q[2][HalfW-1:0]) << HalfW);
+
+  // Part 2 i + j is the half i of mul_a times the half j of mul_b.
+  always_ff @(posedge clk_i) begin
+    mul_a_q <= mul_remainder ? mul_t'(quot_q) : mant_q;
+    mul_b_q <= mul_remainder ? mul_t'(denom_q) : mul_t'(recip_q);
+    part_q[0] <= part_t'(mul_a_q[HalfW-1:0]) * part_t'(mul_b_q[HalfW-1:0]);
+    part_q[1] <= part_t'(mul_a_q[HalfW-1:0]) * part_t'(mul_b_q[MulW-1:HalfW]);
+    part_q[2] <= part_t'(mul_a_q[MulW-1:HalfW]) * part_t'(mul_b_q[HalfW-1:0]);
+    part_q[3] <= part_t'(mul_a_q[MulW-1:HalfW]) * part_t'(mul_b_q[MulW-1:HalfW]);
+    low_q <= low_sum;
+    cross_a_q <= part_q[1][PartW-1:HalfW];
+    cross_b_q <= part_q[2][PartW-1:HalfW];
+    top_q <= part_q[3];
+    prod_q <= {
+      high_t'(top_q) + high_t'(cross_a_q) + high_t'(cross_b_q) + high_t'(low_q[PartW+1:PartW]),
+      low_q[PartW-1:0]
+    };
   end
+
+  // REMAINDER
+  // The estimate is within a few denominators of the quotient, so the
+  // remainder is kept at RemW bits. The full difference is only checked.
+  wide_rem_t rem_wide;
+
+  assign rem_wide = wide_rem_t'(numer_q) - wide_rem_t'(prod_q);
 
   // RESULTS
   logic   [InvVinW-1:0] inv_vin_q;
@@ -379,7 +417,7 @@ module ag_plant_terms
         StRemainder: begin
           count_q <= count_q + 1'b1;
           if (count_q == count_t'(MulLatency)) begin
-            rem_q   <= rem_t'(numer_q) - rem_t'(prod_q);
+            rem_q   <= rem_t'(numer_q[RemW-1:0]) - rem_t'(prod_q[RemW-1:0]);
             state_q <= StFix;
           end
         end
@@ -387,10 +425,10 @@ module ag_plant_terms
           // Step the estimate by one until 0 <= rem < Den.
           fixes_q <= fixes_q + 1'b1;
           if (rem_q < 0) begin
-            quot_q <= quot_q - 1'b1;
+            quot_q <= quot_t'(quot_down);
             rem_q  <= rem_q + rem_t'(denom_q);
           end else if (rem_q >= rem_t'(denom_q)) begin
-            quot_q <= quot_q + 1'b1;
+            quot_q <= quot_t'(quot_up);
             rem_q  <= rem_q - rem_t'(denom_q);
           end else begin
             state_q <= StStore;
@@ -456,6 +494,10 @@ module ag_plant_terms
 
   // ASSERTIONS
   `AG_ASSERT_NEVER(FixRunaway_A, state_q == StFix && fixes_q == count_t'(MaxFixes))
+  `AG_ASSERT_NEVER(
+      RemRange_A,
+      state_q == StRemainder && count_q == count_t'(MulLatency) && rem_wide != wide_rem_t'(rem_t'(rem_wide)))
+  `AG_ASSERT_NEVER(FixWide_A, state_q == StFix && quot_q[QuotW-1:FixW-1] != '0)
   `AG_ASSERT_NEVER(RecipTimeout_A, state_q == StRecip && count_q > count_t'(RecipLatency))
   `AG_ASSERT_KNOWN(TermsKnown_A, terms_o)
 

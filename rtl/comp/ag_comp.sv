@@ -27,7 +27,6 @@ module ag_comp
   localparam int unsigned CountW = RateMax + 1;
   localparam int unsigned CoefFracW = 20;  // a_i are Q3.20
   localparam int unsigned DutyShift = CompHistW - 2 - DutyW;
-  localparam int unsigned ProdW = CoefW + CompHistW;
   localparam int unsigned ErrProdW = CoefW + CompErrW;
   localparam int unsigned AccW = ErrProdW + CoefFracW + 2;  // holds the worst-case sum of all seven terms
   localparam int unsigned OutW = AccW - CoefFracW;
@@ -60,7 +59,6 @@ module ag_comp
   typedef logic [CountW-1:0] count_t;
   typedef logic signed [CompErrW-1:0] err_t;
   typedef logic signed [CompHistW-1:0] hist_t;
-  typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic signed [OutW-1:0] out_t;
 
@@ -204,8 +202,13 @@ module ag_comp
   hist_t preset_value;
   hist_t out_clamped;
   logic fire;
+  logic shift;
 
+  // The output history moves down when u[n-1] is read for the last time and
+  // takes the new u[n] at the clamp. The next update can then read u[n-2]
+  // and u[n-3] while the result of this one is still in the pipeline.
   assign preset_value = hist_t'(preset_duty_i) <<< DutyShift;
+  assign shift = issue & (step == StepLast);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,10 +236,14 @@ module ag_comp
       for (int i = 0; i < NumOut; i++) begin
         out_hist_q[i] <= preset_value;
       end
-    end else if (fire) begin
-      out_hist_q[0] <= out_clamped;
-      for (int i = 1; i < NumOut; i++) begin
-        out_hist_q[i] <= out_hist_q[i-1];
+    end else begin
+      if (fire) begin
+        out_hist_q[0] <= out_clamped;
+      end
+      if (shift) begin
+        for (int i = 1; i < NumOut; i++) begin
+          out_hist_q[i] <= out_hist_q[i-1];
+        end
       end
     end
   end
@@ -325,61 +332,170 @@ module ag_comp
     end
   end
 
-  // PRODUCT
-  logic  prod_valid_q;
-  logic  prod_error_q;
-  logic  prod_first_q;
-  logic  prod_last_q;
-  prod_t prod_q;
+  // PARTIAL PRODUCTS
+  // Both operands are cut into halves of 12 bits, and the four half
+  // products are registered without being added up. Low halves are
+  // unsigned and high halves signed.
+  localparam int unsigned SliceW = CompHistW / 2;
+  localparam int unsigned NumParts = 4;
+  localparam int unsigned PartW = 2 * SliceW + 1;
+
+  typedef logic signed [SliceW:0] slice_t;
+  typedef logic signed [PartW-1:0] part_t;
+
+  function automatic slice_t slice(logic [2*SliceW-1:0] value, logic high);
+    if (high) begin
+      return slice_t'($signed(value[2*SliceW-1:SliceW]));
+    end
+    return slice_t'({1'b0, value[SliceW-1:0]});
+  endfunction
+
+  logic  part_valid_q;
+  logic  part_error_q;
+  logic  part_first_q;
+  logic  part_last_q;
+  part_t part_q       [NumParts];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prod_valid_q <= 1'b0;
-      prod_error_q <= 1'b0;
-      prod_first_q <= 1'b0;
-      prod_last_q  <= 1'b0;
+      part_valid_q <= 1'b0;
+      part_error_q <= 1'b0;
+      part_first_q <= 1'b0;
+      part_last_q  <= 1'b0;
     end else if (preset_i) begin
-      prod_valid_q <= 1'b0;
+      part_valid_q <= 1'b0;
     end else if (advance) begin
-      prod_valid_q <= op_valid_q;
-      prod_error_q <= op_error_q;
-      prod_first_q <= op_first_q;
-      prod_last_q  <= op_last_q;
+      part_valid_q <= op_valid_q;
+      part_error_q <= op_error_q;
+      part_first_q <= op_first_q;
+      part_last_q  <= op_last_q;
     end
   end
 
+  // Part 2 i + j is the coefficient half i times the data half j.
   always_ff @(posedge clk_i) begin
     if (advance && op_valid_q) begin
-      prod_q <= op_coef_q * op_data_q;
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          part_q[2*i+j] <= part_t'(slice(op_coef_q, i[0])) * part_t'(slice(op_data_q, j[0]));
+        end
+      end
     end
   end
 
   // ACCUMULATE
-  // Error products carry at most ErrProdW significant bits, so they are
-  // cut to that width before the shift by 2^20.
-  acc_t acc_q;
-  acc_t acc_base;
-  acc_t term_error;
-  acc_t term_out;
-  logic acc_done_q;
+  // The sum is held as a sum word and a carry word, so that no carry runs
+  // along the 60 bits within the loop. An output product is subtracted as
+  // its inverted parts, and the four missing ones enter at the free low
+  // bits of the carry words.
+  typedef struct packed {
+    acc_t sum;
+    acc_t carry;
+  } csa_t;
 
-  assign acc_base   = prod_first_q ? '0 : acc_q;
-  assign term_error = acc_t'($signed(prod_q[ErrProdW-1:0])) <<< CoefFracW;
-  assign term_out   = acc_t'(prod_q);
+  function automatic csa_t compress(acc_t a, acc_t b, acc_t c, logic carry_in);
+    csa_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = (((a & b) | (a & c) | (b & c)) <<< 1) | acc_t'(carry_in);
+    return result;
+  endfunction
+
+  acc_t term        [NumParts];
+  acc_t base_sum;
+  acc_t base_carry;
+  csa_t level_low;
+  csa_t level_parts;
+  csa_t level_sum;
+  csa_t level_out;
+  logic subtract;
+  logic acc_valid_q;
+  logic acc_last_q;
+  acc_t acc_sum_q;
+  acc_t acc_carry_q;
+
+  // Error products carry at most ErrProdW significant bits, so their
+  // parts can be shifted by 2^20 without a cut.
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        if (part_error_q) begin
+          term[2*i+j] = acc_t'(part_q[2*i+j]) <<< (CoefFracW + (i + j) * SliceW);
+        end else begin
+          term[2*i+j] = ~(acc_t'(part_q[2*i+j]) <<< ((i + j) * SliceW));
+        end
+      end
+    end
+  end
+
+  assign subtract    = ~part_error_q;
+  assign base_sum    = part_first_q ? '0 : acc_sum_q;
+  assign base_carry  = part_first_q ? '0 : acc_carry_q;
+  assign level_low   = compress(term[0], term[1], term[2], subtract);
+  assign level_parts = compress(level_low.sum, level_low.carry, term[3], subtract);
+  assign level_sum   = compress(level_parts.sum, level_parts.carry, base_sum, subtract);
+  assign level_out   = compress(level_sum.sum, level_sum.carry, base_carry, subtract);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_done_q <= 1'b0;
+      acc_valid_q <= 1'b0;
+      acc_last_q  <= 1'b0;
     end else if (preset_i) begin
-      acc_done_q <= 1'b0;
+      acc_valid_q <= 1'b0;
     end else if (advance) begin
-      acc_done_q <= prod_valid_q & prod_last_q;
+      acc_valid_q <= part_valid_q;
+      acc_last_q  <= part_last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance && prod_valid_q) begin
-      acc_q <= prod_error_q ? acc_base + term_error : acc_base - term_out;
+    if (advance && part_valid_q) begin
+      acc_sum_q   <= level_out.sum;
+      acc_carry_q <= level_out.carry;
+    end
+  end
+
+  // RESOLVE
+  // The two words are added in two clocks, the low half first. Below bit 20
+  // only the carry is needed.
+  localparam int unsigned LowW = AccW / 2;
+
+  typedef logic [AccW-1:LowW] high_t;
+
+  logic  [          LowW:0] low_sum;
+  logic                     acc_done;
+  logic                     low_done_q;
+  logic                     low_carry_q;
+  logic  [LowW-1:CoefFracW] low_q;
+  high_t                    high_sum_q;
+  high_t                    high_carry_q;
+  logic                     out_done_q;
+  out_t                     out_raw_q;
+
+  assign low_sum  = {1'b0, acc_sum_q[LowW-1:0]} + {1'b0, acc_carry_q[LowW-1:0]};
+  assign acc_done = acc_valid_q & acc_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_done_q <= 1'b0;
+      out_done_q <= 1'b0;
+    end else if (preset_i) begin
+      low_done_q <= 1'b0;
+      out_done_q <= 1'b0;
+    end else if (advance) begin
+      low_done_q <= acc_done;
+      out_done_q <= low_done_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && acc_done) begin
+      low_carry_q  <= low_sum[LowW];
+      low_q        <= low_sum[LowW-1:CoefFracW];
+      high_sum_q   <= acc_sum_q[AccW-1:LowW];
+      high_carry_q <= acc_carry_q[AccW-1:LowW];
+    end
+    if (advance && low_done_q) begin
+      out_raw_q <= {high_sum_q + high_carry_q + high_t'(low_carry_q), low_q};
     end
   end
 
@@ -396,13 +512,13 @@ module ag_comp
   logic  bank_q;
   logic  sat_q;
 
-  assign out_raw = out_t'(acc_q >>> CoefFracW);
+  assign out_raw = out_raw_q;
   assign out_min = out_t'(clamp_min_q) <<< DutyShift;
   assign out_max = out_t'(clamp_max_q) <<< DutyShift;
   assign over_max = (out_raw > out_max);
   assign under_min = (out_raw < out_min);
   assign limits_crossed = (clamp_min_q > clamp_max_q);
-  assign fire = acc_done_q & advance & ~preset_i;
+  assign fire = out_done_q & advance & ~preset_i;
 
   always_comb begin
     if (over_max || limits_crossed) begin
@@ -443,12 +559,21 @@ module ag_comp
   assign sat_o    = sat_q;
 
   // ASSERTIONS
+  // The u[n-1] read, which also moves the history down, must follow the
+  // clamp of the previous update.
+  logic result_in_flight;
+
+  assign result_in_flight = (op_valid_q & op_last_q) | (part_valid_q & part_last_q) | acc_done |
+      low_done_q | out_done_q;
+
   `AG_ASSERT_NEVER(PendOverrun_A, push && (pend_count_q == 2'(PendDepth)) && !start)
   `AG_ASSERT_NEVER(StartWhileBusy_A, start && busy_q)
+  `AG_ASSERT_NEVER(HistoryHazard_A, shift && result_in_flight)
+  `AG_ASSERT_NEVER(ShiftAtFire_A, shift && fire)
   `AG_ASSERT(ClampedInRange_A, fire |-> (out_clamped >= 0))
   `AG_ASSERT_KNOWN(DutyKnown_A, duty_o)
   `AG_ASSERT_KNOWN(UpdateKnown_A, update_o)
-  `AG_COVER(BackToBack_C, start && acc_done_q)
+  `AG_COVER(BackToBack_C, start && result_in_flight)
   `AG_COVER(SatHigh_C, fire && over_max)
   `AG_COVER(SatLow_C, fire && under_min)
 

@@ -38,7 +38,7 @@ module tb_comp;
   localparam int StrobePeriod = 8;
   localparam int StartLatency = 1;  // last beat to first MAC step
   localparam int MacSteps = 7;
-  localparam int UpdateLatency = 11;  // last beat to update_o
+  localparam int UpdateLatency = 13;  // last beat to update_o
   localparam int WatchdogCycles = 400_000;
 
   // DUT

@@ -11,6 +11,8 @@ module tb_newton;
   localparam int WideShiftW = $clog2(WideW);
   localparam int NarrowShiftW = $clog2(NarrowW);
   localparam int WatchdogCycles = 100_000;
+  localparam int RecipLatency = 8;  // valid_i to valid_o
+  localparam int RootLatency = 15;
 
   // Largest errors allowed, in LSB of the Q1.24 result (result minus exact)
   localparam real RecipErrLow = -1.5;
@@ -97,6 +99,21 @@ module tb_newton;
   logic [WideW-1:0] recip_inputs[$];
   logic [NarrowW-1:0] narrow_inputs[$];
   logic [WideW-1:0] root_inputs[$];
+  int recip_cycles[$];
+  int narrow_cycles[$];
+  int root_cycles[$];
+  int cycle;
+
+  always @(posedge clk) cycle++;
+
+  function automatic void check_latency(string name, ref int cycles[$], input int latency);
+    int taken;
+    taken = cycles.pop_front();
+    if (cycle - taken != latency) begin
+      fail($sformatf(
+           "%s result %0d clocks after its input, expected %0d", name, cycle - taken, latency));
+    end
+  endfunction
 
   function automatic void fail(string msg);
     errors++;
@@ -158,16 +175,19 @@ module tb_newton;
 
   always @(negedge clk) begin
     if (rst_n && recip_valid) begin
+      check_latency("recip", recip_cycles, RecipLatency);
       check_recip(recip_inputs.pop_front(), WideW, recip, int'(recip_shift), recip_zero,
                   worst_recip_low, worst_recip_high);
       checked_recip++;
     end
     if (rst_n && narrow_valid) begin
+      check_latency("narrow recip", narrow_cycles, RecipLatency);
       check_recip(narrow_inputs.pop_front(), NarrowW, narrow_recip, int'(narrow_shift), narrow_zero,
                   worst_recip_low, worst_recip_high);
       checked_narrow++;
     end
     if (rst_n && root_valid) begin
+      check_latency("root", root_cycles, RootLatency);
       check_root(root_inputs.pop_front(), root, int'(root_shift), root_zero);
       checked_root++;
     end
@@ -220,6 +240,9 @@ module tb_newton;
         recip_inputs.push_back(x_wide);
         narrow_inputs.push_back(x_narrow);
         root_inputs.push_back(x_wide);
+        recip_cycles.push_back(cycle);
+        narrow_cycles.push_back(cycle);
+        root_cycles.push_back(cycle);
       end
     end
     @(negedge clk);
