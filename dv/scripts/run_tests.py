@@ -81,11 +81,21 @@ def seed_of(args):
     return "1"
 
 
+def newest_source():
+    """Modification time of the newest design or bench source."""
+    newest = 0.0
+    for folder in ("rtl", "dv", "sw"):
+        for path in (ROOT / folder).rglob("*"):
+            if path.suffix in (".sv", ".svh", ".v", ".f", ".c", ".h", ".vlt"):
+                newest = max(newest, path.stat().st_mtime)
+    return newest
+
+
 def verilator_build(bench, top, filelist, c_files, build, lock_table):
     """Build a bench once with Verilator; later tests reuse the binary."""
     binary = build / "obj" / f"V{top}"
     with lock_table.setdefault(bench, threading.Lock()):
-        if binary.exists():
+        if binary.exists() and binary.stat().st_mtime > newest_source():
             return binary, ""
         objects = []
         include = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"],
