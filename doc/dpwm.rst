@@ -131,9 +131,9 @@ leaves ``active_i`` has none until a capture has seen it back.
 We need this for a phase that joins after the capture, for example in a fast
 add late in the master cycle. The offsets in force at the next wrap were
 captured with its idle slot 0, so without the rule it would start in step with
-slot 0 for a whole cycle. Instead it keeps its low side on and starts at its own
-offset after the next capture, one master cycle later, while the phases already
-running keep the old spacing until then.
+slot 0 for a whole cycle. Instead it starts at its own offset after the next
+capture, one master cycle later, while the phases already running keep the old
+spacing until then.
 
 After reset the master count is 163 with a period of 167, every offset is 0 and
 no phase is a member. The first cycle after reset release is therefore a capture
@@ -165,15 +165,23 @@ accumulator only moves at carrier starts and ``dither_en`` is sampled there.
 Requests
 ~~~~~~~~
 
-A phase's pulse is armed at its carrier start. The modulator asks for the high
-side while the pulse is armed and the carrier is below ``K``, and for the low
-side otherwise. The pulse is disarmed in any cycle in which the phase is not
-enabled (``run_i`` low or the phase not in ``active_i``), so a phase enabled in
-mid-cycle starts with its low side and waits for its next carrier start, and a
-phase that has just joined ``active_i`` waits for its first one.
-
 A phase is enabled when ``run_i`` is high and it is in ``active_i``. A disabled
 phase asks for neither switch.
+
+A phase's pulse is armed at its carrier start and disarmed in any cycle in
+which the phase is not enabled. The modulator asks for the high side while the
+pulse is armed and the carrier is below ``K``. Otherwise it asks for the low
+side, provided the phase has started. Phase p has started in cycle c when
+``cstart_o[p]`` was high in some cycle s <= c and the phase was enabled in every
+cycle from s to c - 1. An enabled phase that has not started asks for neither
+switch.
+
+A phase enabled between its carrier starts, at run start or when it joins
+``active_i``, therefore keeps both gates off until its first carrier start and
+then begins with a high-side pulse. Its inductor is idle while it waits. A low
+side held through the wait, which lasts up to two master cycles after a late
+add, would ramp the current negative at ``Vout / L`` and pull the output down.
+A pre-biased output is protected by ``low_disable_i``, not by this rule.
 
 Latency
 ~~~~~~~
@@ -183,7 +191,9 @@ phase's ``cstart_o`` pulse. If ``cstart_o[p]`` is high in cycle c and the low
 side was on, the high side rises in cycle ``c + 1 + dead_lh`` and falls in cycle
 ``c + K + 1``, so its width is ``K - dead_lh`` ticks, unless the minimum times
 below stretch it. The low side falls in cycle ``c + 1``. A ``dead_lh`` of 0
-acts as 1 here.
+acts as 1 here. The first pulse after a phase starts has no low side to end, so
+when both gates have been off for at least ``dead_lh`` and ``min_off`` cycles
+its high side rises in cycle ``c + 1`` and is ``K`` ticks wide.
 
 Gate guard
 ----------
@@ -309,7 +319,9 @@ seen, and for the low side otherwise. The hold is not dithered.
 A load while a sequence runs replaces whatever is left of it. ``abort`` ends the
 sequence at once and wins over a load in the same cycle. A load whose three
 intervals are all 0 acts as an abort. Neither ``kill_i`` nor ``run_i`` stops the
-sequencer, though they still act on the gates. Disabled phases stay off.
+sequencer, though they still act on the gates. Disabled phases stay off. An
+enabled phase that has not started follows the sequence like the others,
+because the solver counts every active phase.
 
 Return to the carrier
 ~~~~~~~~~~~~~~~~~~~~~
@@ -319,7 +331,9 @@ the first cycle after the sequence (``override_busy_o`` low again) each phase
 goes back to its own carrier where it stands. Its armed pulse is kept when the
 rest of it, ``K - carrier``, is at least ``min_on``, and it is disarmed
 otherwise. A carrier start in that cycle arms a new pulse as usual. A phase
-whose pulse was disarmed rises again only at its next carrier start.
+whose pulse was disarmed rises again only at its next carrier start. A phase
+that has not started goes back to both gates off, and its inductor current
+decays through the diodes.
 
 Configuration changes
 ---------------------
@@ -361,6 +375,11 @@ cycles from the pins alone, not from the guard timers.
      - No rise against a kill, a cut or a low disable.
    * - ``BlankMatchesPins``
      - ``blank_o`` against the pin history.
+
+The unit adds two checks of its own. ``LowBeforeStart`` fails when a low side
+is on although in the cycle before its phase had not started and no override
+owned the requests. ``HighBeforeStart`` fails when the modulator of a phase that
+has not started asks for the high side.
 
 Verification
 ------------
@@ -410,6 +429,12 @@ and is compared with a model of the guard rules alone.
      - Phases 4 to 7 join with new slots three cycles and one cycle before a
        wrap. No start or pulse of theirs in the next master cycle, old spacing
        kept there, new spacing from the one after.
+   * - ``dpwm_join``
+     - Phases enabled at random points of the master cycle by ``run_i``, by an
+       add of phases 4 to 7 with new slots, and by an add of phase 4 in the
+       slot of phase 0. Both gates off from the enable to the first carrier
+       start, then a high side from the next cycle for ``K`` ticks and the low
+       side ``dead_hl`` after it.
 
 Results
 ~~~~~~~
@@ -420,13 +445,14 @@ Results
    * - Run
      - Result
    * - Every test, seed 1, in the simulator
-     - 10 of 10 pass, about 9 s in all
+     - 11 of 11 pass, about 12 s in all
    * - Every test, seed 1, in Verilator with random initial values
-     - 10 of 10 pass
+     - 11 of 11 pass
    * - Every test, seeds 1 to 60, in the simulator
-     - 600 of 600 pass
+     - 660 of 660 pass
    * - Synthesis of ``ag_dpwm`` at the slow corner, 3.0 ns
-     - 7,193 cells, 838 registers, clock met
+     - 7,222 cells, 846 registers, clock met
 
-Coverage, formal proofs and gate-level simulation have not been run on this unit
-yet.
+The pin rules are also proved on the whole unit, the low side before the first
+carrier start among them as ``NoLowBeforeStart`` (Formal proofs, section Whole
+DPWM). Coverage and gate-level simulation have not been run on this unit yet.

@@ -139,6 +139,9 @@ ports, they also cover the wiring of every guard. In addition, for each phase:
    * - ``DisabledHighFalls``
      - A disabled phase keeps its high side only until its pulse meets
        ``min_on``.
+   * - ``NoLowBeforeStart``
+     - The low side is on only if, in the cycle before, the phase had started
+       at its own carrier start or an override owned its requests.
 
 The carrier, the modulators and the override sequencer are part of the proof,
 not cut out, and the override command is free, so the rules hold for every

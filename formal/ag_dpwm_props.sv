@@ -14,6 +14,7 @@ module ag_dpwm_props
     input phase_mask_t                 pwml_o,
     input gate_t       [NumPhases-1:0] gate_o,
     input phase_mask_t                 blank_o,
+    input phase_mask_t                 cstart_o,
     input logic                        override_busy_o
 );
 
@@ -42,6 +43,22 @@ module ag_dpwm_props
     end
   end
 
+  // START SINCE ENABLE
+  // A low side needs a carrier start of its phase since the phase was enabled,
+  // or an override that owns the requests.
+  phase_mask_t began_q;  // started and enabled in the previous cycle
+  phase_mask_t low_ok_q;  // the previous cycle could ask for the low side
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      began_q  <= '0;
+      low_ok_q <= '0;
+    end else begin
+      began_q  <= (cstart_o | began_q) & (run_i ? active_i : '0);
+      low_ok_q <= cstart_o | began_q | {NumPhases{override_busy_o}};
+    end
+  end
+
   // COVERS
   logic phase0_fell;
   logic phase0_rose;
@@ -67,12 +84,14 @@ module ag_dpwm_props
     logic                 high_rose;
     logic                 high_stays;
     logic  [MinTimeW-1:0] high_run;
+    logic                 armed;
 
     assign pins.high  = pwmh_o[p];
     assign pins.low   = pwml_o[p];
     assign high_rose  = valid_q && pwmh_o[p] && !pwmh_q[p];
     assign high_stays = valid_q && pwmh_o[p] && pwmh_q[p];
     assign high_run   = u_pins.high_run_q;
+    assign armed      = ag_dpwm.g_phase[p].u_modulator.armed_q;
 
     ag_gate_guard_props #(
         .CheckRequest(1'b0)
@@ -103,12 +122,21 @@ module ag_dpwm_props
     assert property (@(posedge clk_i) !rst_ni || !valid_q || !pwml_o[p] || enabled_q[p]);
     DisabledHighFalls :
     assert property (@(posedge clk_i) !rst_ni || !high_stays || enabled_q[p] || high_run < min_on_q);
+    NoLowBeforeStart :
+    assert property (@(posedge clk_i) !rst_ni || !valid_q || !pwml_o[p] || low_ok_q[p]);
+    StartedLemma :
+    assert property (@(posedge clk_i) !rst_ni || ag_dpwm.started_q[p] == (cstart_o[p] || began_q[p]));
+    ArmedLemma :
+    assert property (@(posedge clk_i) !rst_ni || !armed || ag_dpwm.started_q[p]);
 `else
     `AG_ASSERT(GateMatchesPins, gate_o[p] == pins)
     `AG_ASSERT(DisabledNoHighRise, high_rose |-> $past(run_i && active_i[p]))
     `AG_ASSERT(DisabledLowOff, valid_q && pwml_o[p] |-> $past(run_i && active_i[p]))
     `AG_ASSERT(DisabledHighFalls,
                high_stays && !$past(run_i && active_i[p]) |-> high_run < $past(cfg_i.min_on))
+    `AG_ASSERT(NoLowBeforeStart, valid_q && pwml_o[p] |-> low_ok_q[p])
+    `AG_ASSERT(StartedLemma, ag_dpwm.started_q[p] == (cstart_o[p] || began_q[p]))
+    `AG_ASSERT(ArmedLemma, !armed || ag_dpwm.started_q[p])
 `endif
   end
 

@@ -352,6 +352,7 @@ module tb_top;
   `TB_TEST("shed_step_150", test_shed_step(150.0))
   `TB_TEST("shed_ramp", test_shed_ramp())
   `TB_TEST("rotate_load", test_rotate_load())
+  `TB_TEST("rotate_500k", test_rotate_500k())
   `TB_TEST("commit_shed_load", test_commit_shed_load())
   `TB_TEST("sensor_noise_loop", test_sensor_noise_loop())
   `TB_TEST("sensor_stuck_kill", test_sensor_stuck_kill())

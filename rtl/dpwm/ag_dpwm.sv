@@ -69,9 +69,28 @@ module ag_dpwm
   phase_mask_t modulator_high;
   phase_mask_t hold_high;
   phase_mask_t ask_high;
+  phase_mask_t low_allowed;
   gate_t [NumPhases-1:0] request;
 
   assign phase_enable = run_i ? active_i : '0;
+
+  // START SINCE ENABLE
+  // A phase enabled between carrier starts asks for neither switch until its
+  // first one. Its inductor is idle, and a low side held for the wait, up to two
+  // master cycles after a late add, would drive the current well below zero.
+  phase_mask_t started_q;
+  phase_mask_t started_d;
+
+  assign started_d   = cstart_next | (started_q & phase_enable);
+  assign low_allowed = started_q | {NumPhases{override_busy}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= '0;
+    end else begin
+      started_q <= started_d;
+    end
+  end
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_phase
     ag_dpwm_modulator u_modulator (
@@ -96,7 +115,7 @@ module ag_dpwm
         ask_high[p] = modulator_high[p];
       end
       request[p].high = phase_enable[p] & ask_high[p];
-      request[p].low  = phase_enable[p] & !ask_high[p];
+      request[p].low  = phase_enable[p] & low_allowed[p] & !ask_high[p];
     end
 
     ag_gate_guard u_guard (
@@ -126,6 +145,8 @@ module ag_dpwm
   `AG_ASSERT_NEVER(PinOverlap, |(pwmh_o & pwml_o))
   `AG_ASSERT_NEVER(DisabledHighRises, |(pwmh_o & ~$past(pwmh_o) & ~$past(phase_enable)))
   `AG_ASSERT_NEVER(DisabledLowOn, |(pwml_o & ~$past(phase_enable)))
+  `AG_ASSERT_NEVER(HighBeforeStart, |(modulator_high & ~started_q))
+  `AG_ASSERT_NEVER(LowBeforeStart, |(pwml_o & ~$past(low_allowed)))
   `AG_ASSERT_KNOWN(PinsKnown, {pwmh_o, pwml_o})
   `AG_COVER(OverrideHold, override_busy && override_hold)
   `AG_COVER(OverrideUnderKill, override_busy && kill_i)

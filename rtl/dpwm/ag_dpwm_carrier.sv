@@ -146,6 +146,9 @@ module ag_dpwm_carrier
   logic        wrap_q;
   logic        ahead_d;
   logic        ahead_q;
+  period_t     capture_period_next;
+  period_t     period_ahead_d;
+  period_t     period_ahead_q;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPhases; p++) begin
@@ -153,7 +156,12 @@ module ag_dpwm_carrier
     end
   end
 
-  assign ahead_d = master_d >= period_d - AheadLead;
+  assign ahead_d             = master_d >= period_d - AheadLead;
+
+  // The period ahead is registered because it feeds every phase's on-time
+  // multiplier; selecting it after the flops missed the clock.
+  assign capture_period_next = at_capture ? period_clamped : capture_period_q;
+  assign period_ahead_d      = ahead_d ? capture_period_next : period_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,27 +170,30 @@ module ag_dpwm_carrier
       offset_q <= '0;
       member_q <= '0;
       cstart_q <= '0;
-      wrap_q   <= 1'b0;
-      ahead_q  <= 1'b0;
+      wrap_q <= 1'b0;
+      ahead_q <= 1'b0;
+      period_ahead_q <= PeriodMin;
     end else begin
       master_q <= master_d;
       period_q <= period_d;
       offset_q <= offset_d;
       member_q <= member_d;
       cstart_q <= cstart_d;
-      wrap_q   <= at_end;
-      ahead_q  <= ahead_d;
+      wrap_q <= at_end;
+      ahead_q <= ahead_d;
+      period_ahead_q <= period_ahead_d;
     end
   end
 
   // OUTPUTS
   assign period_o       = period_q;
-  assign period_ahead_o = ahead_q ? capture_period_q : period_q;
+  assign period_ahead_o = period_ahead_q;
   assign wrap_o         = wrap_q;
   assign cstart_o       = cstart_q;
   assign cstart_next_o  = cstart_d;
 
   // CHECKS
+  `AG_ASSERT(PeriodAheadRegistered, period_ahead_q == (ahead_q ? capture_period_q : period_q))
   `AG_ASSERT(MasterInPeriod, master_q < period_q)
   `AG_ASSERT(PeriodInRange, period_q >= PeriodMin && period_q <= PeriodMax)
   `AG_ASSERT(WrapIsMasterZero, wrap_q == (master_q == '0))

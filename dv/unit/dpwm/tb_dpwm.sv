@@ -459,6 +459,7 @@ module tb_dpwm;
       "dpwm_reset":      test_reset();
       "dpwm_commit":     test_commit();
       "dpwm_late_add":   test_late_add();
+      "dpwm_join":       test_join();
       default:           $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -51,6 +51,7 @@ module tb_dpwm_model
   int accumulator[NumPhases];
   int carrier[NumPhases];
   bit armed[NumPhases];
+  bit started[NumPhases];  // a carrier start since the phase was enabled
 
   // OVERRIDE STATE
   int seq_count;  // intervals left, the current one first
@@ -72,7 +73,7 @@ module tb_dpwm_model
         high = armed[p] && carrier[p] < on_ticks[p];
       end
       request[p].high = enabled && high;
-      request[p].low  = enabled && !high;
+      request[p].low  = enabled && !high && (seq_count != 0 || started[p]);
     end
   end
 
@@ -118,6 +119,7 @@ module tb_dpwm_model
         accumulator[p]     <= 0;
         carrier[p]         <= 0;
         armed[p]           <= 0;
+        started[p]         <= 0;
       end
     end else begin
       // master count and capture
@@ -211,9 +213,11 @@ module tb_dpwm_model
         carrier[p]  <= next_carrier;
         on_time[p]  <= int'(duty_i[p]) * ahead_period / 4096;
         if (cstart_next) begin
-          armed[p] <= 1;
+          started[p] <= 1;
+          armed[p]   <= 1;
         end else if (!(run_i && active_i[p])) begin
-          armed[p] <= 0;
+          started[p] <= 0;
+          armed[p]   <= 0;
         end else if (release_now && next_ticks - next_carrier < int'(cfg_i.min_on)) begin
           armed[p] <= 0;
         end

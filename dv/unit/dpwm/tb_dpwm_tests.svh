@@ -671,3 +671,91 @@
       end
     end
   endtask
+
+  // FIRST START OF A JOINING PHASE
+  // Phases are enabled at random points of the master cycle in three ways: run_i
+  // rising with every phase active, phases 4 to 7 added with new slots, and
+  // phase 4 added in the slot of phase 0 as in a rotation. Each joining phase
+  // keeps both gates off until its first carrier start and then gives a whole
+  // pulse, as its gates have been off for longer than any dead or minimum time.
+  task automatic test_join();
+    localparam int Period = 333;
+    localparam int Cases = 36;
+    int dead_hl;
+
+    cfg.period    = period_t'(Period);
+    cfg.dither_en = 1'b0;
+    dead_hl       = at_least_one(int'(cfg.dead_hl));
+    for (int p = 0; p < NumPhases; p++) duty[p] = duty_t'(random_range('h1800, 'h6000));
+
+    for (int i = 0; i < Cases; i++) begin
+      int          way;
+      int          position;
+      int          joined;
+      phase_mask_t joining;
+
+      // settled state before the join
+      way = i % 3;
+      n_slots = phase_cnt_t'(way == 0 ? NumPhases : 4);
+      for (int p = 0; p < NumPhases; p++) begin
+        active[p] = way == 0 || p < 4;
+        slot[p]   = phase_idx_t'(way == 0 ? p : p % 4);
+      end
+      run = way != 0;
+      wait_wraps(3);
+
+      position = chance(30) ? Period - random_range(1, 6) : random_range(0, Period - 1);
+      wait_master(position);
+      joined = cycle;
+      clear_logs();
+      case (way)
+        0: begin
+          run = 1'b1;
+          joining = '1;
+        end
+        1: begin
+          active  = '1;
+          n_slots = phase_cnt_t'(NumPhases);
+          for (int p = 0; p < NumPhases; p++) slot[p] = phase_idx_t'(p);
+          joining = 8'hF0;
+        end
+        default: begin
+          active[4] = 1'b1;
+          slot[4]   = phase_idx_t'(0);
+          joining   = 8'h10;
+        end
+      endcase
+      step(3 * Period);
+
+      for (int p = 0; p < NumPhases; p++) begin
+        int start;
+        int ticks;
+        if (!joining[p]) continue;
+        start = -1;
+        foreach (cstart_log[p][j]) if (start < 0) start = cstart_log[p][j];
+        ticks = plain_ticks(int'(duty[p]), Period);
+        if (start < 0) begin
+          fail($sformatf("way %0d at %0d: phase %0d has no carrier start", way, position, p));
+          continue;
+        end
+        if (start - joined > 2 * Period) begin
+          fail($sformatf("way %0d at %0d: phase %0d starts %0d cycles after it joined", way,
+                         position, p, start - joined));
+        end
+        if (low_rise_log[p].size() == 0 || low_rise_log[p][0] <= start) begin
+          fail($sformatf("way %0d at %0d: phase %0d low side on before its carrier start", way,
+                         position, p));
+        end
+        if (high_rise_log[p].size() == 0 || high_rise_log[p][0] != start + 1) begin
+          fail($sformatf("way %0d at %0d: phase %0d first high side not at its carrier start",
+                         way, position, p));
+        end else if (high_fall_log[p].size() == 0 || high_fall_log[p][0] != start + ticks + 1) begin
+          fail($sformatf("way %0d at %0d: phase %0d first pulse not %0d ticks", way, position, p,
+                         ticks));
+        end else if (low_rise_log[p][0] != start + ticks + 1 + dead_hl) begin
+          fail($sformatf("way %0d at %0d: phase %0d low side not %0d after the first pulse", way,
+                         position, p, dead_hl));
+        end
+      end
+    end
+  endtask
