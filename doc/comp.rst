@@ -221,7 +221,9 @@ frequencies, so the script tries the structures below in this order:
   half the ripple frequency, N fsw / 2.
 
 The loop delay is made of 29 clocks of pipeline (24 clocks from the strobe to a
-duty that a carrier start can latch, plus margin), the group delay of the
+duty that a carrier start can latch when the table was made, plus margin; the
+registered part products have since made it 26, which the margin covers), the
+group delay of the
 average, (R - 1) / 2 strobes, and D / fsw for the trailing-edge modulator that
 latches the duty at its carrier start. The last term agrees with the switched
 simulation below, whose load-step undershoot and rebound follow it closely also at
@@ -250,7 +252,8 @@ current and the capacitor voltage are stepped exactly between switch-node edges,
 with 4 ticks of dead time, a 0.7 V body diode and 0.2 mOhm of DCR per phase. The
 sampler adds 2 LSB rms of noise every strobe, the compensator averages R samples
 and runs the interface arithmetic in integers, and the duty reaches the modulator
-24 clocks after the last strobe. Each phase latches the newest duty at its carrier
+24 clocks after the last strobe. The block now takes 26 clocks; the table has
+not been regenerated with that figure. Each phase latches the newest duty at its carrier
 start and applies its own 4-bit dither. The run starts from zero with a soft start
 at the testbench slew (a quarter of the rated 25 A per phase into the capacitor,
 at most 20 mV/us), applies 40% of the rated load at the end of the ramp and
