@@ -208,8 +208,9 @@ the same average with a fixed proportional gain of 8 duty LSB per current LSB::
 
 The leaving phase of a handover uses its own limit and shift in these
 formulas, L = 8191 (one eighth of the period) and s = min(s, 1), and keeps
-them for every average that arrives while it is leaving. The reason is given
-under Handover.
+them for every average that arrives while it is leaving. The incoming phase of
+a rotation uses the same limit and shift until the handover ends. The reasons
+are given under Handover and Rotation.
 
 The update is skipped for the first average of a phase after it joins, which
 only seeds A[p], because the mean it would be compared with does not contain
@@ -309,6 +310,25 @@ A rotation adds the incoming phase (b + n) mod 8 in the slot of the base phase
 b and hands over phase b. When the handover ends the base moves to b + 1, so
 the set steps up by one phase and every remaining phase keeps its slot.
 
+Sharing the slot means that the two phases latch the same compensator duty,
+and they pulse together, which puts a ripple at the switching frequency on
+the output and into the duty. At 0.5 MHz with four phases the duty latched at
+the shared slot was about 9,500 LSB against about 7,400 at the next one. With
+the balance limit the incoming phase cannot take that difference off, and in
+the closed-loop testbench it ran away to the OC limit within about 30 cycles
+of joining. The incoming phase therefore has the leaving phase's range
+(L = 8191, s = min(s, 1)) for as long as the handover runs. At the end of the
+handover its trim is clamped back to the balance limit in the same clock as
+the leaving phase is gated off.
+
+We keep the shared slot rather than giving the incoming phase a slot of its
+own. Spacing five phases in five slots and back to four at gate-off moves the
+carrier start of every other phase twice per rotation, and each move shortens
+that phase's cycle. Over one rotation of four phases this takes about 0.8 of a
+period of off-time away from the set, roughly 20 A of extra inductor current
+at 0.5 MHz. In the testbench that variant kept the dip within 10 mV but peaked
+at +23 to +28 mV, and its incoming phases fell to -4.7 A after joining.
+
 Handover
 --------
 
@@ -380,6 +400,12 @@ None ended on the timeout. At 2 MHz, commits from 8 to 6 phases at 12 V and
 from 4 to 2 phases at 5 V took 36 to 55 wraps, and at 0.5 MHz (12 V to 1.5 V)
 36 to 37 wraps.
 
+Rotation of four phases every 40 cycles at 0.5 MHz (12 V to 1.5 V, 60 A,
+seeds 1 to 8) completed 11 handovers per run with no fault. Phases were gated
+off at 0.34 to 1.65 A, and each incoming phase stayed at 0 to 4.4 A over its
+first three periods. The output moved by -16.5 to -18.3 mV and +24.7 to
++27.9 mV, which is outside the 1% band of 15 mV.
+
 A handover is cancelled when more phases are wanted than remain after it: a
 commit that raises the count, a rise of v in LINEAR_SHED, or a fast add. The
 leaving phase then becomes a normal phase, and the window is re-spaced (a
@@ -447,8 +473,10 @@ Assertions
   handover runs.
 - Every active phase's slot is below ``n_slots_o``, and slots are unique among
   active phases outside a rotation's handover.
-- Every trim is within plus or minus L, or 8191 for the leaving phase, and
-  idle phases have zero trim.
+- Every trim is within plus or minus L, or 8191 for the leaving phase and for
+  the incoming phase of a rotation, and idle phases have zero trim.
+- The incoming phase of a rotation is present exactly while a rotation's
+  handover runs, and it shares the slot of the base phase.
 - A timeout always ends the handover.
 - The averaging arbiter grants one pending phase at a time.
 

@@ -29,6 +29,7 @@ module ag_phase_mgr
   logic                        clear;
   phase_mask_t                 active;
   phase_mask_t                 leaving;
+  phase_mask_t                 joining;
   phase_mask_t                 retime;
   phase_mask_t                 taint;
   logic                        handover_start;
@@ -72,6 +73,7 @@ module ag_phase_mgr
       .done_i         (handover_done),
       .active_o       (active),
       .leaving_o      (leaving),
+      .joining_o      (joining),
       .slot_o         (slot_o),
       .n_slots_o      (n_slots_o),
       .n_active_o     (n_active_o),
@@ -102,6 +104,7 @@ module ag_phase_mgr
       .bal_trim_max_i(cfg_i.bal_trim_max),
       .carry_i       (active),
       .leaving_i     (leaving),
+      .joining_i     (joining),
       .avg_valid_i   (avg_valid),
       .avg_phase_i   (avg_phase),
       .avg_i         (avg_fresh),

@@ -9,6 +9,7 @@ module ag_pm_balance
     input  logic        [    TrimW-2:0] bal_trim_max_i,
     input  phase_mask_t                 carry_i,
     input  phase_mask_t                 leaving_i,
+    input  phase_mask_t                 joining_i,
     input  logic                        avg_valid_i,
     input  phase_idx_t                  avg_phase_i,
     input  ival_t                       avg_i,
@@ -211,7 +212,7 @@ module ag_pm_balance
   logic       [          3:0] update_shift_q;
   err_t                       update_err_q;
   acc_t       [NumPhases-1:0] acc_q;
-  logic                       leaving;
+  logic                       wide_range;
   acc_t                       acc_limit;
   logic       [          3:0] shift;
   acc_t                       increment;
@@ -226,8 +227,11 @@ module ag_pm_balance
 
   // The leaving phase must reach the duty of zero current, which the dead time
   // moves by up to dead_lh / period once its valley current turns negative, so
-  // it has its own wider limit and a faster integrator.
-  assign leaving = leaving_i[avg_phase_i];
+  // it has its own wider limit and a faster integrator. The incoming phase of a
+  // rotation shares the leaving phase's slot and with it the duty that slot
+  // latches, which can sit thousands of LSB off the other slots at low
+  // frequency, so it gets the same range until the handover ends.
+  assign wide_range = leaving_i[avg_phase_i] || joining_i[avg_phase_i];
 
   assign acc_limit = acc_t'(update_limit_q) <<< TrimFracW;
   assign shift = ShiftTop - update_shift_q;
@@ -255,8 +259,8 @@ module ag_pm_balance
     end else begin
       update_valid_q <= avg_valid_i && usable && !clear_i;
       update_phase_q <= avg_phase_i;
-      update_limit_q <= leaving ? LeaveTrimMax : wide_trim_t'(bal_trim_max_i);
-      update_shift_q <= (leaving && bal_shift_i > LeaveShift) ? LeaveShift : bal_shift_i;
+      update_limit_q <= wide_range ? LeaveTrimMax : wide_trim_t'(bal_trim_max_i);
+      update_shift_q <= (wide_range && bal_shift_i > LeaveShift) ? LeaveShift : bal_shift_i;
       update_err_q   <= err_t'(target) - err_t'(avg_i);
 
       for (int p = 0; p < NumPhases; p++) begin
@@ -330,7 +334,7 @@ module ag_pm_balance
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
-      limit[p] = leaving_i[p] ? LeaveTrimMax : wide_trim_t'(bal_trim_max_i);
+      limit[p] = (leaving_i[p] || joining_i[p]) ? LeaveTrimMax : wide_trim_t'(bal_trim_max_i);
       if (trim_q[p] > limit[p]) begin
         trim[p] = limit[p];
       end else if (trim_q[p] < -limit[p]) begin
@@ -363,7 +367,7 @@ module ag_pm_balance
   for (genvar p = 0; p < NumPhases; p++) begin : g_checks
     `AG_ASSERT(TrimInLimit, trim[p] <= limit[p] && trim[p] >= -limit[p])
     `AG_ASSERT(StayingTrimInLimit,
-               leaving_i[p] || (trim[p] <= wide_trim_t'(bal_trim_max_i)
+               leaving_i[p] || joining_i[p] || (trim[p] <= wide_trim_t'(bal_trim_max_i)
                && trim[p] >= -wide_trim_t'(bal_trim_max_i)))
     `AG_ASSERT(IdleTrimZero, $past(carry_i[p]) || (acc_q[p] == '0 && trim_q[p] == '0))
   end

@@ -21,6 +21,7 @@ module ag_pm_set
     input  logic                        done_i,
     output phase_mask_t                 active_o,
     output phase_mask_t                 leaving_o,
+    output phase_mask_t                 joining_o,
     output phase_idx_t  [NumPhases-1:0] slot_o,
     output phase_cnt_t                  n_slots_o,
     output phase_cnt_t                  n_active_o,
@@ -107,6 +108,7 @@ module ag_pm_set
   logic        fast_q;  // fast add held by an open event
   phase_mask_t active_q;
   phase_mask_t leaving_q;
+  phase_mask_t joining_q;
   phase_cnt_t  n_slots_q;
   logic        start_q;
   phase_mask_t retime_q;
@@ -124,6 +126,7 @@ module ag_pm_set
   logic        start_d;
   phase_mask_t active_d;
   phase_mask_t leaving_d;
+  phase_mask_t joining_d;
   phase_cnt_t  n_slots_d;
 
   // DECISIONS
@@ -272,6 +275,10 @@ module ag_pm_set
     active_d  = window(base_d, len_d);
     n_slots_d = len_d - phase_cnt_t'(handover_d && rotation_d);
     leaving_d = '0;
+    joining_d = '0;  // incoming phase of a rotation
+    if (handover_d && rotation_d) begin
+      joining_d[base_d+phase_idx_t'(len_d-1'b1)] = 1'b1;
+    end
     if (handover_d) begin
       leaving_d[rotation_d?base_d : base_d+phase_idx_t'(len_d-1'b1)] = 1'b1;
     end
@@ -291,6 +298,7 @@ module ag_pm_set
       fast_q         <= 1'b0;
       active_q       <= '1;
       leaving_q      <= '0;
+      joining_q      <= '0;
       n_slots_q      <= AllPhases;
       start_q        <= 1'b0;
       retime_q       <= '0;
@@ -307,6 +315,7 @@ module ag_pm_set
       fast_q         <= fast_d;
       active_q       <= active_d;
       leaving_q      <= leaving_d;
+      joining_q      <= joining_d;
       n_slots_q      <= n_slots_d;
       start_q        <= start_d;
       for (int p = 0; p < NumPhases; p++) begin
@@ -318,6 +327,7 @@ module ag_pm_set
 
   assign active_o   = active_q;
   assign leaving_o  = leaving_q;
+  assign joining_o  = joining_q;
   assign slot_o     = slot_q;
   assign n_slots_o  = n_slots_q;
   assign n_active_o = len_q;
@@ -332,6 +342,11 @@ module ag_pm_set
   `AG_ASSERT(LeavingActive, (leaving_q & ~active_q) == '0)
   `AG_ASSERT(LeavingMeansHandover, (leaving_q != '0) == handover_q)
   `AG_ASSERT(RotationInHandover, !rotation_q || handover_q)
+  `AG_ASSERT(JoiningOneHot, $onehot0(joining_q))
+  `AG_ASSERT(JoiningMeansRotation, (joining_q != '0) == (handover_q && rotation_q))
+  `AG_ASSERT(JoiningNotLeaving, (joining_q & leaving_q) == '0)
+  `AG_ASSERT(JoiningSharesSlot,
+             joining_q == '0 || slot_q[base_q+phase_idx_t'(len_q-1'b1)] == slot_q[base_q])
   `AG_ASSERT(SlotSpacing, n_slots_q == len_q - phase_cnt_t'(handover_q && rotation_q))
   for (genvar p = 0; p < NumPhases; p++) begin : g_slot_checks
     `AG_ASSERT(SlotInRange, !active_q[p] || {1'b0, slot_q[p]} < n_slots_q)
