@@ -198,6 +198,18 @@ def run(options):
         print("mutants: no rows have joined CI")
         print("mutants: 0 killed, 0 survived, 0 waived")
         return 0
+    # Every test set must pass on the design as it is, or a kill means nothing
+    for pattern in sorted({r["test"] for r in rows}):
+        proc = subprocess.run([sys.executable, str(ROOT / "dv/scripts/run_tests.py"),
+                               "--test", pattern, "--jobs", str(options.jobs),
+                               "--build", str(ROOT / "build/mutants/baseline"),
+                               "--timeout", str(options.timeout)],
+                              capture_output=True, text=True)
+        if proc.returncode != 0:
+            print(proc.stdout[-1500:] + proc.stderr[-500:])
+            print(f"mutants: baseline of {pattern} fails, no mutant can be judged")
+            print("mutants: 0 killed, 0 survived, 0 waived")
+            return 1
     killed = survived = waived = 0
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for row, verdict, detail in pool.map(lambda r: run_row(r, options), rows):
