@@ -187,8 +187,12 @@ def run_row(row, options):
     output = proc.stdout + proc.stderr
     if "time-out" in output:
         return row, "survived", "wall-clock time-out is no kill"
-    if re.search(r"^0 passed, [1-9]", output, re.MULTILINE):
-        return row, "killed", ""
+    summary = re.search(r"^(\d+) passed, (\d+) failed$", output, re.MULTILINE)
+    if summary is None:
+        return row, "survived", "the runner printed no summary"
+    if int(summary.group(2)) > 0:
+        caught = re.findall(r"^FAIL\s+(\S+)", output, re.MULTILINE)
+        return row, "killed", " ".join(caught)
     return row, "survived", output[-300:]
 
 
@@ -226,6 +230,8 @@ def run(options):
                 killed += 1
             print(f"{row['id']} {row['unit']:8} {verdict:9} {row['test']} "
                   f"{row['file']}:{row['line']}")
+            if verdict == "killed":
+                print(f"   caught by {detail}")
             if verdict == "survived" and detail:
                 print("   " + detail.strip().replace("\n", "\n   "))
     print(f"mutants: {killed} killed, {survived} survived, {waived} waived")
