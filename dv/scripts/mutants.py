@@ -169,10 +169,42 @@ def apply_copy(row, work):
     return True
 
 
+EQY_TEMPLATE = """[gold]
+read_slang -I {root}/rtl/common {root}/rtl/common/ag_pkg.sv {gold} --top {top}
+prep -top {top}
+
+[gate]
+read_slang -I {root}/rtl/common {root}/rtl/common/ag_pkg.sv {gate} --top {top}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+"""
+
+
+def prove_row(row, work):
+    """Prove a mutated module equal to the original with eqy."""
+    top = Path(row["file"]).stem
+    proof = work / "proof"
+    proof.mkdir(parents=True, exist_ok=True)
+    config = proof / f"{row['id']}.eqy"
+    config.write_text(EQY_TEMPLATE.format(root=ROOT, top=top, gold=ROOT / row["file"],
+                                          gate=work / row["file"]))
+    proc = subprocess.run(["eqy", "-f", config.name], capture_output=True, text=True,
+                          cwd=proof)
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
+        return row, "proved", "equivalent by eqy"
+    return row, "survived", "eqy did not prove equivalence: " + proc.stdout[-300:]
+
+
 def run_row(row, options):
     work = ROOT / "build/mutants" / row["id"]
     if not apply_copy(row, work):
         return row, "line-gone", ""
+    if row["waiver"].startswith("equivalent:"):
+        return prove_row(row, work)
     env = dict(os.environ, AG_ROOT=str(work))
     build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                             "--top-module", "ag_top", "-f", str(work / "rtl/ag_top.f")],
@@ -180,7 +212,7 @@ def run_row(row, options):
     if build.returncode != 0:
         return row, "no-build", build.stderr[-400:]
     proc = subprocess.run([sys.executable, str(work / "dv/scripts/run_tests.py"),
-                           "--test", row["test"], "--jobs", "1",
+                           "--test", row["test"], "--jobs", "1", "--stop-on-fail",
                            "--known", "/dev/null",
                            "--build", str(work / "build"), "--timeout", str(options.timeout)],
                           capture_output=True, text=True, env=env)
@@ -200,7 +232,7 @@ def run(options):
     rows = [r for r in read_table() if r["ci"] == "yes" or options.all]
     if not rows:
         print("mutants: no rows have joined CI")
-        print("mutants: 0 killed, 0 survived, 0 waived")
+        print("mutants: 0 killed or proved equivalent, 0 survived, 0 waived")
         return 0
     # Every test set must pass on the design as it is, or a kill means nothing
     for pattern in sorted({r["test"] for r in rows}):
@@ -212,7 +244,7 @@ def run(options):
         if proc.returncode != 0:
             print(proc.stdout[-1500:] + proc.stderr[-500:])
             print(f"mutants: baseline of {pattern} fails, no mutant can be judged")
-            print("mutants: 0 killed, 0 survived, 0 waived")
+            print("mutants: 0 killed or proved equivalent, 0 survived, 0 waived")
             return 1
     killed = survived = waived = 0
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
@@ -221,7 +253,9 @@ def run(options):
                 print(f"{row['id']} {verdict}: the row must leave the table")
                 survived += 1
                 continue
-            if verdict == "survived" and row["waiver"]:
+            if verdict == "proved":
+                killed += 1
+            elif verdict == "survived" and row["waiver"] and not row["waiver"].startswith("equivalent:"):
                 verdict = "waived"
                 waived += 1
             elif verdict == "survived":
@@ -234,7 +268,7 @@ def run(options):
                 print(f"   caught by {detail}")
             if verdict == "survived" and detail:
                 print("   " + detail.strip().replace("\n", "\n   "))
-    print(f"mutants: {killed} killed, {survived} survived, {waived} waived")
+    print(f"mutants: {killed} killed or proved equivalent, {survived} survived, {waived} waived")
     return 1 if survived else 0
 
 

@@ -111,7 +111,7 @@ def verilator_build(bench, top, filelist, c_files, build, lock_table):
             if proc.returncode != 0:
                 return None, proc.stdout + proc.stderr
             objects.append(str(obj))
-        cmd = ["verilator", "--binary", "--timing", "--assert", "-O2",
+        cmd = ["verilator", "--binary", "-j", "0", "--timing", "--assert", "-O2",
                "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                "--x-initial", "unique", "-CFLAGS", os.environ.get("AG_VL_CFLAGS", "-O1"),
                "--Mdir", str(build / "obj"), "--top-module", top,
@@ -208,6 +208,8 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build/tests"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="run no further test once one has failed")
     options = parser.parse_args()
     options.build = Path(options.build).resolve()
     os.environ["AG_ROOT"] = str(ROOT)
@@ -222,9 +224,20 @@ def main():
     lock_table = {}
 
     results = []
+    stop = threading.Event()
+
+    def run_unless_stopped(test):
+        if stop.is_set():
+            return test["name"], None, 0.0, "not run after a failure"
+        outcome = run_one(test, options, lock_table)
+        if options.stop_on_fail and not outcome[1]:
+            stop.set()
+        return outcome
+
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for name, passed, seconds, reason in pool.map(
-                lambda t: run_one(t, options, lock_table), tests):
+        for name, passed, seconds, reason in pool.map(run_unless_stopped, tests):
+            if passed is None:
+                continue
             tag = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
             note = "" if passed else f"  {reason}"
             print(f"{tag:5} {name:36} {seconds:7.1f} s{note}", flush=True)

@@ -345,6 +345,7 @@ module ag_pm_set
   `AG_ASSERT(JoiningOneHot, $onehot0(joining_q))
   `AG_ASSERT(JoiningMeansRotation, (joining_q != '0) == (handover_q && rotation_q))
   `AG_ASSERT(JoiningNotLeaving, (joining_q & leaving_q) == '0)
+  `AG_ASSERT(JoiningActive, (joining_q & ~active_q) == '0)
   `AG_ASSERT(JoiningSharesSlot,
              joining_q == '0 || slot_q[base_q+phase_idx_t'(len_q-1'b1)] == slot_q[base_q])
   `AG_ASSERT(SlotSpacing, n_slots_q == len_q - phase_cnt_t'(handover_q && rotation_q))
