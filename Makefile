@@ -127,3 +127,11 @@ formal:
 	done; \
 	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
 	echo "formal: all jobs passed"
+
+# COVERAGE
+# Every registered test runs in Verilator, and the RTL's line and branch
+# coverage is merged and held against the target.
+.PHONY: coverage
+
+coverage:
+	python3 $(AG_ROOT)/dv/scripts/coverage.py --jobs $(JOBS)

@@ -661,3 +661,280 @@ checker reports both gates on at time 0.
      - 222,164
      - eight tones from 0.00096 to 0.192 cycles per update, gain within
        0.01 dB and phase within 0.1 degree of ``freqz``
+
+Shedding, handover, corruption and corner tests
+-----------------------------------------------
+
+These tests close the loop on the default plant unless stated, and judge the
+plant's own currents and voltage. Kill bounds are armed from a clock 0 that
+the bench predicts at the pins, so a gate that stays on one clock past the
+bound fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Measured
+   * - ``shed_step_100``, ``shed_step_150``
+     - LINEAR_SHED, one phase at 10 A, step to 100 A or 150 A (DR-05)
+     - fail: UV after 2.48 us and 1.34 us, no phase added in time (known
+       issue, the detector trip is not built)
+   * - ``shed_ramp``
+     - slow ramp up and down with the add and shed thresholds and dwell
+     - all 7 adds at 20.4 to 23.2 A a phase, all 7 sheds gated off at 1.36
+       to 1.62 A
+   * - ``commit_shed_load``
+     - commit from 8 to 6 phases at 150 A (DR-10)
+     - phases gated off at 1.50 A and 1.38 A, output within -4.9 / +2.6 mV
+   * - ``rotate_load``
+     - 4 phases at 100 A, rotation every 40 cycles (DR-10)
+     - output within -7.4 / +8.9 mV, no fault
+   * - ``rotate_500k``
+     - the same at 0.5 MHz, 12 V to 1.5 V, 60 A
+     - fail: 12 rotations with no fault, but -16.5 / +24.7 mV against the
+       15 mV band (known issue)
+   * - ``sensor_noise_loop``
+     - 240,000 clocks with 2 LSB rms noise and outliers single and paired
+     - no fault, no cut from a single outlier, output within -5.9 / +2.0 mV
+   * - ``sensor_stuck_kill``, ``sensor_missing_kill``, ``sensor_sat_stuck``
+     - stuck voltage codes, missing strobes, and a saturated current sensor
+       with a stuck voltage ADC
+     - all gates off 2 to 5 clocks after clock 0 (bound 11)
+   * - ``kill_bound_oc``, ``kill_bound_ov``, ``kill_bound_uv``
+     - each class from its triggering strobe
+     - OC 4 (bound 13), OV and UV 12 (bound 21)
+   * - ``step_in_ramp``
+     - 50 A step 20 us into a 2 mV/us ramp
+     - 38.9 mV from the ideal ramp, within 1% after 3.3 us, ramp done in
+       50.6 us (ideal 50.0)
+   * - ``step_low_vin``
+     - 50 A step up and down at 5 V in
+     - -44.0 mV and 3.9 us, +43.0 mV and 5.1 us
+   * - ``reset_under_load``
+     - three resets at 100 A with bus traffic
+     - gates off 1 ps after the reset edge, the first access waits one clock
+       at most, restart through software
+
+A linear-loop release from 90 A to 10 A trips OV at 5 V and 12 V in. The
+specification sets no release size for the linear loop, so no test asks for
+it. The transient path is meant to handle large releases.
+
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured in Verilator, because the
+simulator counts neither. ``make coverage`` runs ``dv/scripts/coverage.py``,
+which builds every bench of ``dv/tests/tests.list`` with ``--coverage-line``
+and ``--coverage-user``, runs every registered test and holds the merged figure
+against the target of 90% of the RTL's lines and branches.
+
+- The benches are built first, all at once, through the runner's own build
+  step, and the tests then run through the runner in ``build/coverage/run``.
+  Each test writes its ``coverage.dat`` in its own run folder.
+- The databases are merged with ``verilator_coverage``. Points of files under
+  ``rtl/`` are kept, the exclusions are dropped, and the annotated sources are
+  written to ``build/coverage/annotated``.
+- ``build/coverage/report.txt`` holds the figures per unit and per file, the
+  hit counts of the cover properties, every excluded point with its reason
+  and every point that was missed.
+
+We count as follows:
+
+- ``--coverage-line`` gives two kinds of point. A line point covers a block of
+  statements or a case item, and a branch point is one arm of an ``if``, an
+  ``else`` or a ``?:``. ``--coverage-user`` adds the ``AG_COVER`` properties.
+- A point is merged over every instance and bench that holds it, so a line is
+  hit when any test reaches it in any instance.
+- A line is a source line inside a line or branch point. The figure is the
+  lines and branches hit over the lines and branches in total.
+- Continuous assignments carry no line point, only the arms of their ``?:``.
+  Files of types and instances alone (``ag_pkg.sv``, ``ag_regs_pkg.sv``,
+  ``ag_phase_mgr.sv``, ``ag_top.sv``) hold no point and are listed as such.
+
+The target fails when a bench does not build, a test fails that is not a known
+issue, a test leaves no database, the merge fails, an exclusion no longer
+matches its code, or the figure is under 90%. A missed target can be listed in
+``dv/tests/known_issues.list`` under the name ``coverage``. Known-issue tests
+count for coverage. They run with ``+verilator+error+limit+100000`` so that
+they go on past their first ``$error`` and still write their database.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one exclusion a line, as file, anchor,
+kind and reason, separated by ``|``.
+
+- The anchor is text that must stand on exactly one line of the file, a range
+  ``first .. last`` from such a line to the next line that holds the second
+  text, or ``*`` for the whole file. An exclusion therefore follows its code
+  when lines move, and fails the target when the code is gone.
+- The kind is ``line``, ``branch`` or ``all``, and can be narrowed to one
+  point comment of Verilator (``line/case``, ``branch/if``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Points
+     - Reason
+   * - ``fakeram_256x64.sv``
+     - all
+     - simulation model of the SRAM macro, which synthesis replaces with the
+       macro
+   * - ``ag_pm_balance.sv``
+     - case items of ``mean_recip``
+     - Verilator records no hit on an arm whose body is a ``return`` (shown
+       on a small module), and the function runs every clock
+   * - ``ag_comp.sv``
+     - the ``if (high)`` arm of ``slice``
+     - the same, and the high slice feeds every part product
+   * - ``ag_plant_terms.sv``
+     - default arm of the state machine
+     - ten states in four bits, so the arm is reached only from an unused
+       encoding
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from one run of ``make coverage`` on 8 cores with the
+124 registered tests. Every test passed except the three known issues, whose
+databases were merged too. The run took 292 s, of which the bench builds took
+274 s, the tests 17 s and the report 2 s. The two benches of the whole top
+take most of the build, because the runner compiles each bench's C++ on one
+core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Lines and branches
+   * - common
+     - 506/509
+     - 126/126
+     - 99.5%
+   * - regs
+     - 161/161
+     - 40/40
+     - 100.0%
+   * - sense
+     - 349/355
+     - 107/108
+     - 98.5%
+   * - seq
+     - 138/138
+     - 22/22
+     - 100.0%
+   * - comp
+     - 212/214
+     - 66/67
+     - 98.9%
+   * - pm
+     - 543/713
+     - 107/112
+     - 78.8%
+   * - dpwm
+     - 208/211
+     - 70/70
+     - 98.9%
+   * - prot
+     - 142/142
+     - 38/38
+     - 100.0%
+   * - all RTL
+     - 2259/2443 (92.5%)
+     - 576/583 (98.8%)
+     - 93.7%
+
+The missed points, by file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines and branches
+     - Missed
+     - Reachable by
+   * - ``ag_pm_recip.sv``
+     - 36.7%
+     - 164 entries of the reciprocal table, for sample counts and handover
+       lengths that no test runs
+     - a unit check of every entry against round(2^16/n)
+   * - ``ag_dpwm_override.sv``
+     - 94.9%
+     - an override loaded with a zero first length, hold and last length
+     - an all-zero override in the DPWM unit bench
+   * - ``ag_pm_cycle_avg.sv``
+     - 95.7%
+     - the saturation of a cycle average at either end
+     - a phase current code at the range ends for a whole window
+   * - ``ag_sense_isum.sv``
+     - 96.3%
+     - the clamp of the extrapolated phase current at either end
+     - ``sense_ripple_slope`` with currents near the range ends
+   * - ``ag_pm_handover.sv``
+     - 97.5%
+     - a handover started with a length of zero, and a leaving phase named
+       while its handover has not started
+     - a shed with ``PM_HANDOVER`` at zero
+   * - ``ag_sense_chan.sv``
+     - 98.2%
+     - the repeat counter and the strobe timer held at their top value
+     - a stuck code or a missing strobe that lasts past the counter range
+       with the check turned off
+   * - ``ag_pm_set.sv``
+     - 98.6%
+     - the substitution of 1 for a zero add or shed dwell, and a handover in
+       which more phases are wanted but not more than the window holds
+     - ``pm_shed_add`` with zero dwells
+   * - ``ag_plant_terms.sv``
+     - 98.8%
+     - the downward correction step of the quotient
+     - plant values for which the reciprocal estimate comes out high
+   * - ``ag_comp.sv``
+     - 98.9%
+     - a push into the pending-update queue in the cycle that an update
+       starts
+     - a control period that closes in the cycle an update starts
+   * - ``ag_pm_balance.sv``
+     - 98.9%
+     - the clamp of a phase duty at the top
+     - a trim that adds to a duty near its maximum
+
+Cover point status
+~~~~~~~~~~~~~~~~~~
+
+None of the cover points of this plan is yet a covergroup or a cover
+property of the testbench. The RTL's own cover properties reach two of them,
+and the rest are shown only by the tests that pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Measured by
+   * - every phase count and switching frequency
+     - nothing
+   * - diode conduction both ways and DCM
+     - nothing
+   * - start from 0 V and into pre-bias
+     - ``ColdStart`` (42 hits) and ``PreBiasStart`` (22) in ``ag_ref_seq``
+   * - load steps up and down, 100 ns and 1 us edges
+     - nothing
+   * - reference ramps down and up, and a ramp during a load step
+     - nothing. ``RampRetarget`` and ``RampPaused`` in ``ag_ref_seq`` cover a
+       retarget and a pause, not the direction
+   * - commits while running and of dead time or minimum times
+     - nothing
+   * - reset inside a transfer, between transfers and in a soft start
+     - nothing
+   * - a bus access in the first cycle after reset
+     - nothing
+   * - each fault class killing the gates within its bound
+     - partly. ``HiccupRestart``, ``LatchByRetries`` and ``EscalatedOc`` in
+       ``ag_prot`` and ``KillInBlank`` in ``ag_gate_guard`` are hit, but none
+       is per class or per bound
+   * - each converter impairment
+     - nothing
