@@ -938,3 +938,46 @@ and the rest are shown only by the tests that pass.
        is per class or per bound
    * - each converter impairment
      - nothing
+
+Planned tests of the transient path
+-----------------------------------
+
+The transient detector, the solver, the estimator and the event and capture
+unit are not built, so these tests are planned and not written. Each comes
+from a case in the design review, and the rules they check are in the
+transient path note.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planned test
+     - Case
+     - Pass condition
+   * - ``release_full_load``
+     - TOB, 200 A to 0 A and 100 A to 0 A releases at 1.0 V and 0.5 V out
+       (R2-1, DR-01)
+     - no suspect current sample, the phase window held, the output back
+       inside plus or minus 1% within 1.5 times the ideal solution's settling
+       time, where the ideal solution integrates the actual output voltage
+   * - ``settle_timeout``
+     - TOB with coefficients that leave a 15 mV oscillation, then a load step
+       (R2-2)
+     - the event closes at the settle timeout with one log entry marked not
+       settled, and a commit and a reference ramp written after it proceed
+   * - ``event_kill_closes``
+     - a protection fault during an override (R2-2)
+     - the event closes with ``FallbackProtection`` logged
+   * - ``resolve_min_on``
+     - TOB, 40 A step up with 1 mV of voltage noise at the re-solve (R2-4)
+     - no high-side pulse shorter than the minimum on-time is requested, and
+       the sequence ends within 2 A of the load
+   * - ``outlier_in_override``
+     - TOB, 200 A release with current outliers at 1 per 1,000 (R2-3)
+     - the override runs to its end with no fallback
+   * - ``cut_interval``
+     - release with the time maximum below the needed t_off (DR-02)
+     - a re-solve at the end of the cut interval, no OV
+   * - ``false_trigger``
+     - 24 million clocks of noise, outliers single and paired, stuck and
+       missing strobes (DR-08, DR-13)
+     - fewer than one trigger per million samples, run time reported
