@@ -213,6 +213,7 @@ module tb_newton;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "newton";
+    if (test_name != "newton") $fatal(1, "unknown test %s", test_name);
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     count = 60_000;

@@ -90,6 +90,7 @@ module tb_ram_sp;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "ram_sp";
+    if (test_name != "ram_sp") $fatal(1, "unknown test %s", test_name);
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n       = 1'b0;
