@@ -24,3 +24,6 @@ AG_EQUIV_VERSION_CMD = eqcheck --version
 
 # Random two-state start of the unit under test named by a bench's "// dut:" line
 AG_SIM_RANDOM = --two-state=random:{seed} --two-state-module {dut}
+
+# Gate-level simulation: cell models without timing, four-state from X
+AG_GLS_FLAGS = -nospecify
