@@ -135,3 +135,30 @@ formal:
 
 coverage:
 	python3 $(AG_ROOT)/dv/scripts/coverage.py --jobs $(JOBS)
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlist runs the black-box top-level tests of dv/gls/tests.list
+# from an unknown start, with the kit's cell models and a watch for unknown values
+# on the control outputs. Known issues excuse no failure here.
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST := $(BUILD)/synth/ag_top.v
+GLS_CELLS := $(addprefix $(ASAP7_DIR)/verilog/stdcell/, asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GLS_LIST := $(AG_ROOT)/dv/gls/tests.list
+GLS_TESTS = $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' $(GLS_LIST))
+
+.PHONY: gls
+
+gls:
+	@for file in $(GLS_NETLIST) $(GLS_CELLS); do \
+	  if [ ! -f $$file ]; then echo "gls: missing $$file"; exit 1; fi; \
+	done
+	python3 $(AG_ROOT)/dv/gls/blackbox_top.py --source $(AG_ROOT)/dv/tb/tb_top.sv \
+	  --output $(GLS_DIR)/tb_top.sv --tests $(GLS_TESTS)
+	AG_SIM_CMD='$(AG_SIM_CMD) $(AG_GLS_FLAGS)' AG_SIM_RANDOM= \
+	  python3 $(AG_ROOT)/dv/scripts/run_tests.py --list $(GLS_LIST) --known /dev/null \
+	  --build $(GLS_DIR)/tests --jobs $(JOBS)
+	@for test in $(GLS_TESTS); do \
+	  echo "$$test: $$(grep -h '^x check' $(GLS_DIR)/tests/logs/$$test.log)"; \
+	done

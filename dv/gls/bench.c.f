@@ -1,0 +1,9 @@
+${AG_ROOT}/dv/c/plant.c
+${AG_ROOT}/dv/c/adc.c
+${AG_ROOT}/dv/c/tb_rig.c
+${AG_ROOT}/dv/c/tb_regs.c
+${AG_ROOT}/dv/c/tb_cases.c
+${AG_ROOT}/dv/c/model_comp.c
+${AG_ROOT}/dv/c/model_ctrl.c
+${AG_ROOT}/dv/c/model_dpi.c
+${AG_ROOT}/dv/c/model_selftest.c
