@@ -315,20 +315,79 @@ condition.
 Cover points
 ------------
 
-We count a cover point as hit when a passing test reaches it.
+We count a cover point as hit when a passing test reaches it. Most of them are
+covergroups in ``ag_coverage``, which is bound into ``tb_top`` and reads only
+the block's ports and the bench's power stage. It keeps its own record of the
+registers from the completed transfers at the APB pins, returned to the reset
+values at every reset, so it sees direct register writes as well as the bench
+tasks. The groups use plain coverpoints and crosses, and their bins are read
+from the merged coverage database of ``make coverage``.
 
-- every phase count from 1 to 8 regulating, and each switching frequency
-  0.5, 1 and 2 MHz
-- diode conduction in both directions and a phase at zero current (DCM)
-- a start from 0 V and one into pre-bias
-- load steps up and down, with the edge at 100 ns and at 1 us
-- a reference ramp down and one up, and a ramp during a load step
-- a commit while running, and a commit that changes dead time or minimum times
-- reset inside a bus transfer, between transfers and during a soft start
-- a bus access in the first cycle after reset
-- each fault class killing the gates within its bound
-- each converter impairment: outliers single and paired, stuck, missing,
-  saturated at both ends
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Sampled at
+     - Bins
+   * - ``commit_cg``
+     - every write of 1 to ``COMMIT``
+     - ``PHASES.COUNT`` 1 to 8 crossed with ``DPWM_PERIOD`` at 2 MHz (167 to
+       235 ticks), 1 MHz (236 to 471) and 0.5 MHz (472 to 667), ``MODE``
+       crossed with ``CTRL.ENABLE``, a change of phase count, of period, and
+       of ``DPWM_DEAD`` or ``DPWM_MINTIME`` crossed with ``CTRL.ENABLE``
+   * - ``start_cg``
+     - ``CTRL.ENABLE`` written from 0 to 1
+     - output of the stage under 50 mV (from 0 V) or above (pre-bias)
+   * - ``gate_cg``
+     - the end of every interval of one gate state of a phase
+     - phase crossed with both off, low side on and high side on, and the
+       state crossed with the sign of the phase current at the end (both off
+       with a positive, negative or zero current is diode conduction in either
+       direction or DCM)
+   * - ``load_cg``
+     - the end of a load step
+     - up or down crossed with a fast edge (at most 240 ns) or a slow one, and
+       a step during an estimated reference ramp
+   * - ``ramp_cg``
+     - every write of ``VREF_TARGET``
+     - up, down or the same target, crossed with ``CTRL.ENABLE``
+   * - ``reset_cg``
+     - reset asserted
+     - the bus idle, in its setup or in its access phase, crossed with a load
+       above 1 A, and ``CTRL.ENABLE``
+   * - ``first_access_cg``
+     - the first ``PSEL`` after reset is released
+     - in the first cycle, in cycles 2 to 4, later
+   * - ``fault_cg``
+     - every read of ``FAULT_FIRST`` with VALID set and of ``FAULT_STATUS``
+     - the fault class crossed with the register it was read from
+   * - ``sensor_cg``
+     - every converter strobe
+     - current, output voltage or input voltage crossed with a single outlier,
+       a pair, a stuck code, a missing strobe and a code at either end
+
+A load step is a run of load samples, taken every 8 clocks, that move the same
+way by more than 0.25 A each and add up to more than 5 A. The slower swing of
+a load resistor during a soft start stays under that rate. The converter bins
+are judged from the codes alone:
+
+- an outlier is a code more than 64 LSB from the one before that returns to
+  within 64 LSB on the next strobe, and a pair is two such codes close to each
+  other,
+- a stuck code is the same code, away from either end, on 16 strobes in a row,
+- a strobe is missing when the gap exceeds 15 clocks (95 for the input
+  voltage).
+
+The ramp of ``load_cg`` is estimated from the old and new target and the
+written slew, because the bench does not read ``STATUS.RAMP_BUSY`` at the
+pins. These points are not covergroups:
+
+- a fault class killing the gates within its bound, which the kill-bound watch
+  checks in each fault test while ``fault_cg`` only records the class,
+- a reset during a soft start, of which ``reset_cg`` sees only the enable and
+  the load,
+- a load step at 1 us, which falls in the slow bin together with every edge
+  above 240 ns.
 
 Simulation speed
 ----------------

@@ -7,3 +7,4 @@ ${AG_ROOT}/dv/tb/ag_pin_checker.sv
 ${AG_ROOT}/dv/tb/tb_top.sv
 ${AG_ROOT}/dv/tb/ag_comp_check.sv
 ${AG_ROOT}/dv/tb/ag_ontime_check.sv
+${AG_ROOT}/dv/tb/ag_coverage.sv
