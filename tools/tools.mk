@@ -27,3 +27,7 @@ AG_SIM_RANDOM = --two-state=random:{seed} --two-state-module {dut}
 
 # Gate-level simulation: cell models without timing, four-state from X
 AG_GLS_FLAGS = -nospecify
+
+# Equivalence of one module: synthesis alone with synth.tcl, then the check; arguments are
+# the unit's module and its build folder, and only exit code 0 passes
+AG_EQUIV_UNIT_CMD = $(AG_ROOT)/tools/equiv_unit.sh
