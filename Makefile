@@ -162,3 +162,36 @@ gls:
 	@for test in $(GLS_TESTS); do \
 	  echo "$$test: $$(grep -h '^x check' $(GLS_DIR)/tests/logs/$$test.log)"; \
 	done
+
+# EQUIVALENCE BY UNIT
+# Each unit of the top is synthesized alone and proved against its RTL. The whole
+# top is proved too, but with the checker's rule on reset glitches turned off,
+# because it finds no partner of its own for the last reset synchronizer stage.
+# Every clear and preset is driven from that stage through inverters and buffers
+# alone. A run that does not end in a proof fails the target, also when the
+# checker gives no answer.
+EQUIV_DIR ?= $(BUILD)/equiv
+EQUIV_UNITS := ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_comp ag_phase_mgr ag_dpwm ag_prot
+
+.PHONY: equiv
+
+equiv: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
+equiv: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS)
+equiv: export AG_SYNTH_TECH_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef
+equiv: export AG_SYNTH_CELL_LEF = $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+equiv: export AG_SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+equiv: export AG_SYNTH_TIE_HIGH = TIEHIx1_ASAP7_75t_R H
+equiv: export AG_SYNTH_TIE_LOW = TIELOx1_ASAP7_75t_R L
+equiv: export AG_SYNTH_THREADS = $(NUM_CORES)
+equiv: export AG_EQUIV_THREADS = $(NUM_CORES)
+equiv:
+	@mkdir -p $(EQUIV_DIR)
+	@failed=""; \
+	for unit in $(EQUIV_UNITS); do \
+	  AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_unit.sdc \
+	    $(AG_EQUIV_UNIT_CMD) $$unit $(EQUIV_DIR)/$$unit || failed="$$failed $$unit"; \
+	done; \
+	AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_top.sdc AG_EQUIV_CONTROL_RULE=off \
+	  $(AG_EQUIV_UNIT_CMD) ag_top $(EQUIV_DIR)/ag_top || failed="$$failed ag_top"; \
+	if [ -n "$$failed" ]; then echo "equiv: not proved:$$failed"; exit 1; fi; \
+	echo "equiv: all proved"
