@@ -857,11 +857,9 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage`` on 8 cores with the
-124 registered tests. Every test passed except the three known issues, whose
-databases were merged too. The run took 292 s, of which the bench builds took
-274 s, the tests 17 s and the report 2 s. The two benches of the whole top
-take most of the build, because the runner compiles each bench's C++ on one
-core.
+125 registered tests. Every test passed except the three known issues, whose
+databases were merged too. The run took 286 s, of which the bench builds took
+257 s, the tests 27 s and the report 2 s.
 
 .. list-table::
    :header-rows: 1
@@ -891,9 +889,9 @@ core.
      - 66/67
      - 98.9%
    * - pm
-     - 543/713
+     - 706/712
      - 107/112
-     - 78.8%
+     - 98.7%
    * - dpwm
      - 208/211
      - 70/70
@@ -903,9 +901,9 @@ core.
      - 38/38
      - 100.0%
    * - all RTL
-     - 2259/2443 (92.5%)
+     - 2422/2442 (99.2%)
      - 576/583 (98.8%)
-     - 93.7%
+     - 99.1%
 
 The missed points, by file:
 
@@ -916,11 +914,6 @@ The missed points, by file:
      - Lines and branches
      - Missed
      - Reachable by
-   * - ``ag_pm_recip.sv``
-     - 36.7%
-     - 164 entries of the reciprocal table, for sample counts and handover
-       lengths that no test runs
-     - a unit check of every entry against round(2^16/n)
    * - ``ag_dpwm_override.sv``
      - 94.9%
      - an override loaded with a zero first length, hold and last length
