@@ -20,11 +20,16 @@ all: lint test elab
 
 lint: lint-verilator lint-slang
 
+# The RAM wrapper ships in the common folder but is not in the top yet
+RAM_LIST := -f $(AG_ROOT)/rtl/common/common.f -f $(AG_ROOT)/rtl/common/macro_models.f
+
 lint-verilator:
 	verilator --lint-only -Wall --top-module ag_top $(AG_ROOT)/rtl/lint/verilator.vlt -f $(RTL_LIST)
+	verilator --lint-only -Wall --top-module ag_ram_sp $(AG_ROOT)/rtl/lint/verilator.vlt $(RAM_LIST)
 
 lint-slang:
 	slang --top ag_top -Wextra -Wpedantic -f $(RTL_LIST)
+	slang --top ag_ram_sp -Wextra -Wpedantic $(RAM_LIST)
 
 test:
 	python3 $(AG_ROOT)/dv/scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) \

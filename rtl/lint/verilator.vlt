@@ -2,10 +2,10 @@
 
 // The override record's field "abort" only matches a C++ keyword in the
 // generated model's names; the generated code renames it, so no clash arises.
-lint_off -rule SYMRSVDWORD -file "*/rtl/common/ag_pkg.sv" -match "*abort*"
+lint_off -rule SYMRSVDWORD -file "*rtl/common/ag_pkg.sv" -match "*abort*"
 
 // Package constants name every format; not every build uses all of them.
-lint_off -rule UNUSEDPARAM -file "*/rtl/common/ag_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/common/ag_pkg.sv"
 
 // The assertion macros read the asynchronous reset in "disable iff"; that
 // read is for simulation only and builds no logic.
@@ -13,7 +13,7 @@ lint_off -rule SYNCASYNCNET
 
 // These top-level nets feed the transient detector, solver and event unit,
 // which are not built yet; they are kept so those units plug in unchanged.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ag_top.sv" -match "*'now'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ag_top.sv" -match "*'vref_fine'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ag_top.sv" -match "*'comp_sat'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ag_top.sv" -match "*'override_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'now'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'vref_fine'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'comp_sat'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'override_busy'*"
