@@ -217,7 +217,7 @@ def run_row(row, options):
                            "--build", str(work / "build"), "--timeout", str(options.timeout)],
                           capture_output=True, text=True, env=env)
     output = proc.stdout + proc.stderr
-    if "time-out" in output:
+    if re.search(r"time-out after \d+ s", output):
         return row, "survived", "wall-clock time-out is no kill"
     summary = re.search(r"^(\d+) passed, (\d+) failed$", output, re.MULTILINE)
     if summary is None:

@@ -50,17 +50,17 @@ def bench_files(bench, build):
     sv_list = folder / "bench.f"
     if not sv_list.exists():
         raise FileNotFoundError(f"missing {sv_list}")
-    first = sv_list.read_text().splitlines()[0]
-    match = re.match(r"//\s*top:\s*(\S+)", first)
+    source = sv_list.read_text()
+    lines = source.splitlines()
+    match = re.match(r"//\s*top:\s*(\S+)", lines[0]) if lines else None
     if not match:
         raise ValueError(f"{sv_list}: first line must name the top")
     top = match.group(1)
-    lines = sv_list.read_text().splitlines()
     dut_match = re.match(r"//\s*dut:\s*(\S+)", lines[1]) if len(lines) > 1 else None
     dut = dut_match.group(1) if dut_match else None
     build.mkdir(parents=True, exist_ok=True)
     expanded = build / "bench.f"
-    text = expand(sv_list.read_text())
+    text = expand(source)
     with WRITE_LOCK:
         if not expanded.exists() or expanded.read_text() != text:
             expanded.write_text(text)
