@@ -45,6 +45,32 @@ package ag_pkg;
   localparam int unsigned InvMW = 24;  // ticks per current LSB, Q4.20
   localparam int unsigned InvEsrW = 20;  // current LSB per voltage LSB, Q8.12
 
+  // TRANSIENT PATH
+  localparam int unsigned DevW = 14;  // signed deviation vref - v, 0.5 mV per LSB
+  localparam int unsigned VSlopeW = 16;  // signed slope, voltage LSB per tick, Q5.10
+  localparam int unsigned VSlopeFracW = 10;
+  localparam int unsigned WinMin = 4;  // slope window, samples
+  localparam int unsigned WinMax = 8;
+  localparam int unsigned TdetWinW = 4;
+  localparam int unsigned CGainW = 24;  // C_eff, current LSB tick per voltage LSB, Q16.8
+  localparam int unsigned CGainFracW = 8;
+  localparam int unsigned InvCW = 24;  // 1 / C_eff, voltage LSB per current LSB tick, Q0.28
+  localparam int unsigned InvCFracW = 28;
+  localparam int unsigned EsrGainW = 20;  // ESR, voltage LSB per current LSB, Q0.20
+  localparam int unsigned EsrGainFracW = 20;
+  localparam int unsigned InvTauW = 24;  // 1 / (ESR C_eff) per tick, Q0.28
+  localparam int unsigned InvTauFracW = 28;
+  localparam int unsigned EffW = 20;  // effective L in nH and C in uF, Q16.4
+  localparam int unsigned EffFracW = 4;
+  localparam int unsigned SeqNumW = 16;
+  localparam int unsigned SettleW = 24;  // clocks
+  localparam int unsigned LogDepth = 16;
+  localparam int unsigned LogIdxW = 4;
+  localparam int unsigned CapDepth = 1024;
+  localparam int unsigned CapAddrW = 10;
+  localparam int unsigned CapCountW = 11;  // 0..1024
+  localparam int unsigned CapWidth = 64;
+
   // APB
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
@@ -67,6 +93,10 @@ package ag_pkg;
   typedef logic [PhaseIdxW-1:0] phase_idx_t;
   typedef logic [PhaseCntW-1:0] phase_cnt_t;
   typedef logic [NumPhases-1:0] phase_mask_t;
+  typedef logic signed [DevW-1:0] dev_t;
+  typedef logic signed [VSlopeW-1:0] vslope_t;
+  typedef logic [TdetWinW-1:0] win_t;
+  typedef logic [EffW-1:0] eff_t;
 
   // MODES AND CLASSES
   typedef enum logic [1:0] {
@@ -181,14 +211,24 @@ package ag_pkg;
   // PLANT TERMS
   typedef struct packed {
     logic                valid;
-    logic [InvVinW-1:0]  inv_vin;    // 2^32 / Vin[mV]
-    duty_t               duty_ff;    // Vo / Vin
-    slope_t              slope_up;   // per phase, (Vin - Vo) / L
-    slope_t              slope_down; // per phase, Vo / L
-    logic [InvMW-1:0]    inv_m1;     // 1 / (N slope_up)
-    logic [InvMW-1:0]    inv_m2;     // 1 / (N slope_down)
+    logic [InvVinW-1:0]  inv_vin;     // 2^32 / Vin[mV]
+    duty_t               duty_ff;     // Vo / Vin
+    slope_t              slope_up;    // per phase, (Vin - Vo) / L
+    slope_t              slope_down;  // per phase, Vo / L
+    logic [InvMW-1:0]    inv_m1;      // 1 / (N slope_up)
+    logic [InvMW-1:0]    inv_m2;      // 1 / (N slope_down)
     logic [InvEsrW-1:0]  inv_esr;
+    logic [CGainW-1:0]   c_gain;      // C_eff
+    logic [InvCW-1:0]    inv_c;       // 1 / C_eff
+    logic [EsrGainW-1:0] esr_gain;    // ESR
+    logic [InvTauW-1:0]  inv_tau;     // 1 / (ESR C_eff)
   } plant_terms_t;
+
+  // Effective plant values from the estimator, or the committed ones
+  typedef struct packed {
+    eff_t l_nh;
+    eff_t c_uf;
+  } plant_eff_t;
 
   // CONFIGURATION RECORDS
   typedef struct packed {
@@ -205,12 +245,12 @@ package ag_pkg;
   } cfg_plant_t;
 
   typedef struct packed {
-    period_t              period;
-    logic [DeadW-1:0]     dead_hl;
-    logic [DeadW-1:0]     dead_lh;
-    logic [MinTimeW-1:0]  min_on;
-    logic [MinTimeW-1:0]  min_off;
-    logic                 dither_en;
+    period_t             period;
+    logic [DeadW-1:0]    dead_hl;
+    logic [DeadW-1:0]    dead_lh;
+    logic [MinTimeW-1:0] min_on;
+    logic [MinTimeW-1:0] min_off;
+    logic                dither_en;
   } cfg_dpwm_t;
 
   typedef struct packed {
@@ -223,15 +263,15 @@ package ag_pkg;
   typedef coef_t [1:0][NumCoef-1:0] coef_banks_t;
 
   typedef struct packed {
-    logic [15:0]      rotate_cycles;  // 0 switches rotation off
+    logic [15:0]      rotate_cycles;    // 0 switches rotation off
     logic [3:0]       bal_shift;
     logic [TrimW-2:0] bal_trim_max;
-    isum_val_t        add_thresh;     // total current per active phase
+    isum_val_t        add_thresh;       // total current per active phase
     isum_val_t        shed_thresh;
     logic [11:0]      add_dwell;
     logic [11:0]      shed_dwell;
     logic [7:0]       handover_cycles;
-    logic [7:0]       handover_zero;  // current LSB
+    logic [7:0]       handover_zero;    // current LSB
   } cfg_pm_t;
 
   typedef struct packed {
@@ -243,7 +283,7 @@ package ag_pkg;
     logic [7:0]                 oc_escalate;
     vcode_t                     ov_thresh;
     vcode_t                     uv_thresh;
-    logic [NumFaultClasses-1:0] latch;  // per class, 1 latches, 0 hiccups
+    logic [NumFaultClasses-1:0] latch;        // per class, 1 latches, 0 hiccups
     logic [3:0]                 retries;
     logic [15:0]                hiccup_time;  // units of 1024 clocks
   } cfg_prot_t;
@@ -255,13 +295,13 @@ package ag_pkg;
     icode_t      i_hi;
     vincode_t    vin_lo;
     vincode_t    vin_hi;
-    logic [15:0] stuck_v;    // samples, 0 switches the check off
+    logic [15:0] stuck_v;           // samples, 0 switches the check off
     logic [15:0] stuck_i;
     logic [15:0] stuck_vin;
-    logic [7:0]  timeout_v;  // clocks
+    logic [7:0]  timeout_v;         // clocks
     logic [7:0]  timeout_i;
     logic [9:0]  timeout_vin;
-    logic [7:0]  hampel_k_v;  // Q4.4
+    logic [7:0]  hampel_k_v;        // Q4.4
     logic [7:0]  hampel_floor_v;
     logic [7:0]  hampel_tol_v;
     logic [7:0]  hampel_k_i;
@@ -273,8 +313,179 @@ package ag_pkg;
     logic [7:0]  persist_v;
     logic [7:0]  persist_i;
     logic [7:0]  persist_vin;
-    logic [7:0]  isum_age;  // clocks
+    logic [7:0]  isum_age;          // clocks
   } cfg_sense_t;
+
+  typedef struct packed {
+    dev_t       th_high;        // fire on two samples past it
+    dev_t       th_low;         // fire on two samples past it with the slope
+    vslope_t    slope_min;      // slope magnitude that counts for th_low
+    dev_t       release_band;   // re-arm band
+    logic [7:0] release_count;  // samples inside the band to re-arm
+    win_t       window;         // W, 4..8
+    logic [7:0] plaus_rel;      // relative margin, 1/256 of the larger estimate
+    isum_val_t  plaus_abs;      // absolute margin, current LSB
+    isum_val_t  second_step;    // second-step size, current LSB
+    logic [7:0] second_count;   // samples beyond it
+  } cfg_tdet_t;
+
+  typedef struct packed {
+    ival_t       i_max;           // per-phase current window, current LSB
+    ival_t       i_min;
+    tick_t       t_on_max;
+    tick_t       t_off_max;
+    tick_t       t_hold_max;
+    logic [15:0] headroom_mv;     // minimum Vin - Vo
+    dev_t        settle_band;     // settled band around vref
+    logic [7:0]  settle_count;    // consecutive valid samples inside it
+    logic [15:0] settle_timeout;  // voltage samples (8 clocks each)
+  } cfg_cbs_t;
+
+  typedef struct packed {
+    logic [3:0]  gain_shift;  // update = (estimate - present) >> shift
+    logic [15:0] l_min_nh;
+    logic [15:0] l_max_nh;
+    logic [15:0] c_min_uf;
+    logic [15:0] c_max_uf;
+  } cfg_pest_t;
+
+  typedef enum logic [1:0] {
+    TrigTransient = 2'd0,
+    TrigFault     = 2'd1,
+    TrigSoftware  = 2'd2
+  } cap_trigger_e;
+
+  typedef struct packed {
+    cap_trigger_e         trigger;
+    logic [CapCountW-1:0] pre;
+    logic [CapCountW-1:0] post;
+  } cfg_cap_t;
+
+  // DETECTOR STREAM
+  // One beat per voltage beat, valid or not, three clocks after the sense
+  // front end's beat. Fields other than beat and ok are meaningful only with
+  // ok high, except the pulses, which are low otherwise.
+  typedef struct packed {
+    logic      beat;
+    logic      ok;           // the voltage sample was valid
+    vcode_t    code;
+    ts_t       ts;           // strobe time of the sample
+    dev_t      dev;          // vref - v
+    vslope_t   slope;        // least-squares slope of v over the window
+    logic      win_ok;       // the window holds W valid samples and no gap
+    isum_val_t isum;         // aligned summed current of the same instant
+    logic      isum_ok;
+    isum_val_t i_load;       // observed load current
+    logic      trip;         // detection, this beat is the second sample
+    logic      dir_up;       // direction of the trip, and of the event
+    ts_t       trip_ts;      // strobe time of the first sample of the pair
+    isum_val_t i_base;       // load current before the step, frozen at the trip
+    isum_val_t di_cur;       // step from the current estimate, at the trip
+    logic      chk;          // slope window full of post-step samples
+    isum_val_t di_cap;       // step from the capacitor estimate, with chk
+    logic      plaus_fault;  // with chk, the two estimates disagree
+    logic      second;       // second step while an event is open
+    isum_val_t di_second;    // new step size against i_base, with second
+  } tdet_t;
+
+  // SOLVER REQUEST AND RESULT
+  localparam int unsigned CbsLatency = 20;  // request to result, clocks
+  localparam int unsigned OverrideLead = 3;  // result to the gate-guard outputs
+
+  typedef enum logic [2:0] {
+    CbsSegFree = 3'd0,  // no override, the inductor current is taken as level
+    CbsSegHigh = 3'd1,  // every active phase on its high side
+    CbsSegLow  = 3'd2,  // every active phase on its low side
+    CbsSegHold = 3'd3   // modulated at the hold duty
+  } cbs_seg_e;
+
+  typedef struct packed {
+    logic       valid;
+    logic       second_half;  // the request falls in the second interval
+    cbs_seg_e   seg;          // interval that runs from the sample to takeover
+    ts_t        ts;           // strobe time of the state's samples
+    ts_t        takeover;     // planned takeover at the gate guards
+    vcode_t     code;
+    vcode_t     vref;
+    isum_val_t  isum;         // aligned summed current
+    isum_val_t  i_load;       // working load current
+    phase_cnt_t n_active;
+  } cbs_req_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  high_first;
+    tick_t t_on;
+    tick_t t_hold;
+    tick_t t_off;
+    duty_t hold_duty;
+    logic  limited;       // current-limited ramp, hold, ramp
+    logic  cut;           // an interval was cut at its maximum
+    logic  radicand_neg;
+    logic  headroom_low;
+    ts_t   takeover;
+  } cbs_sol_t;
+
+  // Override progress seen by the event sequencer
+  typedef struct packed {
+    logic busy;
+    logic high;
+    logic hold;
+    logic release_edge;  // the sequence ends at this edge
+  } override_state_t;
+
+  // EVENT RECORD
+  // Handed from the event sequencer to the event log once per event, at close.
+  typedef struct packed {
+    logic        valid;
+    logic        dir_up;
+    fallback_e   fallback;
+    isum_val_t   di_est;       // step estimate used
+    tick_t       t_on;         // high-side ticks run by the override
+    tick_t       t_off;        // low-side ticks run by the override
+    tick_t       t_hold;
+    ts_t         trip_ts;      // strobe of the first sample of the trip pair
+    logic [15:0] takeover;     // clocks from trip_ts to the takeover
+    logic        second;       // a second step was seen
+    logic        interrupted;  // closed by protection or a mode change
+  } evt_rec_t;
+
+  // Event log entry as software reads it
+  typedef struct packed {
+    logic               valid;
+    logic [SeqNumW-1:0] seq;
+    logic               dir_up;
+    fallback_e          fallback;
+    dev_t               dv_peak;   // v - vref at the largest deviation
+    isum_val_t          di_est;
+    tick_t              t_on;
+    tick_t              t_off;
+    tick_t              t_hold;
+    logic [SettleW-1:0] settle;    // clocks from trip_ts to the last sample outside the band
+    logic [15:0]        takeover;
+    ts_t                trip_ts;
+  } evt_entry_t;
+
+  typedef struct packed {
+    logic [SeqNumW-1:0] total;  // events logged since reset
+    logic [15:0]        lost;   // entries overwritten unread
+    logic [LogIdxW:0]   held;   // entries held, 0..16
+  } log_status_t;
+
+  typedef struct packed {
+    logic                 armed;
+    logic                 triggered;
+    logic                 done;
+    logic [CapCountW-1:0] count;      // entries recorded in the buffer
+    logic [CapAddrW-1:0]  start;      // RAM address of the oldest entry
+  } cap_status_t;
+
+  // Estimator status
+  typedef struct packed {
+    plant_eff_t  eff;
+    logic [15:0] used;
+    logic [15:0] ignored;
+  } pest_status_t;
 
   // STATUS RECORDS
   typedef struct packed {

@@ -1,10 +1,11 @@
-// Background terms of the power stage from Vin, the reference and the plant registers.
+// Background terms of the power stage from Vin, the reference and the plant values.
 module ag_plant_terms
   import ag_pkg::*;
 (
     input  logic         clk_i,
     input  logic         rst_ni,
     input  cfg_plant_t   cfg_plant_i,
+    input  plant_eff_t   eff_i,
     input  vinsample_t   vin_i,
     input  vcode_t       vref_i,
     input  phase_cnt_t   n_active_i,
@@ -16,7 +17,7 @@ module ag_plant_terms
   // WIDTHS
   localparam int unsigned MvW = 16;
   localparam int unsigned HalfMvW = MvW + 2;  // signed half-mV difference
-  localparam int unsigned NumW = 42;
+  localparam int unsigned NumW = 44;
   localparam int unsigned DenW = 24;
   localparam int unsigned RecipFracW = 24;
   localparam int unsigned RecipW = RecipFracW + 1;
@@ -43,6 +44,15 @@ module ag_plant_terms
   localparam int unsigned SlopeShift = 13;  // 8192 / (125 L)
   localparam int unsigned InvMShift = 16;  // 65536000 L = 2^16 * 1000 L
   localparam longint unsigned InvEsrNum = 64'd65536000;  // over 3 ESR
+  localparam int unsigned CGainShift = 8;  // 256 C / 9 with C in 1/16 uF
+  localparam int unsigned CGainDen = 9;
+  localparam longint unsigned InvCNum = 64'd9 << 28;
+  localparam int unsigned EsrGainMul = 24576;  // ESR 2^20 / 5333.3 = 24576 ESR / 125
+  localparam int unsigned EsrGainDen = 125;
+  localparam int unsigned InvTauMul = 375;  // 2^28 3000 16 / (ESR C) = 375 2^35 / (ESR C)
+  localparam int unsigned InvTauShift = 35;
+  localparam int unsigned TauW = MvW + EffW;  // ESR times C in 1/16 uF
+  localparam int unsigned TauShiftW = 4;
 
   typedef logic [NumW-1:0] num_t;
   typedef logic [DenW-1:0] den_t;
@@ -55,14 +65,18 @@ module ag_plant_terms
   typedef logic signed [HalfMvW-1:0] half_mv_t;
   typedef logic [CountW-1:0] count_t;
 
-  typedef enum logic [2:0] {
-    TermInvVin    = 3'd0,
-    TermDutyFf    = 3'd1,
-    TermSlopeUp   = 3'd2,
-    TermSlopeDown = 3'd3,
-    TermInvM1     = 3'd4,
-    TermInvM2     = 3'd5,
-    TermInvEsr    = 3'd6
+  typedef enum logic [3:0] {
+    TermInvVin    = 4'd0,
+    TermDutyFf    = 4'd1,
+    TermSlopeUp   = 4'd2,
+    TermSlopeDown = 4'd3,
+    TermInvM1     = 4'd4,
+    TermInvM2     = 4'd5,
+    TermInvEsr    = 4'd6,
+    TermCGain     = 4'd7,
+    TermInvC      = 4'd8,
+    TermEsrGain   = 4'd9,
+    TermInvTau    = 4'd10
   } term_e;
 
   typedef enum logic [3:0] {
@@ -102,20 +116,31 @@ module ag_plant_terms
     end
   end
 
+  // EFFECTIVE L
+  // The effective L is rounded to whole nH.
+  logic [EffW-EffFracW:0] l_round;
+  logic [        MvW-1:0] l_nh;
+
+  assign l_round = (EffW - EffFracW + 1)'(((EffW + 1)'(eff_i.l_nh) + (EffW + 1)'(1 << (EffFracW - 1))) >>
+                                          EffFracW);
+  assign l_nh = (l_round > (EffW - EffFracW + 1)'({MvW{1'b1}})) ? '1 : MvW'(l_round);
+
   // SEQUENCER
   state_e state_q;
   term_e  term_q;
   count_t count_q;
   logic   last_term;
 
-  assign last_term = (term_q == TermInvEsr);
+  assign last_term = (term_q == TermInvTau);
 
   // SNAPSHOT
   // Every refresh works on one consistent set of inputs.
   logic       [ MvW-1:0] vin_mv_q;
   vcode_t                vref_q;
   logic       [ MvW-1:0] l_nh_q;
+  eff_t                  c_eff_q;  // 1/16 uF
   logic       [ MvW-1:0] esr_q;
+  logic       [TauW-1:0] tau_q;  // ESR C
   phase_cnt_t            phases_q;
   half_mv_t              dv_half_q;
   logic       [NumW-1:0] l_scaled_q;  // 1000 L
@@ -128,7 +153,8 @@ module ag_plant_terms
     if (state_q == StSnap) begin
       vin_mv_q <= vin_seen_q ? MvW'(vin_code_q) * MvW'(VinMvPerLsb) : cfg_plant_i.vin_mv;
       vref_q   <= vref_i;
-      l_nh_q   <= cfg_plant_i.l_nh;
+      l_nh_q   <= l_nh;
+      c_eff_q  <= eff_i.c_uf;
       esr_q    <= cfg_plant_i.esr_uohm;
       phases_q <= n_active_i;
     end
@@ -138,6 +164,7 @@ module ag_plant_terms
       l_den_q    <= (den_t'(l_nh_q) << 7) - (den_t'(l_nh_q) << 1) - den_t'(l_nh_q);
       esr_den_q  <= (den_t'(esr_q) << 1) + den_t'(esr_q);
       down_den_q <= den_t'(phases_q) * den_t'(vref_q);
+      tau_q      <= TauW'(esr_q) * TauW'(c_eff_q);
     end
   end
 
@@ -153,6 +180,19 @@ module ag_plant_terms
   end
 
   // OPERANDS OF THE TERM
+  // ESR C does not fit the divider, so it is cut to its top 24 bits and the
+  // numerator is shifted alike.
+  logic [TauShiftW-1:0] tau_shift;
+
+  always_comb begin
+    tau_shift = '0;
+    for (int i = DenW; i < TauW; i++) begin
+      if (tau_q[i]) begin
+        tau_shift = TauShiftW'(i - DenW + 1);
+      end
+    end
+  end
+
   num_t numer;
   den_t denom;
   logic force_zero;
@@ -199,6 +239,23 @@ module ag_plant_terms
         numer   = num_t'(InvEsrNum);
         denom   = esr_den_q;
         out_max = OutMaxW'({InvEsrW{1'b1}});
+      end
+      TermCGain: begin
+        numer = num_t'(c_eff_q) << CGainShift;
+        denom = den_t'(CGainDen);
+      end
+      TermInvC: begin
+        numer = num_t'(InvCNum);
+        denom = den_t'(c_eff_q);
+      end
+      TermEsrGain: begin
+        numer   = num_t'(esr_q) * num_t'(EsrGainMul);
+        denom   = den_t'(EsrGainDen);
+        out_max = OutMaxW'({EsrGainW{1'b1}});
+      end
+      TermInvTau: begin
+        numer = num_t'(InvTauMul) << (InvTauShift - int'(tau_shift));
+        denom = den_t'(tau_q >> tau_shift);
       end
       default: begin
       end
@@ -349,14 +406,18 @@ module ag_plant_terms
   assign rem_wide = wide_rem_t'(numer_q) - wide_rem_t'(prod_q);
 
   // RESULTS
-  logic   [InvVinW-1:0] inv_vin_q;
-  duty_t                duty_ff_q;
-  slope_t               slope_up_q;
-  slope_t               slope_down_q;
-  logic   [  InvMW-1:0] inv_m1_q;
-  logic   [  InvMW-1:0] inv_m2_q;
-  logic                 sat_q;
-  logic   [OutMaxW-1:0] result;
+  logic   [ InvVinW-1:0] inv_vin_q;
+  duty_t                 duty_ff_q;
+  slope_t                slope_up_q;
+  slope_t                slope_down_q;
+  logic   [   InvMW-1:0] inv_m1_q;
+  logic   [   InvMW-1:0] inv_m2_q;
+  logic   [ InvEsrW-1:0] inv_esr_q;
+  logic   [  CGainW-1:0] c_gain_q;
+  logic   [   InvCW-1:0] inv_c_q;
+  logic   [EsrGainW-1:0] esr_gain_q;
+  logic                  sat_q;
+  logic   [ OutMaxW-1:0] result;
 
   assign result = (sat_q || quot_q > QuotW'(out_max_q)) ? out_max_q : OutMaxW'(quot_q);
 
@@ -438,9 +499,12 @@ module ag_plant_terms
           term_q  <= term_e'(term_q + 1'b1);
           state_q <= last_term ? StSnap : StLoad;
         end
+        // verilator coverage_off
+        // Only an unused encoding of the ten states leads here.
         default: begin
           state_q <= StSnap;
         end
+        // verilator coverage_on
       endcase
     end
   end
@@ -453,6 +517,10 @@ module ag_plant_terms
       slope_down_q <= '0;
       inv_m1_q     <= '0;
       inv_m2_q     <= '0;
+      inv_esr_q    <= '0;
+      c_gain_q     <= '0;
+      inv_c_q      <= '0;
+      esr_gain_q   <= '0;
     end else if (state_q == StStore) begin
       case (term_q)
         TermInvVin:    inv_vin_q <= result;
@@ -461,6 +529,10 @@ module ag_plant_terms
         TermSlopeDown: slope_down_q <= SlopeW'(result);
         TermInvM1:     inv_m1_q <= result;
         TermInvM2:     inv_m2_q <= result;
+        TermInvEsr:    inv_esr_q <= InvEsrW'(result);
+        TermCGain:     c_gain_q <= result;
+        TermInvC:      inv_c_q <= result;
+        TermEsrGain:   esr_gain_q <= EsrGainW'(result);
         default: begin
         end
       endcase
@@ -482,7 +554,11 @@ module ag_plant_terms
       terms_q.slope_down <= slope_down_q;
       terms_q.inv_m1     <= inv_m1_q;
       terms_q.inv_m2     <= inv_m2_q;
-      terms_q.inv_esr    <= InvEsrW'(result);
+      terms_q.inv_esr    <= inv_esr_q;
+      terms_q.c_gain     <= c_gain_q;
+      terms_q.inv_c      <= inv_c_q;
+      terms_q.esr_gain   <= esr_gain_q;
+      terms_q.inv_tau    <= result;
     end
   end
 
@@ -490,7 +566,7 @@ module ag_plant_terms
 
   // Only the verdict and the code of a Vin sample matter here.
   logic unused_inputs;
-  assign unused_inputs = ^{vin_i.why, vin_i.ts, cfg_plant_i.c_uf};
+  assign unused_inputs = ^{vin_i.why, vin_i.ts, cfg_plant_i.l_nh, cfg_plant_i.c_uf};
 
   // ASSERTIONS
   `AG_ASSERT_NEVER(FixRunaway_A, state_q == StFix && fixes_q == count_t'(MaxFixes))
@@ -499,6 +575,7 @@ module ag_plant_terms
       state_q == StRemainder && count_q == count_t'(MulLatency) && rem_wide != wide_rem_t'(rem_t'(rem_wide)))
   `AG_ASSERT_NEVER(FixWide_A, state_q == StFix && quot_q[QuotW-1:FixW-1] != '0)
   `AG_ASSERT_NEVER(RecipTimeout_A, state_q == StRecip && count_q > count_t'(RecipLatency))
+  `AG_ASSERT_NEVER(TauCut_A, term_q == TermInvTau && (tau_q >> tau_shift) > TauW'({DenW{1'b1}}))
   `AG_ASSERT_KNOWN(TermsKnown_A, terms_o)
 
 endmodule

@@ -55,6 +55,42 @@ void plant_ref(int vin_mv, int vref, int l_nh, int esr_uohm, int phases, int *in
   *inv_esr = (int)limited((uint64_t)16000 * 4096, 3 * (uint64_t)esr_uohm, 20);
 }
 
+/* L in 1/16 nH rounded to whole nH, held to 16 bits */
+int plant_l_round(int l_q4)
+{
+  int l_nh = (l_q4 + 8) >> 4;
+  return l_nh > 65535 ? 65535 : l_nh;
+}
+
+/*
+ * Transient-path terms from C in 1/16 uF and ESR in uOhm. One voltage LSB on
+ * C is C 0.5 mV / (93.75 mA 3 ns) = 16 C / 9 current LSB ticks.
+ */
+void plant_ref_transient(int c_q4, int esr_uohm, int *c_gain, int *inv_c, int *esr_gain,
+                         int *inv_tau)
+{
+  uint64_t tau = (uint64_t)esr_uohm * (uint64_t)c_q4;
+  int shift = 0;
+
+  /* C_eff, Q16.8: 256 C / 9 with C in 1/16 uF */
+  *c_gain = (int)limited((uint64_t)c_q4 << 8, 9, 24);
+
+  /* 1 / C_eff, Q0.28: 9 2^28 / C */
+  *inv_c = (int)limited((uint64_t)9 << 28, (uint64_t)c_q4, 24);
+
+  /* ESR 93.75 mA / 0.5 mV, Q0.20: 24576 ESR / 125 */
+  *esr_gain = (int)limited((uint64_t)esr_uohm * 24576, 125, 20);
+
+  /*
+   * 3 ns / (ESR C), Q0.28: 375 2^35 / (ESR C) with C in 1/16 uF. ESR C is cut to
+   * its top 24 bits and the numerator shifted alike.
+   */
+  while ((tau >> shift) >= ((uint64_t)1 << 24)) {
+    shift++;
+  }
+  *inv_tau = (int)limited((uint64_t)375 << (35 - shift), tau >> shift, 24);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -19,15 +19,27 @@ module tb_plant_terms;
     output int inv_esr
   );
 
+  import "DPI-C" function int plant_l_round(input int l_q4);
+
+  import "DPI-C" function void plant_ref_transient(
+    input  int c_q4,
+    input  int esr_uohm,
+    output int c_gain,
+    output int inv_c,
+    output int esr_gain,
+    output int inv_tau
+  );
+
   // SETTINGS
   localparam time ClockPeriod = 3.0ns;
-  localparam int RefreshBound = 300;  // clocks for one full set
+  localparam int RefreshBound = 450;  // clocks for one full set
   localparam int NumCases = 400;
   localparam int WatchdogCycles = 2 * NumCases * RefreshBound + 10_000;
 
   logic         clk;
   logic         rst_n;
   cfg_plant_t   cfg;
+  plant_eff_t   eff;
   vinsample_t   vin;
   vcode_t       vref;
   phase_cnt_t   phases;
@@ -42,6 +54,7 @@ module tb_plant_terms;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .cfg_plant_i(cfg),
+      .eff_i      (eff),
       .vin_i      (vin),
       .vref_i     (vref),
       .n_active_i (phases),
@@ -52,6 +65,7 @@ module tb_plant_terms;
   int errors;
   int checked;
   int saturated;
+  int saturated_c;
 
   function automatic void fail(string msg);
     errors++;
@@ -60,8 +74,32 @@ module tb_plant_terms;
 
   task automatic compare(int vin_mv);
     int inv_vin, duty_ff, slope_up, slope_down, inv_m1, inv_m2, inv_esr;
-    plant_ref(vin_mv, int'(vref), int'(cfg.l_nh), int'(cfg.esr_uohm), int'(phases), inv_vin,
-              duty_ff, slope_up, slope_down, inv_m1, inv_m2, inv_esr);
+    int c_gain, inv_c, esr_gain, inv_tau;
+    int l_nh;
+    l_nh = plant_l_round(int'(eff.l_nh));
+    plant_ref(vin_mv, int'(vref), l_nh, int'(cfg.esr_uohm), int'(phases), inv_vin, duty_ff,
+              slope_up, slope_down, inv_m1, inv_m2, inv_esr);
+    plant_ref_transient(int'(eff.c_uf), int'(cfg.esr_uohm), c_gain, inv_c, esr_gain, inv_tau);
+    if (int'(terms.c_gain) != c_gain || int'(terms.inv_c) != inv_c ||
+        int'(terms.esr_gain) != esr_gain || int'(terms.inv_tau) != inv_tau) begin
+      fail($sformatf(
+           "C %0d/16 ESR %0d: got c_gain %0d inv_c %0d esr_gain %0d inv_tau %0d, expected %0d %0d %0d %0d",
+           eff.c_uf,
+           cfg.esr_uohm,
+           terms.c_gain,
+           terms.inv_c,
+           terms.esr_gain,
+           terms.inv_tau,
+           c_gain,
+           inv_c,
+           esr_gain,
+           inv_tau
+           ));
+    end
+    if (c_gain == (1 << 24) - 1 || inv_c == (1 << 24) - 1 || esr_gain == (1 << 20) - 1 ||
+        inv_tau == (1 << 24) - 1) begin
+      saturated_c++;
+    end
     if (!terms.valid) fail("terms not valid");
     if (int'(terms.inv_vin) != inv_vin || int'(terms.duty_ff) != duty_ff ||
         int'(terms.slope_up) != slope_up || int'(terms.slope_down) != slope_down ||
@@ -74,7 +112,7 @@ module tb_plant_terms;
            },
            vin_mv,
            vref,
-           cfg.l_nh,
+           l_nh,
            cfg.esr_uohm,
            phases,
            terms.inv_vin,
@@ -136,6 +174,8 @@ module tb_plant_terms;
     cfg.c_uf     = 16'd1000;
     cfg.esr_uohm = 16'd300;
     cfg.vin_mv   = 16'd12000;
+    eff.l_nh     = eff_t'(120 * 16);
+    eff.c_uf     = eff_t'(1000 * 16);
     repeat (3) @(negedge clk);
 
     // Control flags of the divider take their reset values
@@ -186,6 +226,16 @@ module tb_plant_terms;
           phases       = phase_cnt_t'(pick(1, 8));
         end
       endcase
+      // The effective values replace L and C, and L is rounded to whole nH
+      eff.l_nh = eff_t'(int'(cfg.l_nh) * 16 + pick(-8, 7));
+      if (cfg.l_nh == 0) eff.l_nh = eff_t'(pick(0, 7));
+      cfg.l_nh = 16'(pick(1, 65535));
+      case (i % 5)
+        0: eff.c_uf = eff_t'(spread((1 << EffW) - 1));
+        1: eff.c_uf = eff_t'(pick(0, 300));
+        2: eff.l_nh = eff_t'(pick(65530 * 16, (1 << EffW) - 1));
+        default: eff.c_uf = eff_t'(pick(100 * 16, 10000 * 16));
+      endcase
       cfg.vin_mv = 16'(spread(65535));
       code = vincode_t'((i % 4 == 1) ? spread(4095) : pick(1250, 3000));
       if (i % 8 == 3) code = vincode_t'(pick(0, 300));  // Vo above Vin
@@ -196,8 +246,12 @@ module tb_plant_terms;
       compare(vin_mv);
     end
 
-    if (checked < NumCases || saturated == 0) fail("too few cases or no saturation");
-    $display("checked %0d sets, %0d with a saturated term", checked, saturated);
+    if (checked < NumCases || saturated == 0 || saturated_c == 0) begin
+      fail("too few cases or no saturation");
+    end
+    $display(
+        "checked %0d sets, %0d with a saturated main-path term, %0d with a saturated C or ESR term",
+        checked, saturated, saturated_c);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS %s", test_name);
     $finish;
