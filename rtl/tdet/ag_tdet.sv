@@ -1,0 +1,506 @@
+// Transient detector: deviation, window slope, step estimates and plausibility.
+module ag_tdet
+  import ag_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  cfg_tdet_t    cfg_i,
+    input  logic         run_i,
+    input  vsample_t     vout_i,
+    input  isum_t        isum_i,
+    input  vcode_t       vref_i,
+    input  plant_terms_t terms_i,
+    input  logic         event_open_i,
+    input  isum_val_t    i_work_i,
+    output tdet_t        tdet_o
+);
+
+  `include "ag_assert.svh"
+
+  // WIDTHS
+  localparam int unsigned NumW = 30;
+  localparam int unsigned DenW = 23;
+  localparam int unsigned SlotW = 2;
+  localparam int unsigned NumSlots = 1 << SlotW;
+  localparam int unsigned LagSamples = 2;  // the slope leaves with the second valid sample after
+
+  localparam isum_val_t LoadMax = {1'b0, {(ISumW - 1) {1'b1}}};
+  localparam isum_val_t LoadMin = {1'b1, {(ISumW - 1) {1'b0}}};
+
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic signed [ISumW+1:0] wide_i_t;
+
+  function automatic isum_val_t sat_current(wide_i_t value);
+    if (value > wide_i_t'(LoadMax)) return LoadMax;
+    if (value < wide_i_t'(LoadMin)) return LoadMin;
+    return isum_val_t'(value);
+  endfunction
+
+  // WINDOW SIZE
+  win_t size;
+
+  always_comb begin
+    size = cfg_i.window;
+    if (cfg_i.window < win_t'(WinMin)) size = win_t'(WinMin);
+    if (cfg_i.window > win_t'(WinMax)) size = win_t'(WinMax);
+  end
+
+  // RUN RISE
+  logic run_q;
+  logic run_rise;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= run_i;
+    end
+  end
+
+  assign run_rise = run_i && !run_q;
+
+  // STAGE 1: DEVIATION
+  logic      push;
+  logic      beat_s1_q;
+  logic      ok_s1_q;
+  vcode_t    code_s1_q;
+  ts_t       ts_s1_q;
+  isum_val_t isum_s1_q;
+  logic      isum_ok_s1_q;
+  dev_t      dev_s1_q;
+  logic      run_s1_q;
+  logic      open_s1_q;
+  isum_val_t work_s1_q;
+
+  assign push = vout_i.beat && vout_i.ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_s1_q <= 1'b0;
+      ok_s1_q   <= 1'b0;
+    end else begin
+      beat_s1_q <= vout_i.beat;
+      ok_s1_q   <= push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vout_i.beat) begin
+      code_s1_q    <= vout_i.code;
+      ts_s1_q      <= vout_i.ts;
+      isum_s1_q    <= isum_i.amps;
+      isum_ok_s1_q <= isum_i.beat && isum_i.ok;
+      dev_s1_q     <= dev_t'({1'b0, vref_i}) - dev_t'({1'b0, vout_i.code});
+      run_s1_q     <= run_i;
+      open_s1_q    <= event_open_i;
+      work_s1_q    <= i_work_i;
+    end
+  end
+
+  // STAGE 2: THRESHOLDS
+  typedef struct packed {
+    logic pos;
+    logic neg;
+    logic high_pos;
+    logic high_neg;
+    logic low_pos;
+    logic low_neg;
+  } level_t;
+
+  level_t    level;
+  logic      band;
+  level_t    level_s2_q;
+  logic      band_s2_q;
+  logic      beat_s2_q;
+  logic      ok_s2_q;
+  vcode_t    code_s2_q;
+  ts_t       ts_s2_q;
+  isum_val_t isum_s2_q;
+  logic      isum_ok_s2_q;
+  dev_t      dev_s2_q;
+  logic      run_s2_q;
+  logic      open_s2_q;
+  isum_val_t work_s2_q;
+
+  always_comb begin
+    level.pos      = dev_s1_q > 0;
+    level.neg      = dev_s1_q < 0;
+    level.high_pos = dev_s1_q >= cfg_i.th_high;
+    level.high_neg = dev_s1_q <= -cfg_i.th_high;
+    level.low_pos  = dev_s1_q >= cfg_i.th_low;
+    level.low_neg  = dev_s1_q <= -cfg_i.th_low;
+    band           = (dev_s1_q <= cfg_i.release_band) && (dev_s1_q >= -cfg_i.release_band);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_s2_q <= 1'b0;
+      ok_s2_q   <= 1'b0;
+    end else begin
+      beat_s2_q <= beat_s1_q;
+      ok_s2_q   <= ok_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_s1_q) begin
+      level_s2_q   <= level;
+      band_s2_q    <= band;
+      code_s2_q    <= code_s1_q;
+      ts_s2_q      <= ts_s1_q;
+      isum_s2_q    <= isum_s1_q;
+      isum_ok_s2_q <= isum_ok_s1_q;
+      dev_s2_q     <= dev_s1_q;
+      run_s2_q     <= run_s1_q;
+      open_s2_q    <= open_s1_q;
+      work_s2_q    <= work_s1_q;
+    end
+  end
+
+  // SLOPE WINDOW
+  logic                   win_ok;
+  logic                   slope_ge;
+  logic                   slope_le;
+  logic signed [NumW-1:0] slope_num;
+  logic        [DenW-1:0] slope_den;
+
+  ag_tdet_window #(
+      .NumW(NumW),
+      .DenW(DenW)
+  ) u_window (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .window_i   (cfg_i.window),
+      .slope_min_i(cfg_i.slope_min),
+      .push_i     (push),
+      .ts_i       (vout_i.ts),
+      .code_i     (vout_i.code),
+      .win_ok_o   (win_ok),
+      .slope_ge_o (slope_ge),
+      .slope_le_o (slope_le),
+      .num_o      (slope_num),
+      .den_o      (slope_den)
+  );
+
+  // SLOPE VALUE
+  // The quotient takes longer than the beat, so each result waits in a slot
+  // for the second valid sample after its own.
+  slot_t   index_q;
+  logic    quot_valid;
+  vslope_t quot;
+  slot_t   quot_tag;
+  vslope_t slot_q     [NumSlots];
+  logic    written_q  [NumSlots];
+  slot_t   read_index;
+
+  assign read_index = index_q - slot_t'(LagSamples);
+
+  ag_tdet_divide #(
+      .NumW    (NumW),
+      .DenW    (DenW),
+      .NumShift(VSlopeFracW),
+      .DenShift(0),
+      .OutW    (VSlopeW),
+      .TagW    (SlotW)
+  ) u_divide (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ok_s2_q),
+      .num_i  (slope_num),
+      .den_i  (slope_den),
+      .tag_i  (index_q),
+      .valid_o(quot_valid),
+      .quot_o (quot),
+      .tag_o  (quot_tag)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '0;
+      for (int i = 0; i < NumSlots; i++) begin
+        slot_q[i]    <= '0;
+        written_q[i] <= 1'b1;
+      end
+    end else begin
+      if (ok_s2_q) begin
+        index_q            <= index_q + 1'b1;
+        written_q[index_q] <= 1'b0;
+      end
+      if (quot_valid) begin
+        slot_q[quot_tag]    <= quot;
+        written_q[quot_tag] <= 1'b1;
+      end
+    end
+  end
+
+  // LOAD-CURRENT OBSERVER
+  isum_val_t i_load;
+  isum_val_t load_prev;
+  isum_val_t load_base;
+
+  ag_tdet_observer u_observer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .terms_i  (terms_i),
+      .restart_i(run_rise),
+      .push_i   (push),
+      .code_i   (vout_i.code),
+      .ts_i     (vout_i.ts),
+      .isum_i   (isum_i.amps),
+      .isum_ok_i(isum_i.beat && isum_i.ok),
+      .i_load_o (i_load),
+      .prev_o   (load_prev),
+      .base_o   (load_base)
+  );
+
+  // TRIP
+  logic            armed_q;
+  logic      [7:0] band_count_q;
+  logic            prev_valid_q;
+  level_t          prev_level_q;
+  ts_t             prev_ts_q;
+  logic            droop;
+  logic            rise;
+  logic            trip;
+  isum_val_t       di_cur;
+
+  always_comb begin
+    droop = level_s2_q.pos && prev_level_q.pos &&
+        ((level_s2_q.high_pos && prev_level_q.high_pos) ||
+         (level_s2_q.low_pos && prev_level_q.low_pos && slope_le));
+    rise = level_s2_q.neg && prev_level_q.neg &&
+        ((level_s2_q.high_neg && prev_level_q.high_neg) ||
+         (level_s2_q.low_neg && prev_level_q.low_neg && slope_ge));
+    trip = ok_s2_q && prev_valid_q && armed_q && run_s2_q && (droop || rise);
+  end
+
+  assign di_cur = sat_current(
+      ((wide_i_t'(load_prev) + wide_i_t'(i_load)) >>> 1) - wide_i_t'(load_base)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q      <= 1'b1;
+      band_count_q <= '0;
+      prev_valid_q <= 1'b0;
+    end else begin
+      if (beat_s2_q) begin
+        prev_valid_q <= ok_s2_q;
+      end
+      if (trip) begin
+        armed_q      <= 1'b0;
+        band_count_q <= '0;
+      end else if (run_rise) begin
+        armed_q      <= 1'b1;
+        band_count_q <= '0;
+      end else if (ok_s2_q && !armed_q) begin
+        if (band_s2_q) begin
+          if (band_count_q != '1) begin
+            band_count_q <= band_count_q + 1'b1;
+          end
+          if (band_count_q + 9'd1 >= 9'(cfg_i.release_count)) begin
+            armed_q <= 1'b1;
+          end
+        end else begin
+          band_count_q <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ok_s2_q) begin
+      prev_level_q <= level_s2_q;
+      prev_ts_q    <= ts_s2_q;
+    end
+  end
+
+  // FROZEN AT THE TRIP
+  logic      dir_up_q;
+  ts_t       trip_ts_q;
+  isum_val_t i_base_q;
+  isum_val_t di_cur_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_up_q  <= 1'b0;
+      trip_ts_q <= '0;
+      i_base_q  <= '0;
+      di_cur_q  <= '0;
+    end else if (trip) begin
+      dir_up_q  <= droop;
+      trip_ts_q <= prev_ts_q;
+      i_base_q  <= load_base;
+      di_cur_q  <= di_cur;
+    end
+  end
+
+  // SECOND STEP
+  logic    [7:0] second_count_q;
+  logic          second_sign_q;
+  wide_i_t       work_diff;
+  logic          beyond_pos;
+  logic          beyond_neg;
+  logic    [8:0] second_run;
+  logic          second;
+  logic          counted;
+
+  assign counted    = ok_s2_q && isum_ok_s2_q && open_s2_q;
+  assign work_diff  = wide_i_t'(i_load) - wide_i_t'(work_s2_q);
+  assign beyond_pos = work_diff > wide_i_t'(cfg_i.second_step);
+  assign beyond_neg = work_diff < -wide_i_t'(cfg_i.second_step);
+
+  always_comb begin
+    second_run = 9'd1;
+    if (second_count_q != '0 && second_sign_q == beyond_pos) begin
+      second_run = 9'(second_count_q) + 9'd1;
+    end
+  end
+
+  assign second = counted && (beyond_pos || beyond_neg) && (second_run >= 9'(cfg_i.second_count));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_count_q <= '0;
+      second_sign_q  <= 1'b0;
+    end else if (!event_open_i) begin
+      second_count_q <= '0;
+    end else if (counted) begin
+      if (!(beyond_pos || beyond_neg) || second) begin
+        second_count_q <= '0;
+      end else begin
+        second_count_q <= (second_run > 9'hff) ? 8'hff : 8'(second_run);
+        second_sign_q  <= beyond_pos;
+      end
+    end
+  end
+
+  // CAPACITOR ESTIMATE
+  logic      chk;
+  isum_val_t di_cap;
+  logic      plaus_fault;
+  logic      fit_join;
+
+  ag_tdet_capfit u_capfit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .terms_i      (terms_i),
+      .size_i       (size),
+      .plaus_rel_i  (cfg_i.plaus_rel),
+      .plaus_abs_i  (cfg_i.plaus_abs),
+      .valid_i      (ok_s2_q),
+      .ts_i         (ts_s2_q),
+      .code_i       (code_s2_q),
+      .isum_i       (isum_s2_q),
+      .isum_ok_i    (isum_ok_s2_q),
+      .start_i      (trip),
+      .trip_ts_i    (prev_ts_q),
+      .i_base_i     (load_base),
+      .di_cur_i     (di_cur),
+      .drop_i       (second),
+      .join_o       (fit_join),
+      .chk_o        (chk),
+      .di_cap_o     (di_cap),
+      .plaus_fault_o(plaus_fault)
+  );
+
+  // SECOND STEP INSIDE THE FIT
+  // A fit that shares samples with a running second-step count saw two steps,
+  // so its disagreement with di_cur is no fault of the plant terms.
+  logic beyond;
+  logic continues;
+  logic overlap_d;
+  logic overlap_q;
+
+  assign beyond    = beyond_pos || beyond_neg;
+  assign continues = beyond && second_count_q != '0 && second_sign_q == beyond_pos;
+
+  always_comb begin
+    overlap_d = overlap_q;
+    if (counted) begin
+      if (!beyond || second) begin
+        overlap_d = 1'b0;
+      end else if (continues) begin
+        overlap_d = overlap_q || fit_join;
+      end else begin
+        overlap_d = fit_join;
+      end
+    end
+    if (trip) begin
+      overlap_d = counted ? (beyond && !second) : (second_count_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overlap_q <= 1'b0;
+    end else if (!event_open_i) begin
+      overlap_q <= 1'b0;
+    end else begin
+      overlap_q <= overlap_d;
+    end
+  end
+
+  // OUTPUT
+  tdet_t tdet_d;
+  tdet_t tdet_q;
+
+  always_comb begin
+    tdet_d = '0;
+    if (beat_s2_q) begin
+      tdet_d.beat        = beat_s2_q;
+      tdet_d.ok          = ok_s2_q;
+      tdet_d.code        = code_s2_q;
+      tdet_d.ts          = ts_s2_q;
+      tdet_d.dev         = dev_s2_q;
+      tdet_d.slope       = ok_s2_q ? slot_q[read_index] : '0;
+      tdet_d.win_ok      = win_ok;
+      tdet_d.isum        = isum_s2_q;
+      tdet_d.isum_ok     = isum_ok_s2_q;
+      tdet_d.i_load      = ok_s2_q ? i_load : '0;
+      tdet_d.trip        = trip;
+      tdet_d.dir_up      = trip ? droop : dir_up_q;
+      tdet_d.trip_ts     = trip ? prev_ts_q : trip_ts_q;
+      tdet_d.i_base      = trip ? load_base : i_base_q;
+      tdet_d.di_cur      = trip ? di_cur : di_cur_q;
+      tdet_d.chk         = chk;
+      tdet_d.di_cap      = chk ? di_cap : '0;
+      tdet_d.plaus_fault = chk && plaus_fault && !overlap_d;
+      tdet_d.second      = second;
+      tdet_d.di_second   = second ? sat_current(wide_i_t'(i_load) - wide_i_t'(i_base_q)) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tdet_q <= '0;
+    end else begin
+      tdet_q <= tdet_d;
+    end
+  end
+
+  assign tdet_o = tdet_q;
+
+  // Only the voltage verdict and the summed current's own bit are used.
+  logic unused_inputs;
+  assign unused_inputs = ^{vout_i.why, isum_i.ts};
+
+  // ASSERTIONS
+  `AG_ASSERT(BeatTiming_A, vout_i.beat |-> ##3 tdet_o.beat)
+  `AG_ASSERT(BeatOnlyAfterInput_A, tdet_o.beat |-> $past(vout_i.beat, 3))
+  `AG_ASSERT(OkFollowsInput_A, tdet_o.beat |-> tdet_o.ok == $past(vout_i.ok, 3))
+  `AG_ASSERT_NEVER(PulseWithoutOk_A,
+                   !tdet_o.ok && (tdet_o.trip || tdet_o.chk || tdet_o.second || tdet_o.plaus_fault))
+  `AG_ASSERT_NEVER(PulseWithoutBeat_A, !tdet_o.beat && tdet_o.ok)
+  `AG_ASSERT(TripNeedsPair_A, trip |-> prev_valid_q && ok_s2_q)
+  `AG_ASSERT(SlopeReady_A, ok_s2_q |-> written_q[read_index])
+  `AG_ASSERT(SumWithVoltage_A, isum_i.beat == vout_i.beat)
+  `AG_ASSERT_KNOWN(OutputKnown_A, tdet_o)
+  `AG_COVER(TripDroop_C, trip && droop)
+  `AG_COVER(TripRise_C, trip && rise)
+  `AG_COVER(Check_C, tdet_o.chk)
+  `AG_COVER(Second_C, tdet_o.second)
+  `AG_COVER(SecondInFit_C, chk && plaus_fault && overlap_d)
+  `AG_ASSERT_NEVER(ChkWithSecond_A, tdet_o.chk && tdet_o.second)
+
+endmodule

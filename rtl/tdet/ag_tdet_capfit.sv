@@ -1,0 +1,584 @@
+// Capacitor estimate of the step from the post-step samples, and its plausibility.
+module ag_tdet_capfit
+  import ag_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  plant_terms_t       terms_i,
+    input  win_t               size_i,        // W, already limited to 4..8
+    input  logic         [7:0] plaus_rel_i,
+    input  isum_val_t          plaus_abs_i,
+    input  logic               valid_i,       // valid sample, in the detector's last stage
+    input  ts_t                ts_i,
+    input  vcode_t             code_i,
+    input  isum_val_t          isum_i,
+    input  logic               isum_ok_i,
+    input  logic               start_i,       // trip on this sample
+    input  ts_t                trip_ts_i,
+    input  isum_val_t          i_base_i,
+    input  isum_val_t          di_cur_i,
+    input  logic               drop_i,        // second step on this sample
+    output logic               join_o,        // this sample joins the fit
+    output logic               chk_o,         // with valid_i, the third after the fit closed
+    output isum_val_t          di_cap_o,
+    output logic               plaus_fault_o
+);
+
+  `include "ag_assert.svh"
+
+  // WIDTHS
+  localparam int unsigned OffW = 8;
+  localparam int unsigned DvW = VCodeW + 1;
+  localparam int unsigned SiW = ISumW + 1;
+  localparam int unsigned TauEW = CGainW;  // ESR C_eff in ticks, Q16.8
+  localparam int unsigned TeW = TauEW + ISumW + 1;
+  localparam int unsigned TauLowW = TauEW / 2;
+  localparam int unsigned PsW = SiW + OffW + 1;
+  localparam int unsigned SW = PsW + 4;  // charge in current LSB tick, Q.1
+  localparam int unsigned ZFracW = CGainFracW;
+  localparam int unsigned ZW = TeW + 2;  // C_eff y, current LSB tick, Q.8
+  localparam int unsigned TzW = ZW + OffW;
+  localparam int unsigned ZLowPartW = ZW / 2;
+  localparam int unsigned ZHighPartW = ZW - ZLowPartW;
+  localparam int unsigned SumTzW = TzW + 3;
+  localparam int unsigned SumTW = OffW + 3;
+  localparam int unsigned SumTtW = 2 * OffW + 3;
+  localparam int unsigned NzW = SumTzW + 5;
+  localparam int unsigned DzW = 2 * SumTW;
+  localparam int unsigned ZChunkW = (ZW + 2) / 3;  // z summed in three chunks
+  localparam int unsigned ZTopW = ZW - 2 * ZChunkW;
+  localparam int unsigned ChunkSumW = ZChunkW + 3;
+  localparam int unsigned TopSumW = ZTopW + 3;
+  localparam int unsigned RelW = 8 + ISumW;
+  localparam int unsigned CmpW = RelW + 2;
+  localparam int unsigned EsrLowW = EsrGainW / 2;
+
+  typedef logic [OffW-1:0] off_t;
+  typedef logic signed [ZW-1:0] z_t;
+  typedef logic signed [SW-1:0] s_t;
+  typedef logic signed [CmpW-1:0] cmp_t;
+
+  localparam isum_val_t LoadMax = {1'b0, {(ISumW - 1) {1'b1}}};
+  localparam isum_val_t LoadMin = {1'b1, {(ISumW - 1) {1'b0}}};
+
+  // LOCAL PLANT TERMS
+  // A local copy takes the wide fanout of the terms off the multipliers. The
+  // terms change a few times a millisecond, and one clock of delay is harmless.
+  logic [  CGainW-1:0] c_gain_q;
+  logic [EsrGainW-1:0] esr_gain_q;
+  win_t                size_q;
+
+  always_ff @(posedge clk_i) begin
+    c_gain_q   <= terms_i.c_gain;
+    esr_gain_q <= terms_i.esr_gain;
+    size_q     <= size_i;
+  end
+
+  // ESR C_EFF IN TICKS
+  // Four part products, which the terms' fanout leaves room for.
+  localparam int unsigned GainLowW = CGainW / 2;
+  localparam int unsigned TauPartW = GainLowW + EsrLowW;
+
+  logic [       TauPartW-1:0] tau_part_q[4];
+  logic [CGainW+EsrGainW-1:0] tau_full;
+  logic [          TauEW-1:0] tau_esr_q;
+
+  assign tau_full = (CGainW + EsrGainW)'(tau_part_q[0]) +
+      ((CGainW + EsrGainW)'(tau_part_q[1]) << GainLowW) +
+      ((CGainW + EsrGainW)'(tau_part_q[2]) << EsrLowW) +
+      ((CGainW + EsrGainW)'(tau_part_q[3]) << (GainLowW + EsrLowW));
+
+  always_ff @(posedge clk_i) begin
+    tau_part_q[0] <= TauPartW'(c_gain_q[GainLowW-1:0]) * TauPartW'(esr_gain_q[EsrLowW-1:0]);
+    tau_part_q[1] <= TauPartW'(c_gain_q[CGainW-1:GainLowW]) * TauPartW'(esr_gain_q[EsrLowW-1:0]);
+    tau_part_q[2] <= TauPartW'(c_gain_q[GainLowW-1:0]) * TauPartW'(esr_gain_q[EsrGainW-1:EsrLowW]);
+    tau_part_q[3] <= TauPartW'(c_gain_q[CGainW-1:GainLowW]) *
+        TauPartW'(esr_gain_q[EsrGainW-1:EsrLowW]);
+    tau_esr_q <= TauEW'(tau_full >> EsrGainFracW);
+  end
+
+  // LAST VALID SAMPLE
+  // The first sample of a trip pair is the valid sample before the trip.
+  ts_t       last_ts_q;
+  vcode_t    last_code_q;
+  isum_val_t last_isum_q;
+  logic      last_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_ok_q <= 1'b0;
+    end else if (valid_i) begin
+      last_ok_q <= isum_ok_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      last_ts_q   <= ts_i;
+      last_code_q <= code_i;
+      last_isum_q <= isum_i;
+    end
+  end
+
+  // ENTRY
+  // At a trip the first sample enters at once and the trip sample one clock
+  // later. Every other usable sample enters in its own clock.
+  logic            collect_q;
+  logic            held_q;  // trip sample waiting one clock
+  ts_t             held_ts_q;
+  vcode_t          held_code_q;
+  isum_val_t       held_isum_q;
+  logic            enter;
+  ts_t             enter_ts;
+  vcode_t          enter_code;
+  isum_val_t       enter_isum;
+  logic            fresh;  // first usable sample of this fit
+  logic            too_late;
+  logic            take;
+  logic            closes;
+  logic      [3:0] count_q;
+  ts_t             trip_ts_q;
+  ts_t             first_ts_q;
+  vcode_t          first_code_q;
+  ts_t             prev_ts_q;
+  isum_val_t       prev_isum_q;
+  logic      [1:0] due_q;
+
+  always_comb begin
+    enter      = 1'b0;
+    enter_ts   = ts_i;
+    enter_code = code_i;
+    enter_isum = isum_i;
+    if (start_i) begin
+      enter      = last_ok_q;
+      enter_ts   = last_ts_q;
+      enter_code = last_code_q;
+      enter_isum = last_isum_q;
+    end else if (held_q) begin
+      enter      = 1'b1;
+      enter_ts   = held_ts_q;
+      enter_code = held_code_q;
+      enter_isum = held_isum_q;
+    end else if (valid_i && isum_ok_i) begin
+      enter = collect_q;
+    end
+  end
+
+  assign fresh    = start_i || (count_q == '0);
+  assign too_late = (enter_ts - (start_i ? trip_ts_i : trip_ts_q)) > ts_t'({size_i, 4'b0000});
+  assign take     = enter && (start_i || held_q || !too_late);
+  assign closes   = take && ((start_i ? 4'd0 : count_q) + 1'b1 == 4'(size_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      collect_q <= 1'b0;
+      held_q    <= 1'b0;
+      count_q   <= '0;
+      due_q     <= '0;
+    end else begin
+      held_q <= start_i && valid_i && isum_ok_i;
+      if (start_i) begin
+        collect_q <= last_ok_q || (valid_i && isum_ok_i);
+        count_q   <= take ? 4'd1 : 4'd0;
+        due_q     <= '0;
+      end else if (drop_i) begin
+        collect_q <= 1'b0;
+        due_q     <= '0;
+      end else begin
+        if (enter && !take) begin
+          collect_q <= 1'b0;
+        end else if (closes) begin
+          collect_q <= 1'b0;
+        end
+        if (take) begin
+          count_q <= count_q + 1'b1;
+        end
+        if (closes) begin
+          due_q <= 2'd3;
+        end else if (valid_i && due_q != '0) begin
+          due_q <= due_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      trip_ts_q   <= trip_ts_i;
+      held_ts_q   <= ts_i;
+      held_code_q <= code_i;
+      held_isum_q <= isum_i;
+    end
+    if (take) begin
+      if (fresh) begin
+        first_ts_q   <= enter_ts;
+        first_code_q <= enter_code;
+      end
+      prev_ts_q   <= enter_ts;
+      prev_isum_q <= enter_isum;
+    end
+  end
+
+  // TERMS OF ONE SAMPLE
+  // z = C_eff (v - v_first) - ESR C_eff isum - S, with S the trapezoid
+  // integral of isum since the first sample.
+  logic                  take_b_q;
+  logic                  fresh_b_q;
+  logic                  closes_b_q;
+  off_t                  tau_b_q;
+  logic signed [DvW-1:0] dv_b_q;
+  off_t                  dt_b_q;
+  logic signed [SiW-1:0] si_b_q;
+  isum_val_t             isum_b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_b_q <= 1'b0;
+    end else begin
+      take_b_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      fresh_b_q  <= fresh;
+      closes_b_q <= closes;
+      tau_b_q    <= fresh ? '0 : off_t'(enter_ts - first_ts_q);
+      dv_b_q     <= fresh ? '0 : $signed({1'b0, enter_code}) - $signed({1'b0, first_code_q});
+      dt_b_q     <= fresh ? '0 : off_t'(enter_ts - prev_ts_q);
+      si_b_q     <= SiW'(enter_isum) + SiW'(prev_isum_q);
+      isum_b_q   <= enter_isum;
+    end
+  end
+
+  logic                                take_c_q;
+  logic                                fresh_c_q;
+  logic                                closes_c_q;
+  off_t                                tau_c_q;
+  logic signed [       GainLowW+DvW:0] cv_low_c_q;
+  logic signed [CGainW-GainLowW+DvW:0] cv_high_c_q;
+  logic signed [      TauLowW+ISumW:0] te_low_c_q;
+  logic signed [TauEW-TauLowW+ISumW:0] te_high_c_q;
+  logic signed [              PsW-1:0] ps_c_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_c_q <= 1'b0;
+    end else begin
+      take_c_q <= take_b_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_b_q) begin
+      fresh_c_q <= fresh_b_q;
+      closes_c_q <= closes_b_q;
+      tau_c_q <= tau_b_q;
+      cv_low_c_q <= $signed({1'b0, c_gain_q[GainLowW-1:0]}) * (GainLowW + DvW + 1)'(dv_b_q);
+      cv_high_c_q <= $signed(
+          {1'b0, c_gain_q[CGainW-1:GainLowW]}
+      ) * (CGainW - GainLowW + DvW + 1)'(dv_b_q);
+      te_low_c_q <= $signed({1'b0, tau_esr_q[TauLowW-1:0]}) * (TauLowW + ISumW + 1)'(isum_b_q);
+      te_high_c_q <= $signed(
+          {1'b0, tau_esr_q[TauEW-1:TauLowW]}
+      ) * (TauEW - TauLowW + ISumW + 1)'(isum_b_q);
+      ps_c_q <= PsW'(si_b_q) * $signed({1'b0, dt_b_q});
+    end
+  end
+
+  s_t s_q;
+  s_t s_next;
+  logic take_d_q;
+  logic fresh_d_q;
+  logic closes_d_q;
+  off_t tau_d_q;
+  z_t zpart_d_q;
+  logic signed [TauEW-TauLowW+ISumW:0] te_high_d_q;
+
+  assign s_next = fresh_c_q ? '0 : s_q + s_t'(ps_c_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_d_q <= 1'b0;
+    end else begin
+      take_d_q <= take_c_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_c_q) begin
+      s_q         <= s_next;
+      fresh_d_q   <= fresh_c_q;
+      closes_d_q  <= closes_c_q;
+      tau_d_q     <= tau_c_q;
+      zpart_d_q   <= z_t'(cv_low_c_q) + (z_t'(cv_high_c_q) <<< GainLowW) - z_t'(te_low_c_q);
+      te_high_d_q <= te_high_c_q;
+    end
+  end
+
+  logic take_e_q;
+  logic fresh_e_q;
+  logic closes_e_q;
+  off_t tau_e_q;
+  z_t   z_e_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_e_q <= 1'b0;
+    end else begin
+      take_e_q <= take_d_q;
+    end
+  end
+
+  // S is in half units, z in 2^-8 units
+  always_ff @(posedge clk_i) begin
+    if (take_d_q) begin
+      fresh_e_q  <= fresh_d_q;
+      closes_e_q <= closes_d_q;
+      tau_e_q    <= tau_d_q;
+      z_e_q      <= zpart_d_q - (z_t'(te_high_d_q) <<< TauLowW) - (z_t'(s_q) <<< (ZFracW - 1));
+    end
+  end
+
+  logic                             take_f_q;
+  logic                             closes_f_q;
+  off_t                             tau_f_q;
+  z_t                               z_f_q;
+  logic        [OffW+ZLowPartW-1:0] tz_low_f_q;
+  logic signed [ OffW+ZHighPartW:0] tz_high_f_q;
+  logic        [        2*OffW-1:0] tt_f_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_f_q <= 1'b0;
+    end else begin
+      take_f_q <= take_e_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_e_q) begin
+      closes_f_q  <= closes_e_q;
+      tau_f_q     <= tau_e_q;
+      z_f_q       <= z_e_q;
+      tz_low_f_q  <= (OffW + ZLowPartW)'(tau_e_q) * (OffW + ZLowPartW)'(z_e_q[ZLowPartW-1:0]);
+      tz_high_f_q <= $signed({1'b0, tau_e_q}) * $signed(z_e_q[ZW-1:ZLowPartW]);
+      tt_f_q      <= (2 * OffW)'(tau_e_q) * (2 * OffW)'(tau_e_q);
+    end
+  end
+
+  // SUMS
+  // A fresh sample clears the sums one clock before it adds to them, which
+  // keeps the wide flag off the adders. The sum of z is kept as three chunk
+  // sums without carries between them, which the products below take apart.
+  logic        [ChunkSumW-1:0] sum_z_low_q;
+  logic        [ChunkSumW-1:0] sum_z_mid_q;
+  logic signed [  TopSumW-1:0] sum_z_top_q;
+  logic signed [   SumTzW-1:0] sum_tz_q;
+  logic        [    SumTW-1:0] sum_t_q;
+  logic        [   SumTtW-1:0] sum_tt_q;
+  logic                        fire_g_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_g_q <= 1'b0;
+    end else begin
+      fire_g_q <= take_f_q && closes_f_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_f_q) begin
+      sum_z_low_q <= sum_z_low_q + ChunkSumW'(z_f_q[ZChunkW-1:0]);
+      sum_z_mid_q <= sum_z_mid_q + ChunkSumW'(z_f_q[ZChunkW+:ZChunkW]);
+      sum_z_top_q <= sum_z_top_q + TopSumW'($signed(z_f_q[ZW-1-:ZTopW]));
+      sum_tz_q <= sum_tz_q + SumTzW'({1'b0, tz_low_f_q}) + (SumTzW'(tz_high_f_q) <<< ZLowPartW);
+      sum_t_q <= sum_t_q + SumTW'(tau_f_q);
+      sum_tt_q <= sum_tt_q + SumTtW'(tt_f_q);
+    end else if (take_e_q && fresh_e_q) begin
+      sum_z_low_q <= '0;
+      sum_z_mid_q <= '0;
+      sum_z_top_q <= '0;
+      sum_tz_q <= '0;
+      sum_t_q <= '0;
+      sum_tt_q <= '0;
+    end
+  end
+
+  // NUMERATOR AND DENOMINATOR
+  // The slope of z is -i_load, so the numerator is taken negated. It takes one
+  // clock more than the denominator, which the divider allows for. The low and
+  // top part products of sum_t sum_z do not overlap and join without an adder.
+  localparam int unsigned TzLowW = 28;  // low bits of sum_tz in W sum_tz
+  localparam int unsigned WtzLowW = TzLowW + TdetWinW;
+  localparam int unsigned WtzHighW = SumTzW - TzLowW + TdetWinW + 1;
+
+  logic        [SumTW+ChunkSumW-1:0] tz_low_h_q;
+  logic        [SumTW+ChunkSumW-1:0] tz_mid_h_q;
+  logic signed [    SumTW+TopSumW:0] tz_top_h_q;
+  logic        [        WtzLowW-1:0] wtz_low_h_q;
+  logic signed [       WtzHighW-1:0] wtz_high_h_q;
+  logic        [            DzW-1:0] wtt_h_q;
+  logic        [            DzW-1:0] t2_h_q;
+  logic                              fire_h_q;
+  logic signed [            NzW-1:0] num_low_q;
+  logic signed [            NzW-1:0] num_high_q;
+  logic        [            DzW-1:0] den_q;
+  logic                              fire_q;
+  logic signed [            NzW-1:0] num_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_h_q <= 1'b0;
+      fire_q   <= 1'b0;
+    end else begin
+      fire_h_q <= fire_g_q;
+      fire_q   <= fire_h_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire_g_q) begin
+      tz_low_h_q   <= (SumTW + ChunkSumW)'(sum_t_q) * (SumTW + ChunkSumW)'(sum_z_low_q);
+      tz_mid_h_q   <= (SumTW + ChunkSumW)'(sum_t_q) * (SumTW + ChunkSumW)'(sum_z_mid_q);
+      tz_top_h_q   <= $signed({1'b0, sum_t_q}) * sum_z_top_q;
+      wtz_low_h_q  <= WtzLowW'(size_q) * WtzLowW'(sum_tz_q[TzLowW-1:0]);
+      wtz_high_h_q <= $signed({1'b0, size_q}) * $signed(sum_tz_q[SumTzW-1:TzLowW]);
+      wtt_h_q      <= DzW'(size_q) * DzW'(sum_tt_q);
+      t2_h_q       <= DzW'(sum_t_q) * DzW'(sum_t_q);
+    end
+    if (fire_h_q) begin
+      num_low_q  <= NzW'($signed({tz_top_h_q, tz_low_h_q})) - NzW'(wtz_low_h_q);
+      num_high_q <= (NzW'(tz_mid_h_q) << ZChunkW) - (NzW'(wtz_high_h_q) <<< TzLowW);
+      den_q      <= wtt_h_q - t2_h_q;
+    end
+    if (fire_q) begin
+      num_q <= num_low_q + num_high_q;
+    end
+  end
+
+  // LOAD CURRENT FROM THE FIT
+  logic                  quot_valid;
+  logic signed [ISumW:0] quot;
+  logic                  quot_tag;
+
+  ag_tdet_divide #(
+      .NumW    (NzW),
+      .DenW    (DzW),
+      .NumShift(0),
+      .DenShift(ZFracW),
+      .OutW    (ISumW + 1),
+      .TagW    (1),
+      .NumLag  (1)
+  ) u_divide (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(fire_q),
+      .num_i  (num_q),
+      .den_i  (den_q),
+      .tag_i  (1'b0),
+      .valid_o(quot_valid),
+      .quot_o (quot),
+      .tag_o  (quot_tag)
+  );
+
+  // PLAUSIBILITY
+  isum_val_t               i_base_q;
+  isum_val_t               di_cur_q;
+  logic        [ RelW-1:0] rel_cur_q;
+  logic signed [ISumW+1:0] di_raw;
+  isum_val_t               di_cap_i_q;
+  logic                    stage_i_q;
+  logic                    stage_j_q;
+  logic        [  ISumW:0] diff_abs_j_q;
+  logic        [ RelW-1:0] rel_cap_j_q;
+  isum_val_t               di_cap_j_q;
+  isum_val_t               di_cap_q;
+  logic                    fault_q;
+  logic                    ready_q;
+  logic signed [  ISumW:0] diff;
+  logic        [ISumW-1:0] cap_abs;
+  logic        [ISumW-1:0] cur_abs;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [ RelW-1:0] rel_max;  // the bits below 1/256 are dropped
+  /* verilator lint_on UNUSEDSIGNAL */
+  cmp_t                    allowed;
+
+  assign di_raw  = (ISumW + 2)'(quot) - (ISumW + 2)'(i_base_q);
+  assign diff    = (ISumW + 1)'(di_cap_i_q) - (ISumW + 1)'(di_cur_q);
+  assign cap_abs = di_cap_i_q[ISumW-1] ? ISumW'(-di_cap_i_q) : ISumW'(di_cap_i_q);
+  assign cur_abs = di_cur_q[ISumW-1] ? ISumW'(-di_cur_q) : ISumW'(di_cur_q);
+  assign rel_max = (rel_cap_j_q > rel_cur_q) ? rel_cap_j_q : rel_cur_q;
+  assign allowed = cmp_t'(plaus_abs_i) + cmp_t'({1'b0, rel_max[RelW-1:8]});
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      i_base_q <= i_base_i;
+      di_cur_q <= di_cur_i;
+    end
+    if (quot_valid) begin
+      di_cap_i_q <= (di_raw > (ISumW + 2)'(LoadMax)) ? LoadMax :
+          (di_raw < (ISumW + 2)'(LoadMin)) ? LoadMin : isum_val_t'(di_raw);
+    end
+    rel_cur_q <= RelW'(plaus_rel_i) * RelW'(cur_abs);
+    if (stage_i_q) begin
+      diff_abs_j_q <= diff[ISumW] ? -diff : diff;
+      rel_cap_j_q  <= RelW'(plaus_rel_i) * RelW'(cap_abs);
+      di_cap_j_q   <= di_cap_i_q;
+    end
+    if (stage_j_q) begin
+      di_cap_q <= di_cap_j_q;
+      fault_q  <= cmp_t'({1'b0, diff_abs_j_q}) > allowed;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_i_q <= 1'b0;
+      stage_j_q <= 1'b0;
+      ready_q   <= 1'b0;
+    end else begin
+      stage_i_q <= quot_valid;
+      stage_j_q <= stage_i_q;
+      if (start_i) begin
+        ready_q <= 1'b0;
+      end else if (stage_j_q) begin
+        ready_q <= 1'b1;
+      end
+    end
+  end
+
+  // A trip or a second step on the due sample drops the old fit's chk.
+  assign join_o        = take && valid_i && !start_i && !held_q;
+  assign chk_o         = valid_i && !start_i && !drop_i && (due_q == 2'd1);
+  assign di_cap_o      = di_cap_q;
+  assign plaus_fault_o = fault_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    quot_tag,
+    terms_i.valid,
+    terms_i.inv_vin,
+    terms_i.duty_ff,
+    terms_i.slope_up,
+    terms_i.slope_down,
+    terms_i.inv_m1,
+    terms_i.inv_m2,
+    terms_i.inv_esr,
+    terms_i.inv_c,
+    terms_i.inv_tau
+  };
+
+  // ASSERTIONS
+  `AG_ASSERT(ResultReady_A, chk_o |-> ready_q)
+  `AG_ASSERT_NEVER(TwoFits_A, fire_q && (stage_i_q || stage_j_q))
+  `AG_ASSERT_NEVER(CountRange_A, count_q > 4'(WinMax))
+  `AG_ASSERT_NEVER(SizeRange_A, fire_g_q && (size_q < win_t'(WinMin) || size_q > win_t'(WinMax)))
+  // Offsets inside a fit are differences modulo 2^16 below 16 W, so the 8-bit
+  // offsets lose nothing and a fit across the timestamp wrap sums as any other.
+  `AG_ASSERT_NEVER(
+      FitOffset_A,
+      take && !fresh && !held_q && ((enter_ts - first_ts_q) > ts_t'({size_i, 4'b0000})))
+  `AG_ASSERT_KNOWN(ChkKnown_A, chk_o)
+
+endmodule

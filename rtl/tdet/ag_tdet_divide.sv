@@ -1,0 +1,360 @@
+// Pipelined rounded quotient round(N 2^NumShift / (D 2^DenShift)) with a tag.
+module ag_tdet_divide #(
+    parameter int unsigned NumW = 28,  // signed numerator
+    parameter int unsigned DenW = 22,  // unsigned denominator
+    parameter int unsigned NumShift = 10,
+    parameter int unsigned DenShift = 0,
+    parameter int unsigned OutW = 16,  // signed, saturated quotient
+    parameter int unsigned TagW = 4,
+    parameter int unsigned NumLag = 0  // num_i comes this many clocks after valid_i, at most 4
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   valid_i,
+    input  logic signed [NumW-1:0] num_i,
+    input  logic        [DenW-1:0] den_i,
+    input  logic        [TagW-1:0] tag_i,
+    output logic                   valid_o,
+    output logic signed [OutW-1:0] quot_o,
+    output logic        [TagW-1:0] tag_o
+);
+
+  `include "ag_assert.svh"
+
+  // WIDTHS
+  localparam int unsigned Latency = 13;
+  localparam int unsigned RecipLatency = 8;
+  localparam int unsigned RecipFracW = 24;
+  localparam int unsigned RecipW = RecipFracW + 1;
+  localparam int unsigned ShiftW = $clog2(DenW);
+  localparam int unsigned Guard = 4;  // estimate bits below the quotient
+  localparam int unsigned XW = NumW + NumShift + 2;  // X = 2 N 2^a + D 2^b, and its magnitude
+  localparam int unsigned YShift = DenShift + 1;  // Y = D 2^(b+1)
+  localparam int unsigned NormW = OutW + Guard;  // X / Y scaled by 2^Guard, when not saturated
+  localparam int unsigned WideW = XW + Guard;
+  localparam int unsigned RecipLowW = 9;
+  localparam int unsigned RecipMidW = 8;
+  localparam int unsigned ProdW = NormW + RecipW;
+  localparam int unsigned QuotW = OutW;  // unsigned estimate, below 2^(OutW-1) when used
+  localparam int unsigned DenLowW = (DenW + 1) / 2;
+  localparam int unsigned QdW = QuotW + DenW;
+  localparam int unsigned RemW = DenW + YShift + 3;  // signed remainder, within (-Y, 2Y)
+  localparam int unsigned DelayW = RecipLatency - 3;
+  localparam int unsigned AlignLast = DelayW - 1 - NumLag;
+  localparam int unsigned AmountW = $clog2(DenW + YShift + 1);
+
+  typedef logic signed [XW-1:0] x_t;
+  typedef logic [XW-1:0] mag_t;
+  typedef logic [DenW-1:0] den_t;
+  typedef logic [NormW-1:0] norm_t;
+  typedef logic [QuotW-1:0] quot_t;
+  typedef logic signed [RemW-1:0] rem_t;
+  typedef logic signed [OutW-1:0] out_t;
+
+  function automatic logic [AmountW-1:0] msb_index(den_t value);
+    logic [AmountW-1:0] index = '0;
+    for (int i = 0; i < DenW; i++) begin
+      if (value[i]) begin
+        index = AmountW'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // VALID PIPE
+  logic [Latency-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-2:0], valid_i};
+    end
+  end
+
+  // NUMERATOR ENTRY
+  // The reciprocal starts from den_i at once. The numerator path waits for a
+  // late num_i and makes up the clocks in the alignment delay below.
+  logic            num_valid;
+  den_t            num_den;
+  logic [TagW-1:0] num_tag;
+
+  if (NumLag == 0) begin : g_num_now
+    assign num_valid = valid_i;
+    assign num_den   = den_i;
+    assign num_tag   = tag_i;
+  end else begin : g_num_late
+    den_t            den_lag_q[NumLag];
+    logic [TagW-1:0] tag_lag_q[NumLag];
+
+    always_ff @(posedge clk_i) begin
+      den_lag_q[0] <= den_i;
+      tag_lag_q[0] <= tag_i;
+      for (int i = 1; i < NumLag; i++) begin
+        den_lag_q[i] <= den_lag_q[i-1];
+        tag_lag_q[i] <= tag_lag_q[i-1];
+      end
+    end
+
+    assign num_valid = valid_q[NumLag-1];
+    assign num_den   = den_lag_q[NumLag-1];
+    assign num_tag   = tag_lag_q[NumLag-1];
+  end
+
+  // OFFSET NUMERATOR
+  // Round half up is floor(X / Y) with X = 2 N 2^a + D 2^b.
+  x_t              x_q;
+  den_t            den_a_q;
+  logic [TagW-1:0] tag_a_q;
+
+  always_ff @(posedge clk_i) begin
+    if (num_valid) begin
+      x_q     <= (x_t'(num_i) <<< (NumShift + 1)) + (x_t'(num_den) << DenShift);
+      den_a_q <= num_den;
+      tag_a_q <= num_tag;
+    end
+  end
+
+  // MAGNITUDE
+  // A negative X takes floor(X / Y) = -floor((Y - 1 - X) / Y).
+  mag_t            mag_q;
+  logic            neg_b_q;
+  den_t            den_b_q;
+  logic [TagW-1:0] tag_b_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[NumLag]) begin
+      mag_q   <= x_q[XW-1] ? mag_t'((x_t'(den_a_q) << YShift) - x_t'(1) - x_q) : mag_t'(x_q);
+      neg_b_q <= x_q[XW-1];
+      den_b_q <= den_a_q;
+      tag_b_q <= tag_a_q;
+    end
+  end
+
+  // NORMALIZE
+  logic  [AmountW-1:0] den_msb;
+  logic  [AmountW-1:0] amount;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [  WideW-1:0] wide;  // the top bits matter only when saturated
+  /* verilator lint_on UNUSEDSIGNAL */
+  norm_t               norm_q;
+  logic                sat_q;
+  logic                neg_c_q;
+  logic                zero_c_q;
+  den_t                den_c_q;
+  mag_t                mag_c_q;
+  logic  [   TagW-1:0] tag_c_q;
+
+  assign den_msb = msb_index(den_b_q);
+  assign amount  = den_msb + AmountW'(YShift);
+  assign wide    = (WideW'(mag_q) << Guard) >> amount;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[NumLag+1]) begin
+      norm_q   <= norm_t'(wide);
+      sat_q    <= (WideW'(mag_q) >= (WideW'(den_b_q) << (YShift + OutW - 1)));
+      neg_c_q  <= neg_b_q;
+      zero_c_q <= (den_b_q == '0);
+      den_c_q  <= den_b_q;
+      mag_c_q  <= mag_q;
+      tag_c_q  <= tag_b_q;
+    end
+  end
+
+  // ALIGN WITH THE RECIPROCAL
+  norm_t            norm_d_q[DelayW];
+  logic             sat_d_q [DelayW];
+  logic             neg_d_q [DelayW];
+  logic             zero_d_q[DelayW];
+  den_t             den_d_q [DelayW];
+  mag_t             mag_d_q [DelayW];
+  logic  [TagW-1:0] tag_d_q [DelayW];
+
+  always_ff @(posedge clk_i) begin
+    norm_d_q[0] <= norm_q;
+    sat_d_q[0]  <= sat_q;
+    neg_d_q[0]  <= neg_c_q;
+    zero_d_q[0] <= zero_c_q;
+    den_d_q[0]  <= den_c_q;
+    mag_d_q[0]  <= mag_c_q;
+    tag_d_q[0]  <= tag_c_q;
+    for (int i = 1; i < DelayW; i++) begin
+      norm_d_q[i] <= norm_d_q[i-1];
+      sat_d_q[i]  <= sat_d_q[i-1];
+      neg_d_q[i]  <= neg_d_q[i-1];
+      zero_d_q[i] <= zero_d_q[i-1];
+      den_d_q[i]  <= den_d_q[i-1];
+      mag_d_q[i]  <= mag_d_q[i-1];
+      tag_d_q[i]  <= tag_d_q[i-1];
+    end
+  end
+
+  // RECIPROCAL OF THE DENOMINATOR
+  logic              recip_valid;
+  logic [RecipW-1:0] recip;
+  logic [ShiftW-1:0] recip_shift;
+  logic              recip_zero;
+
+  ag_newton_recip #(
+      .InW  (DenW),
+      .FracW(RecipFracW)
+  ) u_recip (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .x_i    (den_i),
+      .valid_o(recip_valid),
+      .recip_o(recip),
+      .shift_o(recip_shift),
+      .zero_o (recip_zero)
+  );
+
+  // ESTIMATE
+  // The normalized magnitude over the mantissa reciprocal is X / Y times
+  // 2^Guard, low by less than one.
+  localparam int unsigned PartLowW = NormW + RecipLowW;
+  localparam int unsigned PartMidW = NormW + RecipMidW;
+  localparam int unsigned PartHighW = NormW + RecipW - RecipLowW - RecipMidW;
+  localparam int unsigned RecipHighLsb = RecipLowW + RecipMidW;
+
+  logic  [ PartLowW-1:0] part_low_q;
+  logic  [ PartMidW-1:0] part_mid_q;
+  logic  [PartHighW-1:0] part_high_q;
+  logic  [    ProdW-1:0] prod;
+  quot_t                 est_q;
+  logic                  sat_e_q;
+  logic                  sat_f_q;
+  logic                  neg_e_q;
+  logic                  neg_f_q;
+  logic                  zero_e_q;
+  logic                  zero_f_q;
+  den_t                  den_e_q;
+  den_t                  den_f_q;
+  mag_t                  mag_e_q;
+  mag_t                  mag_f_q;
+  logic  [     TagW-1:0] tag_e_q;
+  logic  [     TagW-1:0] tag_f_q;
+
+  assign prod = ProdW'(part_low_q) + (ProdW'(part_mid_q) << RecipLowW) +
+      (ProdW'(part_high_q) << RecipHighLsb);
+
+  always_ff @(posedge clk_i) begin
+    if (recip_valid) begin
+      part_low_q  <= PartLowW'(norm_d_q[AlignLast]) * PartLowW'(recip[RecipLowW-1:0]);
+      part_mid_q  <= PartMidW'(norm_d_q[AlignLast]) * PartMidW'(recip[RecipLowW+:RecipMidW]);
+      part_high_q <= PartHighW'(norm_d_q[AlignLast]) * PartHighW'(recip[RecipW-1:RecipHighLsb]);
+      sat_e_q     <= sat_d_q[AlignLast];
+      neg_e_q     <= neg_d_q[AlignLast];
+      zero_e_q    <= zero_d_q[AlignLast] | recip_zero;
+      den_e_q     <= den_d_q[AlignLast];
+      mag_e_q     <= mag_d_q[AlignLast];
+      tag_e_q     <= tag_d_q[AlignLast];
+    end
+    if (valid_q[RecipLatency]) begin
+      est_q    <= quot_t'(prod >> (RecipFracW + Guard));
+      sat_f_q  <= sat_e_q;
+      neg_f_q  <= neg_e_q;
+      zero_f_q <= zero_e_q;
+      den_f_q  <= den_e_q;
+      mag_f_q  <= mag_e_q;
+      tag_f_q  <= tag_e_q;
+    end
+  end
+
+  // REMAINDER
+  localparam int unsigned DenHighW = DenW - DenLowW;
+
+  logic  [ QuotW+DenLowW-1:0] qd_low_q;
+  logic  [QuotW+DenHighW-1:0] qd_high_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [           QdW-1:0] qd;  // the remainder needs the low bits only
+  /* verilator lint_on UNUSEDSIGNAL */
+  quot_t                      est_g_q;
+  quot_t                      est_h_q;
+  rem_t                       rem_q;
+  logic                       sat_g_q;
+  logic                       sat_h_q;
+  logic                       neg_g_q;
+  logic                       neg_h_q;
+  logic                       zero_g_q;
+  logic                       zero_h_q;
+  den_t                       den_g_q;
+  rem_t                       y_h_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mag_t                       mag_g_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [          TagW-1:0] tag_g_q;
+  logic  [          TagW-1:0] tag_h_q;
+
+  assign qd = QdW'(qd_low_q) + (QdW'(qd_high_q) << DenLowW);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[RecipLatency+1]) begin
+      qd_low_q  <= (QuotW + DenLowW)'(est_q) * (QuotW + DenLowW)'(den_f_q[DenLowW-1:0]);
+      qd_high_q <= (QuotW + DenHighW)'(est_q) * (QuotW + DenHighW)'(den_f_q[DenW-1:DenLowW]);
+      est_g_q   <= est_q;
+      sat_g_q   <= sat_f_q;
+      neg_g_q   <= neg_f_q;
+      zero_g_q  <= zero_f_q;
+      den_g_q   <= den_f_q;
+      mag_g_q   <= mag_f_q;
+      tag_g_q   <= tag_f_q;
+    end
+    if (valid_q[RecipLatency+2]) begin
+      rem_q    <= rem_t'(mag_g_q) - rem_t'(RemW'(qd) << YShift);
+      y_h_q    <= rem_t'(den_g_q) <<< YShift;
+      est_h_q  <= est_g_q;
+      sat_h_q  <= sat_g_q;
+      neg_h_q  <= neg_g_q;
+      zero_h_q <= zero_g_q;
+      tag_h_q  <= tag_g_q;
+    end
+  end
+
+  // CORRECT, SIGN AND SATURATE
+  quot_t            quot_fixed;
+  out_t             quot;
+  out_t             quot_q;
+  logic  [TagW-1:0] tag_q;
+
+  always_comb begin
+    quot_fixed = est_h_q;
+    if (rem_q < 0) begin
+      quot_fixed = est_h_q - 1'b1;
+    end else if (rem_q >= y_h_q) begin
+      quot_fixed = est_h_q + 1'b1;
+    end
+    if (zero_h_q) begin
+      quot = '0;
+    end else if (sat_h_q) begin
+      quot = neg_h_q ? {1'b1, {(OutW - 1) {1'b0}}} : {1'b0, {(OutW - 1) {1'b1}}};
+    end else begin
+      quot = neg_h_q ? -out_t'(quot_fixed) : out_t'(quot_fixed);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[RecipLatency+3]) begin
+      quot_q <= quot;
+      tag_q  <= tag_h_q;
+    end
+  end
+
+  assign valid_o = valid_q[Latency-1];
+  assign quot_o  = quot_q;
+  assign tag_o   = tag_q;
+
+  // The reciprocal's own exponent is not needed, the normalization above
+  // takes the same leading one.
+  logic unused_shift;
+  assign unused_shift = ^recip_shift;
+
+  // ASSERTIONS
+  `AG_ASSERT(RecipAligned_A, recip_valid == valid_q[RecipLatency-1])
+  `AG_ASSERT(
+      EstimateClose_A,
+      valid_q[RecipLatency+3] && !sat_h_q && !zero_h_q |-> rem_q > -y_h_q && rem_q < (y_h_q <<< 1))
+  `AG_ASSERT_KNOWN(ValidKnown_A, valid_o)
+  `AG_ASSERT(ResultKnown_A, valid_o |-> !$isunknown({quot_o, tag_o}))
+
+endmodule

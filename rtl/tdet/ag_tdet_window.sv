@@ -1,0 +1,317 @@
+// Slope window of the voltage samples: fill, age and the slope threshold test.
+module ag_tdet_window
+  import ag_pkg::*;
+#(
+    parameter int unsigned NumW = 30,
+    parameter int unsigned DenW = 23
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  win_t                   window_i,
+    input  vslope_t                slope_min_i,
+    input  logic                   push_i,       // valid sample, beat clock
+    input  ts_t                    ts_i,
+    input  vcode_t                 code_i,
+    output logic                   win_ok_o,     // two clocks after the push
+    output logic                   slope_ge_o,   // rounded slope >= MIN
+    output logic                   slope_le_o,   // rounded slope <= -MIN
+    output logic signed [NumW-1:0] num_o,        // slope = num / den
+    output logic        [DenW-1:0] den_o
+);
+
+  `include "ag_assert.svh"
+
+  // WIDTHS
+  localparam int unsigned OffW = 8;  // offsets inside a full window, at most 16 W
+  localparam int unsigned UW = VCodeW + 1;
+  localparam int unsigned SqW = 2 * OffW;
+  localparam int unsigned SuW = OffW + UW;
+  localparam int unsigned S1W = OffW + 3;
+  localparam int unsigned S2W = SqW + 3;
+  localparam int unsigned V1W = UW + 3;
+  localparam int unsigned P1W = SuW + 3;
+  localparam int unsigned AW = S2W + 4;
+  localparam int unsigned B0W = P1W + 5;
+  localparam int unsigned MinW = VSlopeW + 1;  // 2 MIN - 1, signed
+  localparam int unsigned MsW = MinW + S1W + 1;
+  localparam int unsigned MaW = MinW + AW;
+  localparam int unsigned Mw2W = MinW + 3;
+  localparam int unsigned Mt2W = MsW + OffW;
+  localparam int unsigned MW = MaW + 2;
+  localparam int unsigned ZW = MW + 2;
+  localparam int unsigned AgeW = TsW + 1;
+  localparam int unsigned RoundShift = VSlopeFracW + 1;
+
+  typedef logic [OffW-1:0] off_t;
+  typedef logic signed [UW-1:0] u_t;
+  typedef logic signed [NumW-1:0] num_t;
+  typedef logic [DenW-1:0] den_t;
+  typedef logic signed [MinW-1:0] min_t;
+  typedef logic signed [ZW-1:0] z_t;
+
+  // WINDOW SIZE
+  win_t       size;
+  logic [2:0] older;  // W - 1 older samples stay in the next window
+
+  always_comb begin
+    size = window_i;
+    if (window_i < win_t'(WinMin)) size = win_t'(WinMin);
+    if (window_i > win_t'(WinMax)) size = win_t'(WinMax);
+  end
+
+  assign older = 3'(size - 1'b1);
+
+  // STORAGE
+  ts_t                   ts_q    [WinMax];
+  vcode_t                code_q  [WinMax];
+  logic   [TdetWinW-1:0] count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      for (int i = 0; i < WinMax; i++) begin
+        ts_q[i]   <= '0;
+        code_q[i] <= '0;
+      end
+    end else if (push_i) begin
+      if (count_q < TdetWinW'(WinMax)) begin
+        count_q <= count_q + 1'b1;
+      end
+      ts_q[0]   <= ts_i;
+      code_q[0] <= code_i;
+      for (int i = 1; i < WinMax; i++) begin
+        ts_q[i]   <= ts_q[i-1];
+        code_q[i] <= code_q[i-1];
+      end
+    end
+  end
+
+  // PRECOMPUTE
+  // Sums over the W - 1 newest samples, offsets taken back from the newest,
+  // so that the next sample only adds its own terms. These stages run every
+  // clock and settle seven clocks after a push, before the next sample.
+  ts_t                   age_full [WinMax];
+  off_t                  sigma    [WinMax];
+  u_t                    u_old    [WinMax];
+  off_t                  sigma_a_q[WinMax];  // for the products with the codes
+  u_t                    u_a_q    [WinMax];
+  logic        [SqW-1:0] sq_q     [WinMax];
+  logic signed [SuW-1:0] su_q     [WinMax];
+  off_t                  sigma_q  [WinMax];
+  u_t                    u_q      [WinMax];
+  ts_t                   oldest_q;
+
+  always_comb begin
+    for (int i = 0; i < WinMax; i++) begin
+      age_full[i] = ts_q[0] - ts_q[i];
+      sigma[i]    = (age_full[i] > ts_t'({OffW{1'b1}})) ? '1 : off_t'(age_full[i]);
+      u_old[i]    = u_t'({1'b0, code_q[i]}) - u_t'({1'b0, code_q[0]});
+      if (3'(i) >= older) begin
+        sigma[i] = '0;
+        u_old[i] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < WinMax; i++) begin
+      sigma_a_q[i] <= sigma[i];
+      u_a_q[i]     <= u_old[i];
+      sq_q[i]      <= SqW'(sigma[i]) * SqW'(sigma[i]);
+      su_q[i]      <= $signed({1'b0, sigma_a_q[i]}) * SuW'(u_a_q[i]);
+      sigma_q[i]   <= sigma[i];
+      u_q[i]       <= u_old[i];
+    end
+    oldest_q <= age_full[older-1'b1];
+  end
+
+  logic        [S1W-1:0] s1_sum;
+  logic        [S2W-1:0] s2_sum;
+  logic signed [V1W-1:0] v1_sum;
+  logic signed [P1W-1:0] p1_sum;
+
+  always_comb begin
+    s1_sum = '0;
+    s2_sum = '0;
+    v1_sum = '0;
+    p1_sum = '0;
+    for (int i = 0; i < WinMax; i++) begin
+      s1_sum = s1_sum + S1W'(sigma_q[i]);
+      s2_sum = s2_sum + S2W'(sq_q[i]);
+      v1_sum = v1_sum + V1W'(u_q[i]);
+      p1_sum = p1_sum + P1W'(su_q[i]);
+    end
+  end
+
+  logic        [S1W-1:0] s1_q;
+  logic        [S2W-1:0] s2_q;
+  logic signed [V1W-1:0] v1_q;
+  logic signed [P1W-1:0] p1_q;
+  ts_t                   oldest_b_q;
+
+  always_ff @(posedge clk_i) begin
+    s1_q       <= s1_sum;
+    s2_q       <= s2_sum;
+    v1_q       <= v1_sum;
+    p1_q       <= p1_sum;
+    oldest_b_q <= oldest_q;
+  end
+
+  // A = W S2 - S1^2 and B0 = W P1 - S1 V1
+  // The offset-times-code products take an extra clock, so P1 and the W that
+  // scales it come one clock late, and W P1 meets S1 V1 without a delay stage.
+  logic        [      AW-1:0] ws2_q;
+  logic        [      AW-1:0] s1sq_q;
+  logic signed [     B0W-1:0] wp1_q;
+  logic signed [     B0W-1:0] s1v1_q;
+  win_t                       size_d_q;
+  logic signed [     S1W+8:0] s1v1_low_q;
+  logic signed [ S1W+V1W-8:0] s1v1_high_q;
+  logic signed [   MinW+12:0] ma_low_q;
+  logic signed [MinW+AW-12:0] ma_high_q;
+  logic        [      AW-1:0] a_q;
+  logic signed [     B0W-1:0] b0_q;
+  logic signed [     MsW-1:0] ms_q;
+  logic signed [     MaW-1:0] ma_q;
+  logic signed [    Mw2W-1:0] mw2_q;
+  min_t                       two_min;
+  min_t                       two_min_q;
+
+  assign two_min = slope_min_i[VSlopeW-1] ? min_t'(-1) : (min_t'(slope_min_i) <<< 1) - min_t'(1);
+
+  always_ff @(posedge clk_i) begin
+    two_min_q   <= two_min;
+    ws2_q       <= AW'(size) * AW'(s2_q);
+    s1sq_q      <= AW'(s1_q) * AW'(s1_q);
+    size_d_q    <= size;
+    wp1_q       <= $signed({1'b0, size_d_q}) * B0W'(p1_q);
+    s1v1_low_q  <= $signed({1'b0, s1_q}) * $signed({1'b0, v1_q[7:0]});
+    s1v1_high_q <= $signed({1'b0, s1_q}) * $signed(v1_q[V1W-1:8]);
+    s1v1_q      <= B0W'(s1v1_low_q) + (B0W'(s1v1_high_q) <<< 8);
+    a_q         <= ws2_q - s1sq_q;
+    b0_q        <= wp1_q - s1v1_q;
+    ms_q        <= two_min_q * $signed({1'b0, s1_q, 1'b0});
+    ma_low_q    <= two_min_q * $signed({1'b0, a_q[11:0]});
+    ma_high_q   <= two_min_q * $signed({1'b0, a_q[AW-1:12]});
+    ma_q        <= MaW'(ma_low_q) + (MaW'(ma_high_q) <<< 12);
+    mw2_q       <= two_min_q * $signed({1'b0, older});
+  end
+
+  // BEAT, NEW SAMPLE TERMS
+  ts_t                        d_full;
+  off_t                       d;
+  u_t                         u;
+  logic        [    AgeW-1:0] age;
+  logic                       full;
+  logic                       ok;
+  logic        [     SqW-1:0] dd_s1_q;
+  logic signed [    Mw2W-1:0] mw2_s1_q;
+  logic signed [  V1W+OffW:0] dv1_s1_q;
+  logic signed [    S1W+UW:0] s1u_s1_q;
+  logic signed [       SuW:0] du_s1_q;
+  logic        [S1W+OffW-1:0] s1d_s1_q;
+  logic                       ok_s1_q;
+  off_t                       d_s1_q;
+  logic        [      AW-1:0] a_s1_q;
+  logic signed [     B0W-1:0] b0_s1_q;
+  logic signed [     MsW-1:0] ms_s1_q;
+  logic signed [     MaW-1:0] ma_s1_q;
+  logic        [         2:0] older_s1_q;
+
+  assign d_full = ts_i - ts_q[0];
+  assign d      = off_t'(d_full);
+  assign u      = u_t'({1'b0, code_i}) - u_t'({1'b0, code_q[0]});
+  assign age    = AgeW'(d_full) + AgeW'(oldest_b_q);
+  assign full   = (count_q >= TdetWinW'(older));
+  assign ok     = full && (age <= AgeW'({size, 4'b0000}));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ok_s1_q <= 1'b0;
+    end else begin
+      ok_s1_q <= push_i && ok;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      dd_s1_q    <= SqW'(d) * SqW'(d);
+      dv1_s1_q   <= $signed({1'b0, d}) * (V1W + OffW + 1)'(v1_q);
+      s1u_s1_q   <= $signed({1'b0, s1_q}) * (S1W + UW + 1)'(u);
+      du_s1_q    <= $signed({1'b0, d}) * (SuW + 1)'(u);
+      s1d_s1_q   <= (S1W + OffW)'(s1_q) * (S1W + OffW)'(d);
+      d_s1_q     <= d;
+      a_s1_q     <= a_q;
+      b0_s1_q    <= b0_q;
+      ms_s1_q    <= ms_q;
+      ma_s1_q    <= ma_q;
+      mw2_s1_q   <= mw2_q;
+      older_s1_q <= older;
+    end
+  end
+
+  // NUMERATOR, DENOMINATOR AND THRESHOLD TERMS
+  num_t                      num_s2_q;
+  den_t                      den_s2_q;
+  logic signed [Mw2W+OffW:0] mt1_low_s2_q;
+  logic signed [Mw2W+OffW:0] mt1_high_s2_q;
+  logic signed [   Mt2W-1:0] mt2_s2_q;
+  logic signed [    MaW-1:0] ma_s2_q;
+  logic                      ok_s2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ok_s2_q <= 1'b0;
+    end else begin
+      ok_s2_q <= ok_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    num_s2_q <= num_t'(s1u_s1_q) - num_t'(b0_s1_q) - num_t'(dv1_s1_q) + num_t'(du_s1_q) * $signed(
+        {1'b0, older_s1_q}
+    );
+    den_s2_q <= den_t'(a_s1_q) + den_t'(dd_s1_q) * den_t'(older_s1_q) + (den_t'(s1d_s1_q) << 1);
+    mt1_low_s2_q <= mw2_s1_q * $signed({1'b0, dd_s1_q[OffW-1:0]});
+    mt1_high_s2_q <= mw2_s1_q * $signed({1'b0, dd_s1_q[SqW-1:OffW]});
+    mt2_s2_q <= ms_s1_q * $signed({1'b0, d_s1_q});
+    ma_s2_q <= ma_s1_q;
+  end
+
+  // THRESHOLD TEST
+  // The slope rounded half up is at least MIN when 2048 N >= (2 MIN - 1) D,
+  // and at most -MIN when 2048 N + (2 MIN - 1) D < 0.
+  logic signed [MW-1:0] m_sum;
+  z_t                   z_up;
+  z_t                   z_down;
+
+  assign m_sum = MW'(ma_s2_q) + MW'(mt1_low_s2_q) + (MW'(mt1_high_s2_q) <<< OffW) + MW'(mt2_s2_q);
+  assign z_up = (z_t'(num_s2_q) <<< RoundShift) - z_t'(m_sum);
+  assign z_down = (z_t'(num_s2_q) <<< RoundShift) + z_t'(m_sum);
+
+  assign win_ok_o = ok_s2_q;
+  assign slope_ge_o = ok_s2_q && !z_up[ZW-1];
+  assign slope_le_o = ok_s2_q && z_down[ZW-1];
+  assign num_o = ok_s2_q ? num_s2_q : '0;
+  assign den_o = ok_s2_q ? den_s2_q : '0;
+
+  // ASSERTIONS
+  // The precomputed sums settle seven clocks after a push or a reset.
+  logic [2:0] since_push_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_push_q <= '0;
+    end else if (push_i) begin
+      since_push_q <= '0;
+    end else if (since_push_q != 3'd7) begin
+      since_push_q <= since_push_q + 1'b1;
+    end
+  end
+
+  `AG_ASSERT_NEVER(ANegative_A, since_push_q == 3'd7 && ws2_q < s1sq_q)
+  `AG_ASSERT_NEVER(PushSpacing_A, push_i && count_q != '0 && since_push_q < 3'd7)
+  `AG_ASSERT(DenPositive_A, ok_s2_q |-> den_s2_q != '0)
+  `AG_ASSERT_KNOWN(WinOkKnown_A, win_ok_o)
+
+endmodule
