@@ -1,0 +1,155 @@
+// Signed multiplier from registered part products, in two or three clocks.
+module ag_cbs_solver_mul #(
+    parameter int unsigned AW = 24,  // signed operand
+    parameter int unsigned BW = 24,  // unsigned unless BSigned
+    parameter bit BSigned = 1'b0,
+    parameter int unsigned APieces = 2,  // 2 or 3
+    parameter int unsigned Latency = 2,  // 3 adds the two halves of the word apart
+    localparam int unsigned PW = AW + BW
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic signed [AW-1:0] a_i,
+    input  logic        [BW-1:0] b_i,
+    output logic signed [PW-1:0] p_o
+);
+
+  `include "ag_assert.svh"
+
+  // SPLIT OF B
+  // The low half is unsigned. The high half carries a zero above it unless b
+  // is signed.
+  localparam int unsigned BLowW = BW / 2;
+  localparam int unsigned BHighW = BW - BLowW + (BSigned ? 0 : 1);
+
+  logic        [ BLowW-1:0] b_low;
+  logic signed [BHighW-1:0] b_high;
+
+  assign b_low = b_i[BLowW-1:0];
+
+  if (BSigned) begin : g_b_signed
+    assign b_high = $signed(b_i[BW-1:BLowW]);
+  end else begin : g_b_unsigned
+    assign b_high = $signed({1'b0, b_i[BW-1:BLowW]});
+  end
+
+  logic signed [PW-1:0] addend[4];
+  logic signed [PW-1:0] p_q;
+
+  if (APieces == 3) begin : g_three
+    // A IN THREE PIECES
+    // Low and middle pieces are unsigned. Products that meet end to end are
+    // joined instead of added, which leaves four addends.
+    localparam int unsigned PieceW = (AW + 2) / 3;
+    localparam int unsigned TopW = AW - 2 * PieceW;
+
+    logic        [PieceW-1:0] a_low;
+    logic        [PieceW-1:0] a_mid;
+    logic signed [  TopW-1:0] a_top;
+
+    assign a_low = a_i[PieceW-1:0];
+    assign a_mid = a_i[2*PieceW-1:PieceW];
+    assign a_top = a_i[AW-1:2*PieceW];
+
+    logic        [PieceW+BLowW-1:0] low_low_q;
+    logic        [PieceW+BLowW-1:0] mid_low_q;
+    logic signed [    TopW+BLowW:0] top_low_q;
+    logic signed [ PieceW+BHighW:0] low_high_q;
+    logic signed [ PieceW+BHighW:0] mid_high_q;
+    logic signed [ TopW+BHighW-1:0] top_high_q;
+
+    always_ff @(posedge clk_i) begin
+      low_low_q  <= a_low * b_low;
+      mid_low_q  <= a_mid * b_low;
+      top_low_q  <= a_top * $signed({1'b0, b_low});
+      low_high_q <= $signed({1'b0, a_low}) * b_high;
+      mid_high_q <= $signed({1'b0, a_mid}) * b_high;
+      top_high_q <= a_top * b_high;
+    end
+
+    logic signed [PW-1:0] outer;
+    logic signed [PW-1:0] inner;
+
+    assign outer = PW'($signed({mid_high_q, low_low_q}));
+    assign inner = PW'($signed({top_high_q, mid_low_q}));
+    assign addend[0] = outer;
+    assign addend[1] = inner <<< PieceW;
+    assign addend[2] = PW'(top_low_q) <<< (2 * PieceW);
+    assign addend[3] = PW'(low_high_q) <<< BLowW;
+  end else begin : g_two
+    // A IN TWO HALVES
+    localparam int unsigned ALowW = AW / 2;
+    localparam int unsigned AHighW = AW - ALowW;
+    localparam int unsigned LowLowW = ALowW + BLowW;
+
+    logic        [ ALowW-1:0] a_low;
+    logic signed [AHighW-1:0] a_high;
+
+    assign a_low  = a_i[ALowW-1:0];
+    assign a_high = a_i[AW-1:ALowW];
+
+    logic        [      LowLowW-1:0] low_low_q;
+    logic signed [   ALowW+BHighW:0] low_high_q;
+    logic signed [   AHighW+BLowW:0] high_low_q;
+    logic signed [AHighW+BHighW-1:0] high_high_q;
+
+    always_ff @(posedge clk_i) begin
+      low_low_q   <= a_low * b_low;
+      low_high_q  <= $signed({1'b0, a_low}) * b_high;
+      high_low_q  <= a_high * $signed({1'b0, b_low});
+      high_high_q <= a_high * b_high;
+    end
+
+    // The low-low product fits below the high-high one, so the two are
+    // joined instead of added. With b unsigned, the high-high product never
+    // reaches its top bit.
+    logic signed [PW-1:0] outer;
+    logic                 unused_top;
+
+    assign outer = $signed({high_high_q[PW-LowLowW-1:0], low_low_q});
+    assign unused_top = BSigned ? 1'b0 : high_high_q[AHighW+BHighW-1];
+    assign addend[0] = outer;
+    assign addend[1] = PW'(low_high_q) <<< BLowW;
+    assign addend[2] = PW'(high_low_q) <<< ALowW;
+    assign addend[3] = '0;
+  end
+
+  // SUM
+  // In three clocks the low and high halves are added apart, and the carry
+  // of the low half goes into the high one in the last clock, so that no
+  // carry chain is longer than about half the word.
+  if (Latency == 3) begin : g_sum_halves
+    localparam int unsigned LowW = PW / 2;
+    localparam int unsigned HighW = PW - LowW;
+
+    logic [ LowW+1:0] low_sum;
+    logic [HighW-1:0] high_sum;
+    logic [ LowW+1:0] low_q;
+    logic [HighW-1:0] high_q;
+
+    always_comb begin
+      low_sum  = '0;
+      high_sum = '0;
+      for (int i = 0; i < 4; i++) begin
+        low_sum  = low_sum + (LowW + 2)'(addend[i][LowW-1:0]);
+        high_sum = high_sum + addend[i][PW-1:LowW];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      low_q  <= low_sum;
+      high_q <= high_sum;
+      p_q    <= {high_q + HighW'(low_q[LowW+1:LowW]), low_q[LowW-1:0]};
+    end
+  end else begin : g_sum_whole
+    always_ff @(posedge clk_i) begin
+      p_q <= addend[0] + addend[1] + addend[2] + addend[3];
+    end
+  end
+
+  assign p_o = p_q;
+
+  // ASSERTIONS
+  `AG_ASSERT(ProductKnown_A, !$isunknown(a_i) && !$isunknown(b_i) |-> ##Latency !$isunknown(p_o))
+
+endmodule
