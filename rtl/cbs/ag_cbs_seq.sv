@@ -1,0 +1,709 @@
+// Event sequencer: detect, solve, override, handback, settle and log of each transient.
+module ag_cbs_seq
+  import ag_pkg::*;
+(
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  cfg_cbs_t        cfg_i,
+    input  mode_e           mode_i,
+    input  logic            commit_i,
+    input  logic            run_i,
+    input  logic            kill_i,
+    input  phase_mask_t     oc_cut_i,
+    input  tdet_t           tdet_i,
+    input  vcode_t          vref_i,
+    input  vinsample_t      vin_i,
+    input  phase_cnt_t      n_active_i,
+    input  ts_t             now_i,
+    input  duty_t           duty_i,
+    input  override_state_t override_state_i,
+    input  cbs_sol_t        sol_i,
+    output cbs_req_t        req_o,
+    output vincode_t        vin_code_o,
+    output override_t       override_o,
+    output logic            freeze_o,
+    output logic            preset_o,
+    output duty_t           preset_duty_o,
+    output logic            event_open_o,
+    output isum_val_t       i_work_o,
+    output evt_rec_t        evt_o
+);
+
+  `include "ag_assert.svh"
+
+  // CONSTANTS
+  localparam int unsigned ElapsedW = 20;  // clocks since the trip, past the longest timeout
+  localparam int unsigned CountW = 8;
+  localparam int unsigned HeadroomW = 18;
+  localparam int unsigned TakeoverW = 16;
+
+  // A re-solve needs the running interval to last until its result is loaded,
+  // which is the solver's latency plus the output register.
+  localparam tick_t RequestRest = tick_t'(CbsLatency + 2);
+
+  // A result is loaded in the clock after it and takes the gates one clock later.
+  localparam tick_t LoadRest = tick_t'(2);
+  localparam ts_t TakeoverLead = ts_t'(CbsLatency + OverrideLead);
+  localparam logic [7:0] ResultAge = 8'(CbsLatency);
+
+  // The provisional low side of a release runs until the first result
+  // replaces it, which is loaded CbsLatency + 1 clocks after the trip beat.
+  localparam tick_t ProvisionalOff = tick_t'(CbsLatency + 8);
+
+  typedef logic [ElapsedW-1:0] elapsed_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic signed [HeadroomW-1:0] headroom_t;
+
+  typedef enum logic [2:0] {
+    EvtIdle     = 3'd0,
+    EvtSolve    = 3'd1,  // first result under way
+    EvtRun      = 3'd2,  // override loaded, re-solves
+    EvtHandback = 3'd3,
+    EvtSettle   = 3'd4,
+    EvtClose    = 3'd5
+  } evt_state_e;
+
+  function automatic isum_val_t add_sat(input isum_val_t a, input isum_val_t b);
+    logic signed [ISumW:0] sum;
+    sum = {a[ISumW-1], a} + {b[ISumW-1], b};
+    if (sum[ISumW] != sum[ISumW-1]) begin
+      add_sat = sum[ISumW] ? {1'b1, {(ISumW - 1) {1'b0}}} : {1'b0, {(ISumW - 1) {1'b1}}};
+    end else begin
+      add_sat = sum[ISumW-1:0];
+    end
+  endfunction
+
+  function automatic tick_t tick_bump(input tick_t value, input logic on);
+    return value + tick_t'(on && value != '1);
+  endfunction
+
+  // STATE
+  evt_state_e                 state_q;
+  evt_state_e                 state_d;
+  fallback_e                  fallback_q;
+  fallback_e                  fallback_d;
+  logic                       dir_up_q;
+  logic                       dir_up_d;
+  ts_t                        trip_ts_q;
+  ts_t                        trip_ts_d;
+  isum_val_t                  i_base_q;
+  isum_val_t                  i_base_d;
+  isum_val_t                  i_work_q;
+  isum_val_t                  i_work_d;
+  isum_val_t                  di_est_q;
+  isum_val_t                  di_est_d;
+  logic                       second_q;
+  logic                       second_d;
+  logic                       interrupted_q;
+  logic                       interrupted_d;
+  logic                       close_after_q;  // the handback is followed by the close
+  logic                       close_after_d;
+  logic                       pending_q;  // a re-solve waits for the next usable sample
+  logic                       pending_d;
+  logic                       pending_second_q;  // the waiting re-solve follows a second step
+  logic                       pending_second_d;
+  logic                       solve_wait_q;  // a fresh solve waits for the next usable sample
+  logic                       solve_wait_d;
+  duty_t                      duty_hold_q;
+  duty_t                      duty_hold_d;
+  elapsed_t                   elapsed_q;
+  elapsed_t                   elapsed_d;
+  count_t                     settle_q;
+  count_t                     settle_d;
+  tick_t                      t_on_q;
+  tick_t                      t_off_q;
+  tick_t                      t_hold_q;
+  logic                       took_q;  // the override has driven the gates
+  logic       [TakeoverW-1:0] takeover_q;
+  override_t                  override_q;
+  override_t                  override_d;
+  logic                       cut_on_q;
+  logic                       cut_off_q;
+  logic                       cut_hold_q;
+  logic                       cut_on_d;
+  logic                       cut_off_d;
+  logic                       cut_hold_d;
+
+  // INPUT TERMS
+  logic                       tob;
+  logic                       beat_ok;
+  logic                       sample_ok;
+  logic                       accept;
+  logic                       interrupt;
+  logic                       timeout;
+  logic                       chk_ok;
+  logic                       chk_bad;
+  logic                       second_beat;
+  dev_t                       dev_abs;
+  logic                       in_band;
+  ts_t                        sample_age;
+
+  assign tob         = mode_i == ModeTob || mode_i == ModeTobAdaptive;
+  assign beat_ok     = tdet_i.beat && tdet_i.ok;
+  assign sample_ok   = beat_ok && tdet_i.isum_ok;
+  assign accept      = state_q == EvtIdle && tdet_i.beat && tdet_i.trip && tob && run_i;
+  assign interrupt   = kill_i || !run_i || commit_i;
+  assign timeout     = elapsed_q >= elapsed_t'({cfg_i.settle_timeout, 3'b000});
+  assign second_beat = tdet_i.beat && tdet_i.second;
+  assign chk_ok      = tdet_i.beat && tdet_i.chk && !tdet_i.plaus_fault && !second_beat;
+  assign chk_bad     = tdet_i.beat && tdet_i.chk && tdet_i.plaus_fault && !second_beat;
+  assign dev_abs     = tdet_i.dev[DevW-1] ? -tdet_i.dev : tdet_i.dev;
+  assign in_band     = dev_abs <= cfg_i.settle_band;
+  assign sample_age  = now_i - tdet_i.ts;
+
+  // INPUT VOLTAGE AND HEADROOM
+  vincode_t  vin_code_q;
+  logic      headroom_low_q;
+  headroom_t headroom;
+
+  assign headroom = headroom_t'({vin_code_q, 2'b00}) - headroom_t'(vref_i[VCodeW-1:VoutMvPerLsbShift]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vin_code_q     <= '0;
+      headroom_low_q <= 1'b1;
+    end else begin
+      if (vin_i.beat && vin_i.ok) begin
+        vin_code_q <= vin_i.code;
+      end
+      headroom_low_q <= headroom < headroom_t'(cfg_i.headroom_mv);
+    end
+  end
+
+  // PRE-EVENT DUTY AND OBSERVED LOAD
+  logic      low_side;
+  logic      low_sample;
+  logic      refresh;
+  duty_t     pre_duty;
+  duty_t     preset_duty;
+  isum_val_t load_mean;
+  logic      learn;
+
+  vcode_t    vref_q;
+  logic      vref_moved;
+
+  assign learn      = sample_ok && state_q == EvtIdle && !accept && in_band;
+  assign vref_moved = vref_i != vref_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vref_q <= '0;
+    end else begin
+      vref_q <= vref_i;
+    end
+  end
+
+  ag_cbs_seq_load u_load (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .duty_i      (duty_i),
+      .beat_ok_i   (beat_ok),
+      .sample_ok_i (sample_ok),
+      .i_load_i    (tdet_i.i_load),
+      .run_i       (run_i),
+      .learn_i     (learn),
+      .vref_moved_i(vref_moved),
+      .i_from_i    (i_base_d),
+      .i_to_i      (i_work_d),
+      .pre_hold_i  (duty_hold_d),
+      .low_side_i  (low_side),
+      .low_sample_i(low_sample),
+      .second_i    (second_beat),
+      .refresh_o   (refresh),
+      .preset_o    (preset_duty),
+      .pre_duty_o  (pre_duty),
+      .load_mean_o (load_mean)
+  );
+
+  // OVERRIDE TRACKER
+  logic           track_busy;
+  cbs_seg_e       track_seg;
+  logic           track_first;
+  logic           track_last;
+  tick_t          track_remain;
+  logic     [7:0] track_age;
+  logic           track_cut_end;
+  logic           track_release;
+
+  ag_cbs_seq_track u_track (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .override_i(override_q),
+      .cut_on_i  (cut_on_q),
+      .cut_off_i (cut_off_q),
+      .cut_hold_i(cut_hold_q),
+      .busy_o    (track_busy),
+      .seg_o     (track_seg),
+      .first_o   (track_first),
+      .last_o    (track_last),
+      .remain_o  (track_remain),
+      .age_o     (track_age),
+      .cut_end_o (track_cut_end),
+      .release_o (track_release)
+  );
+
+  // SOLVER PIPE
+  // Marks which requests are under way, so that a result can be told apart
+  // from one of an earlier event and a re-solve that was asked for can be
+  // asked again when its result comes back stale.
+  logic     [CbsLatency-1:0] pipe_valid_q;
+  logic     [CbsLatency-1:0] pipe_trigger_q;
+  logic     [CbsLatency-1:0] pipe_fresh_q;  // a solve from a free or provisional state
+  logic                      req_valid;
+  logic                      req_trigger;
+  logic                      req_fresh;
+  cbs_seg_e                  req_seg;
+  logic                      result;
+  logic                      result_trigger;
+  logic                      result_fresh;
+
+  assign result         = pipe_valid_q[CbsLatency-1] && sol_i.valid;
+  assign result_trigger = pipe_trigger_q[CbsLatency-1];
+  assign result_fresh   = pipe_fresh_q[CbsLatency-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q   <= '0;
+      pipe_trigger_q <= '0;
+      pipe_fresh_q   <= '0;
+    end else if (state_q == EvtClose) begin
+      pipe_valid_q   <= '0;
+      pipe_trigger_q <= '0;
+      pipe_fresh_q   <= '0;
+    end else begin
+      pipe_valid_q   <= {pipe_valid_q[CbsLatency-2:0], req_valid};
+      pipe_trigger_q <= {pipe_trigger_q[CbsLatency-2:0], req_valid && req_trigger};
+      pipe_fresh_q   <= {pipe_fresh_q[CbsLatency-2:0], req_valid && req_fresh};
+    end
+  end
+
+  // RESULT CHECKS
+  // A re-solve projected the state through the interval that ran at its
+  // request. It is stale when that interval has ended or is about to.
+  logic result_stale;
+  logic result_cuts_high;
+  logic result_cut_on;
+  logic result_cut_off;
+  logic result_cut_hold;
+
+  assign result_stale = !track_busy || track_age < ResultAge || track_remain < LoadRest;
+  assign result_cuts_high = track_last && track_seg == CbsSegHigh
+      && (!sol_i.high_first || {1'b0, sol_i.t_on} + {1'b0, LoadRest} < {1'b0, track_remain});
+  assign result_cut_on = sol_i.cut && sol_i.t_on == cfg_i.t_on_max;
+  assign result_cut_off = sol_i.cut && sol_i.t_off == cfg_i.t_off_max;
+  assign result_cut_hold = sol_i.cut && sol_i.t_hold == cfg_i.t_hold_max;
+
+  // LOW-SIDE LOAD REFRESH
+  assign low_side = state_q == EvtRun && track_busy && track_seg == CbsSegLow;
+  assign low_sample = low_side && sample_ok && ts_t'(track_age) >= sample_age;
+
+  // RE-SOLVE REQUEST
+  logic      resolve_due;
+  logic      resolve_fits;
+  logic      reenter_ok;
+  isum_val_t i_work_next;
+
+  assign resolve_due = track_first || pending_q || chk_ok || second_beat || refresh;
+
+  // A second step opens a new solve only in an event that has not fallen back
+  assign reenter_ok = fallback_q == FallbackNone || fallback_q == FallbackSaturated;
+  assign resolve_fits = track_busy && !override_q.load && track_remain >= RequestRest
+      && ts_t'(track_age) >= sample_age;
+
+  always_comb begin
+    if (second_beat) begin
+      i_work_next = add_sat(tdet_i.i_base, tdet_i.di_second);
+    end else if (chk_ok) begin
+      i_work_next = load_mean;
+    end else if (refresh) begin
+      i_work_next = load_mean;
+    end else begin
+      i_work_next = i_work_q;
+    end
+  end
+
+  // NEXT STATE
+  always_comb begin
+    state_d          = state_q;
+    fallback_d       = fallback_q;
+    dir_up_d         = dir_up_q;
+    trip_ts_d        = trip_ts_q;
+    i_base_d         = i_base_q;
+    i_work_d         = i_work_q;
+    di_est_d         = di_est_q;
+    second_d         = second_q;
+    interrupted_d    = interrupted_q;
+    close_after_d    = close_after_q;
+    pending_d        = pending_q;
+    pending_second_d = pending_second_q;
+    solve_wait_d     = solve_wait_q;
+    duty_hold_d      = duty_hold_q;
+    elapsed_d        = elapsed_q + elapsed_t'(elapsed_q != '1);
+    settle_d         = settle_q;
+    override_d       = '0;
+    cut_on_d         = 1'b0;
+    cut_off_d        = 1'b0;
+    cut_hold_d       = 1'b0;
+    req_valid        = 1'b0;
+    req_trigger      = 1'b0;
+    req_fresh        = 1'b0;
+    req_seg          = (state_q == EvtRun) ? track_seg : CbsSegFree;
+
+    case (state_q)
+      EvtIdle: begin
+        elapsed_d = elapsed_t'(accept);
+        if (accept) begin
+          fallback_d       = FallbackNone;
+          dir_up_d         = tdet_i.dir_up;
+          trip_ts_d        = tdet_i.trip_ts;
+          i_base_d         = tdet_i.i_base;
+          i_work_d         = add_sat(tdet_i.i_base, tdet_i.di_cur);
+          di_est_d         = '0;
+          second_d         = 1'b0;
+          interrupted_d    = 1'b0;
+          close_after_d    = 1'b0;
+          pending_d        = 1'b0;
+          pending_second_d = 1'b0;
+          solve_wait_d     = 1'b0;
+          duty_hold_d      = pre_duty;
+          settle_d         = '0;
+          state_d          = EvtHandback;
+          if (kill_i) begin
+            fallback_d    = FallbackProtection;
+            interrupted_d = 1'b1;
+            state_d       = EvtClose;
+          end else if (oc_cut_i != '0) begin
+            fallback_d = FallbackProtection;
+          end else if (!tdet_i.win_ok) begin
+            fallback_d = FallbackVoltInvalid;
+          end else if (!tdet_i.isum_ok) begin
+            fallback_d = FallbackSumInvalid;
+          end else if (headroom_low_q) begin
+            fallback_d = FallbackHeadroom;
+          end else begin
+            di_est_d  = tdet_i.di_cur;
+            req_valid = 1'b1;
+            req_fresh = 1'b1;
+            state_d   = EvtSolve;
+
+            // A release is always low first, so the low side starts at once
+            // and the first result replaces it.
+            if (!tdet_i.dir_up) begin
+              req_seg               = CbsSegLow;
+              override_d.load       = 1'b1;
+              override_d.high_first = 1'b0;
+              override_d.t_off      = ProvisionalOff;
+              override_d.hold_duty  = '0;
+            end
+          end
+        end
+      end
+
+      EvtSolve, EvtRun: begin
+        if (interrupt) begin
+          if (fallback_q == FallbackNone) fallback_d = FallbackProtection;
+          interrupted_d    = 1'b1;
+          override_d.abort = 1'b1;
+          state_d          = EvtClose;
+        end else if (timeout) begin
+          if (fallback_q == FallbackNone) fallback_d = FallbackNotSettled;
+          override_d.abort = 1'b1;
+          close_after_d    = 1'b1;
+          state_d          = EvtHandback;
+        end else if (oc_cut_i != '0 || chk_bad) begin
+          if (fallback_q == FallbackNone) begin
+            fallback_d = (oc_cut_i != '0) ? FallbackProtection : FallbackPlausibility;
+          end
+          override_d.abort = 1'b1;
+          state_d          = EvtHandback;
+        end else begin
+          // new estimates
+          i_work_d = i_work_next;
+          if (second_beat) begin
+            di_est_d         = tdet_i.di_second;
+            second_d         = 1'b1;
+            pending_d        = 1'b1;
+            pending_second_d = 1'b1;
+          end else if (chk_ok || (refresh)) begin
+            di_est_d  = add_sat(i_work_next, -i_base_q);
+            pending_d = 1'b1;
+          end
+
+          // an interval cut at its maximum ended
+          if (track_cut_end) begin
+            pending_d = 1'b1;
+          end
+
+          // results
+          if (state_q == EvtSolve) begin
+            if (result && result_fresh) begin
+              if (sol_i.radicand_neg) begin
+                if (fallback_q == FallbackNone) fallback_d = FallbackRadicand;
+                override_d.abort = 1'b1;
+                state_d          = EvtHandback;
+              end else begin
+                override_d.load = 1'b1;
+                state_d         = EvtRun;
+              end
+            end
+          end else if (result && result_stale) begin
+            if (result_trigger) pending_d = 1'b1;
+          end else if (result && sol_i.radicand_neg) begin
+            if (fallback_q == FallbackNone) fallback_d = FallbackRadicand;
+            override_d.abort = 1'b1;
+            state_d          = EvtHandback;
+          end else if (result && !result_cuts_high) begin
+            override_d.load = 1'b1;
+          end
+
+          if (override_d.load) begin
+            override_d.high_first = sol_i.high_first;
+            override_d.t_on       = sol_i.t_on;
+            override_d.t_hold     = sol_i.t_hold;
+            override_d.hold_duty  = sol_i.hold_duty;
+            override_d.t_off      = sol_i.t_off;
+            cut_on_d              = result_cut_on;
+            cut_off_d             = result_cut_off;
+            cut_hold_d            = result_cut_hold;
+            if (sol_i.cut && fallback_d == FallbackNone) fallback_d = FallbackSaturated;
+          end
+
+          // End of the override. A second step that is still waiting for its
+          // re-solve opens a fresh solve, any other waiting trigger is dropped.
+          if (state_q == EvtRun && !track_busy && !override_q.load) begin
+            if (pending_second_d && reenter_ok) begin
+              duty_hold_d  = pre_duty;
+              solve_wait_d = 1'b1;
+              state_d      = EvtSolve;
+            end else begin
+              state_d = EvtHandback;
+            end
+            pending_d        = 1'b0;
+            pending_second_d = 1'b0;
+          end
+
+          // re-solve from this sample
+          if (state_q == EvtRun && state_d == EvtRun && sample_ok && resolve_due && resolve_fits)
+          begin
+            req_valid        = 1'b1;
+            req_trigger      = !track_first || pending_q || chk_ok || second_beat || refresh;
+            pending_d        = 1'b0;
+            pending_second_d = 1'b0;
+          end
+
+          // fresh solve after a second step
+          if (solve_wait_d && state_d == EvtSolve && sample_ok) begin
+            req_valid    = 1'b1;
+            req_fresh    = 1'b1;
+            req_seg      = CbsSegFree;
+            solve_wait_d = 1'b0;
+          end
+        end
+      end
+
+      EvtHandback: begin
+        if (interrupt) begin
+          if (fallback_q == FallbackNone) fallback_d = FallbackProtection;
+          interrupted_d = 1'b1;
+          state_d       = EvtClose;
+        end else begin
+          state_d = close_after_q ? EvtClose : EvtSettle;
+        end
+      end
+
+      EvtSettle: begin
+        if (beat_ok) begin
+          settle_d = in_band ? settle_q + count_t'(settle_q != '1) : '0;
+        end
+        if (interrupt) begin
+          if (fallback_q == FallbackNone) fallback_d = FallbackProtection;
+          interrupted_d = 1'b1;
+          state_d       = EvtClose;
+        end else if (second_beat) begin
+          i_work_d = i_work_next;
+          second_d = 1'b1;
+          if (reenter_ok) begin
+            di_est_d     = tdet_i.di_second;
+            duty_hold_d  = pre_duty;
+            settle_d     = '0;
+            solve_wait_d = !sample_ok;
+            req_valid    = sample_ok;
+            req_fresh    = 1'b1;
+            state_d      = EvtSolve;
+          end
+        end
+        if (state_d == EvtSettle && !interrupt) begin
+          if (settle_d >= cfg_i.settle_count) begin
+            state_d = EvtClose;
+          end else if (timeout) begin
+            if (fallback_q == FallbackNone) fallback_d = FallbackNotSettled;
+            state_d = EvtClose;
+          end
+        end
+      end
+
+      default: begin
+        state_d = EvtIdle;
+      end
+    endcase
+  end
+
+  // RECORD COUNTERS
+  // The record counts what the DPWM reports, so the figures hold whatever the
+  // sequencer asked for.
+  logic record_open;
+  logic override_low;
+
+  assign record_open  = state_q != EvtIdle;
+  assign override_low = override_state_i.busy && !override_state_i.high && !override_state_i.hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_on_q     <= '0;
+      t_off_q    <= '0;
+      t_hold_q   <= '0;
+      took_q     <= 1'b0;
+      takeover_q <= '0;
+    end else if (accept) begin
+      t_on_q     <= '0;
+      t_off_q    <= '0;
+      t_hold_q   <= '0;
+      took_q     <= 1'b0;
+      takeover_q <= '0;
+    end else if (record_open) begin
+      t_on_q   <= tick_bump(t_on_q, override_state_i.busy && override_state_i.high);
+      t_off_q  <= tick_bump(t_off_q, override_low);
+      t_hold_q <= tick_bump(t_hold_q, override_state_i.busy && override_state_i.hold);
+      if (override_state_i.busy && !took_q) begin
+        took_q     <= 1'b1;
+        takeover_q <= TakeoverW'(now_i + ts_t'(1) - trip_ts_q);
+      end
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= EvtIdle;
+      fallback_q       <= FallbackNone;
+      dir_up_q         <= 1'b0;
+      trip_ts_q        <= '0;
+      i_base_q         <= '0;
+      i_work_q         <= '0;
+      di_est_q         <= '0;
+      second_q         <= 1'b0;
+      interrupted_q    <= 1'b0;
+      close_after_q    <= 1'b0;
+      pending_q        <= 1'b0;
+      pending_second_q <= 1'b0;
+      solve_wait_q     <= 1'b0;
+      duty_hold_q      <= '0;
+      elapsed_q        <= '0;
+      settle_q         <= '0;
+      override_q       <= '0;
+      cut_on_q         <= 1'b0;
+      cut_off_q        <= 1'b0;
+      cut_hold_q       <= 1'b0;
+    end else begin
+      state_q          <= state_d;
+      fallback_q       <= fallback_d;
+      dir_up_q         <= dir_up_d;
+      trip_ts_q        <= trip_ts_d;
+      i_base_q         <= i_base_d;
+      i_work_q         <= i_work_d;
+      di_est_q         <= di_est_d;
+      second_q         <= second_d;
+      interrupted_q    <= interrupted_d;
+      close_after_q    <= close_after_d;
+      pending_q        <= pending_d;
+      pending_second_q <= pending_second_d;
+      solve_wait_q     <= solve_wait_d;
+      duty_hold_q      <= duty_hold_d;
+      elapsed_q        <= elapsed_d;
+      settle_q         <= settle_d;
+      override_q       <= override_d;
+      cut_on_q         <= cut_on_d;
+      cut_off_q        <= cut_off_d;
+      cut_hold_q       <= cut_hold_d;
+    end
+  end
+
+  // SOLVER REQUEST
+  always_comb begin
+    req_o             = '0;
+    req_o.valid       = req_valid;
+    req_o.second_half = state_q == EvtRun && track_last;
+    req_o.seg         = req_seg;
+    req_o.ts          = tdet_i.ts;
+    req_o.takeover    = now_i + TakeoverLead;
+    req_o.code        = tdet_i.code;
+    req_o.vref        = vref_i;
+    req_o.isum        = tdet_i.isum;
+    req_o.i_load      = (state_q == EvtIdle) ? add_sat(tdet_i.i_base, tdet_i.di_cur) : i_work_next;
+    req_o.n_active    = n_active_i;
+  end
+
+  // OUTPUTS
+  assign vin_code_o    = vin_code_q;
+  assign override_o    = override_q;
+  assign freeze_o      = accept || state_q == EvtSolve || state_q == EvtRun;
+  assign preset_o      = state_q == EvtHandback;
+  assign preset_duty_o = preset_duty;
+  assign event_open_o  = state_q != EvtIdle;
+  assign i_work_o      = i_work_q;
+
+  always_comb begin
+    evt_o             = '0;
+    evt_o.valid       = state_q == EvtClose;
+    evt_o.dir_up      = dir_up_q;
+    evt_o.fallback    = fallback_q;
+    evt_o.di_est      = di_est_q;
+    evt_o.t_on        = t_on_q;
+    evt_o.t_off       = t_off_q;
+    evt_o.t_hold      = t_hold_q;
+    evt_o.trip_ts     = trip_ts_q;
+    evt_o.takeover    = takeover_q;
+    evt_o.second      = second_q;
+    evt_o.interrupted = interrupted_q;
+  end
+
+  // Detector fields the sequencer does not read
+  logic unused_inputs;
+  assign unused_inputs = ^{tdet_i.slope, tdet_i.di_cap, vin_i.why, vin_i.ts, cfg_i.i_max,
+                           cfg_i.i_min, sol_i.limited, sol_i.headroom_low,
+                           override_state_i.release_edge, track_release};
+
+  // CHECKS
+  `AG_ASSERT(OpenMatchesState, event_open_o == (state_q != EvtIdle))
+  `AG_ASSERT(RecordInsideEvent, evt_o.valid |-> event_open_o)
+  `AG_ASSERT(RecordClosesEvent, evt_o.valid |=> !event_open_o)
+  `AG_ASSERT(CloseHasRecord, $fell(event_open_o) |-> $past(evt_o.valid))
+  `AG_ASSERT(OpenFromTrip, $rose(event_open_o) |-> $past(accept))
+  `AG_ASSERT(LoadInsideEvent, override_o.load |-> state_q == EvtSolve || state_q == EvtRun)
+  `AG_ASSERT_NEVER(LoadAndAbort, override_o.load && override_o.abort)
+  `AG_ASSERT(PresetAtHandback, preset_o |-> state_q == EvtHandback && !freeze_o)
+  `AG_ASSERT(RequestFromValidSample, req_o.valid |-> tdet_i.beat && tdet_i.ok && tdet_i.isum_ok)
+  `AG_ASSERT(RequestInsideEvent, req_o.valid |-> accept || state_q != EvtIdle)
+  `AG_ASSERT(SolverAnswers, pipe_valid_q[CbsLatency-1] |-> sol_i.valid)
+  `AG_ASSERT(TakeoverAsPlanned,
+             override_d.load && !accept |-> sol_i.takeover == now_i + ts_t'(OverrideLead))
+  `AG_ASSERT(ProvisionalOnlyLow,
+             override_d.load && accept |-> !override_d.high_first && !tdet_i.dir_up)
+  `AG_ASSERT(TrackerFollowsDpwm, track_busy == override_state_i.busy)
+  `AG_ASSERT(TrackerHighMatches, track_busy |-> (track_seg == CbsSegHigh) == override_state_i.high)
+  `AG_ASSERT(TrackerHoldMatches, track_busy |-> (track_seg == CbsSegHold) == override_state_i.hold)
+  `AG_ASSERT(NoOverrideOutsideEvent, override_state_i.busy |-> event_open_o)
+  `AG_ASSERT(FallbackStays, event_open_o && $past(event_open_o) && $past(fallback_q)
+                            != FallbackNone |-> fallback_q == $past(fallback_q))
+  `AG_ASSERT_KNOWN(StateKnown, state_q)
+  `AG_ASSERT_KNOWN(OutputsKnown, {override_o, freeze_o, preset_o, event_open_o, evt_o.valid})
+  `AG_COVER(CoverResolve, req_o.valid && state_q == EvtRun)
+  `AG_COVER(CoverSecondHalf, req_o.valid && req_o.second_half)
+  `AG_COVER(CoverStale, result && state_q == EvtRun && result_stale)
+  `AG_COVER(CoverKeepHigh, result && state_q == EvtRun && !result_stale && result_cuts_high)
+  `AG_COVER(CoverTimeout, state_q == EvtSettle && timeout)
+  `AG_COVER(CoverProvisional, override_d.load && accept)
+  `AG_COVER(CoverReenterFromSettle, state_q == EvtSettle && state_d == EvtSolve)
+  `AG_COVER(CoverReenterFromRun, state_q == EvtRun && state_d == EvtSolve)
+
+endmodule

@@ -1,0 +1,11 @@
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_mul.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_delay.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_sqrt.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_terms.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_state.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_instants.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_track.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_load.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq.sv
+${AG_ROOT}/rtl/cbs/ag_cbs.sv
