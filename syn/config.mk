@@ -13,6 +13,11 @@ export SYNTH_NETLIST_FILES = $(AG_SYNTH_DIR)/ag_top.v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(AG_ROOT)/syn/ag_top.sdc
 
+# MACROS
+# The capture buffer sits on four 256 x 64 SRAMs from the kit.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC

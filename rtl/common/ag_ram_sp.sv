@@ -82,16 +82,31 @@ module ag_ram_sp #(
       end
     end
 
-    // Read data follows the row of the last read.
+    // Read data follows the row of the last read. The macro's read port is
+    // only defined in the clock after a read, so the word is also kept in
+    // flops that hold it through idle and write clocks, as the flop mapping does.
+    logic             read_q;
+    logic [Width-1:0] hold_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        row_q <= '0;
-      end else if (req_i && !we_i) begin
-        row_q <= row;
+        row_q  <= '0;
+        read_q <= 1'b0;
+      end else begin
+        read_q <= req_i && !we_i;
+        if (req_i && !we_i) begin
+          row_q <= row;
+        end
       end
     end
 
-    assign rdata_o = row_data[row_q];
+    always_ff @(posedge clk_i) begin
+      if (read_q) begin
+        hold_q <= row_data[row_q];
+      end
+    end
+
+    assign rdata_o = read_q ? row_data[row_q] : hold_q;
   end
 
   // ASSERTIONS

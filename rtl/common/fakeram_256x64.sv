@@ -10,14 +10,16 @@ module fakeram_256x64 (
 
   logic [63:0] mem[256];
 
-  // A write leaves the read port as it was.
+  // Like the kit's model, the read port shows the old word on a write and is
+  // undefined in a clock without ce_in, so nothing may rely on it holding.
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
       end
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

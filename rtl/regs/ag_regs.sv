@@ -38,6 +38,27 @@ module ag_regs
     output logic        [15:0] vref_slew_o,
     output logic               vref_go_o,
     output logic               fault_clear_o,
+    output cfg_tdet_t          cfg_tdet_o,
+    output cfg_cbs_t           cfg_cbs_o,
+    output cfg_pest_t          cfg_pest_o,
+    output cfg_cap_t           cfg_cap_o,
+    output logic               pest_reset_o,
+
+    // EVENT LOG, CAPTURE AND ESTIMATOR
+    output logic                        log_latch_o,
+    output logic         [ LogIdxW-1:0] log_age_o,
+    input  evt_entry_t                  log_entry_i,
+    input  log_status_t                 log_status_i,
+    input  logic                        evt_logged_i,
+    output logic                        cap_arm_o,
+    output logic                        cap_sw_trigger_o,
+    input  cap_status_t                 cap_status_i,
+    input  logic                        cap_done_i,
+    output logic                        cap_rd_req_o,
+    output logic         [CapAddrW-1:0] cap_rd_addr_o,
+    input  logic                        cap_rd_valid_i,
+    input  logic         [CapWidth-1:0] cap_rd_data_i,
+    input  pest_status_t                pest_status_i,
 
     // STATUS
     input fault_status_t fault_status_i,
@@ -88,7 +109,13 @@ module ag_regs
   logic        [NumCoefBanks-1:0] lock_select;
   logic        [NumCoefBanks-1:0] bank_in_use;
   logic                           write;
+  logic                           read;
   reg_word_t                      wmask;
+  logic                           cap_read;
+  logic                           cap_in_range;
+  reg_word_t                      cap_low_word;
+  logic                           cap_busy;
+  logic                           cap_read_done;
 
   ag_regs_apb u_apb (
       .clk_i        (clk_i),
@@ -107,9 +134,23 @@ module ag_regs
       .addr_err_i   (addr_err),
       .lock_select_i(lock_select),
       .bank_in_use_i(bank_in_use),
+      .slow_read_i  (cap_read),
+      .slow_refuse_i(cap_busy),
+      .slow_data_i  (cap_low_word),
+      .slow_req_o   (cap_rd_req_o),
+      .slow_done_o  (cap_read_done),
       .write_o      (write),
+      .read_o       (read),
       .wmask_o      (wmask)
   );
+
+  // The capture RAM is read through the slow path, and only while no
+  // capture is running, because its single port is kept for the writes.
+  assign cap_read = !pwrite_i && (addr == OffsetCapDataLo);
+
+  // An entry the capture does not hold reads as zero, not as stale RAM
+  assign cap_low_word = cap_in_range ? cap_rd_data_i[RegW-1:0] : '0;
+  assign cap_busy = cap_status_i.armed && !cap_status_i.done;
 
   // ADDRESS DECODE
   // PPROT is ignored and paddr[1:0] selects nothing.
@@ -190,6 +231,38 @@ module ag_regs
     telem_isum_ok_q, {(RegW - 1 - ISumW) {telem_isum_q[ISumW-1]}}, telem_isum_q
   };
 
+  // EVENT LOG, ESTIMATOR AND CAPTURE REGISTERS
+  reg_word_t evcap_rdata;
+  logic      evcap_hit;
+  logic      evcap_read_only;
+
+  ag_regs_evcap u_evcap (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .addr_i           (addr),
+      .write_i          (write),
+      .read_i           (read),
+      .wdata_i          (pwdata_i),
+      .wmask_i          (wmask),
+      .rdata_o          (evcap_rdata),
+      .hit_o            (evcap_hit),
+      .read_only_o      (evcap_read_only),
+      .log_latch_o      (log_latch_o),
+      .log_age_o        (log_age_o),
+      .log_entry_i      (log_entry_i),
+      .log_status_i     (log_status_i),
+      .pest_reset_o     (pest_reset_o),
+      .pest_status_i    (pest_status_i),
+      .cfg_cap_o        (cfg_cap_o),
+      .cap_arm_o        (cap_arm_o),
+      .cap_sw_trigger_o (cap_sw_trigger_o),
+      .cap_status_i     (cap_status_i),
+      .cap_rd_addr_o    (cap_rd_addr_o),
+      .cap_rd_in_range_o(cap_in_range),
+      .cap_read_done_i  (cap_read_done),
+      .cap_rd_data_i    (cap_rd_data_i)
+  );
+
   // READ MUX
   logic mapped;
   logic read_only;
@@ -198,8 +271,13 @@ module ag_regs
   // Pad the bank to a power of two so the unmapped eighth word reads zero
   coef_t [2**CoefIdxW-1:0] coef_view;
 
-  assign coef_view = $bits(coef_view)'(coef_q[coef_bank]);
-  assign coef_word = coef_view[coef_index];
+  // Likewise the shadow bank, whose two reserved words never hit
+  reg_word_t [2**ShadowIdxW-1:0] shadow_view;
+
+  assign shadow_view = $bits(shadow_view)'(shadow_words);
+
+  assign coef_view   = $bits(coef_view)'(coef_q[coef_bank]);
+  assign coef_word   = coef_view[coef_index];
 
   always_comb begin
     rdata     = '0;
@@ -247,9 +325,12 @@ module ag_regs
       end
       default: begin
         if (shadow_hit) begin
-          rdata = shadow_words[shadow_index];
+          rdata = shadow_view[shadow_index];
         end else if (coef_hit) begin
           rdata = {{(RegW - CoefW) {coef_word[CoefW-1]}}, coef_word};
+        end else if (evcap_hit) begin
+          rdata     = evcap_rdata;
+          read_only = evcap_read_only;
         end else begin
           mapped = 1'b0;
         end
@@ -349,7 +430,10 @@ module ag_regs
       .cfg_pm_o    (cfg_pm_o),
       .cfg_seq_o   (cfg_seq_o),
       .cfg_prot_o  (cfg_prot_o),
-      .cfg_sense_o (cfg_sense_o)
+      .cfg_sense_o (cfg_sense_o),
+      .cfg_tdet_o  (cfg_tdet_o),
+      .cfg_cbs_o   (cfg_cbs_o),
+      .cfg_pest_o  (cfg_pest_o)
   );
 
   // COEFFICIENT BANKS
@@ -375,11 +459,13 @@ module ag_regs
   logic [NumIrq-1:0] irq_status_d;
 
   always_comb begin
-    irq_set            = '0;
-    irq_set[IrqFault]  = fault_new_i;
-    irq_set[IrqPgood]  = pgood_i && !pgood_q;
-    irq_set[IrqCommit] = apply;
-    irq_set[IrqRamp]   = ramp_done_i;
+    irq_set             = '0;
+    irq_set[IrqFault]   = fault_new_i;
+    irq_set[IrqPgood]   = pgood_i && !pgood_q;
+    irq_set[IrqCommit]  = apply;
+    irq_set[IrqRamp]    = ramp_done_i;
+    irq_set[IrqEvent]   = evt_logged_i;
+    irq_set[IrqCapture] = cap_done_i;
   end
 
   assign irq_clear    = write_irq_status ? NumIrq'(wbits) : '0;
@@ -419,16 +505,17 @@ module ag_regs
   // Timestamps and suspect reasons are not reported
   logic unused_inputs;
 
-  assign unused_inputs = ^{vout_i.ts, vout_i.why, vin_i.ts, vin_i.why, isum_i.ts};
+  assign unused_inputs = ^{vout_i.ts, vout_i.why, vin_i.ts, vin_i.why, isum_i.ts, cap_rd_valid_i};
 
   // OUTPUTS
-  assign enable_o      = enable_q;
-  assign coef_o        = coef_q;
+  assign enable_o = enable_q;
+  assign coef_o = coef_q;
   assign vref_target_o = vref_target_q;
-  assign vref_slew_o   = vref_slew_q;
-  assign vref_go_o     = vref_go_q;
+  assign vref_slew_o = vref_slew_q;
+  assign vref_go_o = vref_go_q;
   assign fault_clear_o = fault_clear_q;
-  assign irq_o         = |(irq_status_q & irq_enable_q);
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
 
   // ASSERTIONS
   `AG_ASSERT_NEVER(WriteUnmapped, write && !mapped)
@@ -437,5 +524,7 @@ module ag_regs
   `AG_ASSERT(GoOnlyWhileRunning, vref_go_q |-> $past(run_i || ss_active_i))
   `AG_ASSERT_KNOWN(IrqKnown, irq_o)
   `AG_ASSERT_KNOWN(EnableKnown, enable_o)
+  `AG_ASSERT(CapDataReturns, cap_rd_req_o |=> cap_rd_valid_i)
+  `AG_ASSERT_NEVER(CapReadWhileBusy, cap_rd_req_o && cap_busy && !$past(cap_arm_o))
 
 endmodule

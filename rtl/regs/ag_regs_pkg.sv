@@ -26,11 +26,40 @@ package ag_regs_pkg;
   localparam reg_addr_t OffsetTelemI = 12'h034;
   localparam reg_addr_t OffsetTelemDuty = 12'h038;
 
+  // EVENT LOG, ESTIMATOR AND CAPTURE
+  localparam reg_addr_t OffsetEvtIndex = 12'h200;
+  localparam reg_addr_t OffsetEvtInfo = 12'h204;
+  localparam reg_addr_t OffsetEvtPeak = 12'h208;
+  localparam reg_addr_t OffsetEvtDi = 12'h20C;
+  localparam reg_addr_t OffsetEvtTimes = 12'h210;
+  localparam reg_addr_t OffsetEvtHold = 12'h214;
+  localparam reg_addr_t OffsetEvtSettle = 12'h218;
+  localparam reg_addr_t OffsetEvtTakeover = 12'h21C;
+  localparam reg_addr_t OffsetEvtCount = 12'h220;
+  localparam reg_addr_t OffsetPestL = 12'h230;
+  localparam reg_addr_t OffsetPestC = 12'h234;
+  localparam reg_addr_t OffsetPestCount = 12'h238;
+  localparam reg_addr_t OffsetPestCtrl = 12'h23C;
+  localparam reg_addr_t OffsetCapCtrl = 12'h240;
+  localparam reg_addr_t OffsetCapCount = 12'h244;
+  localparam reg_addr_t OffsetCapCmd = 12'h248;
+  localparam reg_addr_t OffsetCapStatus = 12'h24C;
+  localparam reg_addr_t OffsetCapIndex = 12'h250;
+  localparam reg_addr_t OffsetCapDataLo = 12'h254;
+  localparam reg_addr_t OffsetCapDataHi = 12'h258;
+
   localparam reg_word_t IdValue = 32'h4147_5057;  // "AGPW"
 
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CommitRequestBit = 0;
   localparam int unsigned FaultClearBit = 0;
+  localparam int unsigned PestResetBit = 0;
+  localparam int unsigned CapArmBit = 0;
+  localparam int unsigned CapTriggerBit = 1;
+  localparam int unsigned CapTriggerW = 2;
+
+  localparam logic [CapCountW-1:0] CapPreReset = 11'd256;
+  localparam logic [CapCountW-1:0] CapPostReset = 11'd768;
 
   localparam int unsigned VrefTargetW = 11;
   localparam int unsigned VrefSlewW = 16;
@@ -39,58 +68,89 @@ package ag_regs_pkg;
 
   // IRQ BITS
   typedef enum int unsigned {
-    IrqFault  = 0,
-    IrqPgood  = 1,
-    IrqCommit = 2,
-    IrqRamp   = 3
+    IrqFault   = 0,
+    IrqPgood   = 1,
+    IrqCommit  = 2,
+    IrqRamp    = 3,
+    IrqEvent   = 4,
+    IrqCapture = 5
   } irq_bit_e;
 
-  localparam int unsigned NumIrq = 4;
+  localparam int unsigned NumIrq = 6;
 
   // SHADOW BANK
+  // The bank spans 48 words up to 0x0FC, and its last two are reserved.
   localparam reg_addr_t ShadowBase = 12'h040;
-  localparam int unsigned NumShadow = 32;
-  localparam int unsigned ShadowIdxW = 5;
+  localparam int unsigned NumShadow = 46;
+  localparam int unsigned ShadowIdxW = 6;
 
   typedef enum logic [ShadowIdxW-1:0] {
-    ShMode           = 5'd0,
-    ShPhases         = 5'd1,
-    ShPlantL         = 5'd2,
-    ShPlantC         = 5'd3,
-    ShPlantEsr       = 5'd4,
-    ShPlantVin       = 5'd5,
-    ShDpwmPeriod     = 5'd6,
-    ShDpwmDead       = 5'd7,
-    ShDpwmMinTime    = 5'd8,
-    ShCompCfg        = 5'd9,
-    ShCompDutyLim    = 5'd10,
-    ShPmRotate       = 5'd11,
-    ShPmBalance      = 5'd12,
-    ShPmShedThresh   = 5'd13,
-    ShPmDwell        = 5'd14,
-    ShPmHandover     = 5'd15,
-    ShSeqSsSlew      = 5'd16,
-    ShProtOc         = 5'd17,
-    ShProtOvUv       = 5'd18,
-    ShProtResp       = 5'd19,
-    ShProtHiccup     = 5'd20,
-    ShSenseVRange    = 5'd21,
-    ShSenseIRange    = 5'd22,
-    ShSenseVinRange  = 5'd23,
-    ShSenseStuck     = 5'd24,
-    ShSenseStuckVin  = 5'd25,
-    ShSenseTimeout   = 5'd26,
-    ShSenseHampelV   = 5'd27,
-    ShSenseHampelI   = 5'd28,
-    ShSenseHampelVin = 5'd29,
-    ShSensePersist   = 5'd30,
-    ShSenseIsumAge   = 5'd31
+    ShMode           = 6'd0,
+    ShPhases         = 6'd1,
+    ShPlantL         = 6'd2,
+    ShPlantC         = 6'd3,
+    ShPlantEsr       = 6'd4,
+    ShPlantVin       = 6'd5,
+    ShDpwmPeriod     = 6'd6,
+    ShDpwmDead       = 6'd7,
+    ShDpwmMinTime    = 6'd8,
+    ShCompCfg        = 6'd9,
+    ShCompDutyLim    = 6'd10,
+    ShPmRotate       = 6'd11,
+    ShPmBalance      = 6'd12,
+    ShPmShedThresh   = 6'd13,
+    ShPmDwell        = 6'd14,
+    ShPmHandover     = 6'd15,
+    ShSeqSsSlew      = 6'd16,
+    ShProtOc         = 6'd17,
+    ShProtOvUv       = 6'd18,
+    ShProtResp       = 6'd19,
+    ShProtHiccup     = 6'd20,
+    ShSenseVRange    = 6'd21,
+    ShSenseIRange    = 6'd22,
+    ShSenseVinRange  = 6'd23,
+    ShSenseStuck     = 6'd24,
+    ShSenseStuckVin  = 6'd25,
+    ShSenseTimeout   = 6'd26,
+    ShSenseHampelV   = 6'd27,
+    ShSenseHampelI   = 6'd28,
+    ShSenseHampelVin = 6'd29,
+    ShSensePersist   = 6'd30,
+    ShSenseIsumAge   = 6'd31,
+    ShTdetThresh     = 6'd32,
+    ShTdetRelease    = 6'd33,
+    ShTdetSlope      = 6'd34,
+    ShTdetPlaus      = 6'd35,
+    ShTdetSecond     = 6'd36,
+    ShCbsWindow      = 6'd37,
+    ShCbsTmax        = 6'd38,
+    ShCbsThold       = 6'd39,
+    ShCbsHeadroom    = 6'd40,
+    ShCbsSettle      = 6'd41,
+    ShCbsTimeout     = 6'd42,
+    ShPestGain       = 6'd43,
+    ShPestLBounds    = 6'd44,
+    ShPestCBounds    = 6'd45
   } shadow_idx_e;
 
   typedef reg_word_t [NumShadow-1:0] shadow_words_t;
 
   // Writable bits of each shadow word, index 0 on the right
   localparam shadow_words_t ShadowMask = {
+    32'hFFFF_FFFF,  // PEST_C_BOUNDS
+    32'hFFFF_FFFF,  // PEST_L_BOUNDS
+    32'h0000_000F,  // PEST_GAIN
+    32'h0000_FFFF,  // CBS_TIMEOUT
+    32'h00FF_0FFF,  // CBS_SETTLE
+    32'h0000_FFFF,  // CBS_HEADROOM
+    32'h0000_1FFF,  // CBS_THOLD
+    32'h1FFF_1FFF,  // CBS_TMAX
+    32'h07FF_07FF,  // CBS_WINDOW
+    32'h00FF_7FFF,  // TDET_SECOND
+    32'h7FFF_00FF,  // TDET_PLAUS
+    32'h0000_FFFF,  // TDET_SLOPE
+    32'h0FFF_0FFF,  // TDET_RELEASE
+    32'h0FFF_0FFF,  // TDET_THRESH
     32'h0000_00FF,  // SENSE_ISUM_AGE
     32'h00FF_FFFF,  // SENSE_PERSIST
     32'h00FF_FFFF,  // SENSE_HAMPEL_VIN
@@ -126,11 +186,25 @@ package ag_regs_pkg;
   };
 
   localparam shadow_words_t ShadowReset = {
+    32'h07D0_01F4,  // PEST_C_BOUNDS 500, 2000
+    32'h00F0_003C,  // PEST_L_BOUNDS 60, 240
+    32'h0000_0002,  // PEST_GAIN 2
+    32'h0000_2000,  // CBS_TIMEOUT 8192
+    32'h0020_0014,  // CBS_SETTLE 20, 32
+    32'h0000_03E8,  // CBS_HEADROOM 1000
+    32'h0000_1F40,  // CBS_THOLD 8000
+    32'h1F40_1F40,  // CBS_TMAX 8000, 8000
+    32'h06AB_01AB,  // CBS_WINDOW 427, -341
+    32'h0004_0140,  // TDET_SECOND 320, 4
+    32'h006B_0030,  // TDET_PLAUS 48, 107
+    32'h0000_0100,  // TDET_SLOPE 256
+    32'h0810_0008,  // TDET_RELEASE 8, 16, 8
+    32'h000C_0030,  // TDET_THRESH 48, 12
     32'h0000_0018,  // SENSE_ISUM_AGE 24
     32'h0010_1010,  // SENSE_PERSIST 16, 16, 16
     32'h0008_0430,  // SENSE_HAMPEL_VIN 48, 4, 8
     32'h0010_0430,  // SENSE_HAMPEL_I 48, 4, 16
-    32'h0008_0430,  // SENSE_HAMPEL_V 48, 4, 8
+    32'h0018_0430,  // SENSE_HAMPEL_V 48, 4, 24
     32'h0200_2018,  // SENSE_TIMEOUT 24, 32, 512
     32'h0000_0000,  // SENSE_STUCK_VIN off
     32'h0800_0800,  // SENSE_STUCK 2048, 2048
@@ -341,5 +415,97 @@ package ag_regs_pkg;
     logic [7:0] current;
     logic [7:0] voltage;
   } timeout_reg_t;
+
+  // TRANSIENT PATH LAYOUTS
+  typedef struct packed {
+    logic [3:0]  reserved_31;
+    win_t        window;
+    logic [7:0]  count;
+    logic [3:0]  reserved_15;
+    logic [11:0] band;
+  } tdet_release_reg_t;
+
+  typedef struct packed {
+    logic       reserved_31;
+    isum_val_t  abs_margin;
+    logic [7:0] reserved_15;
+    logic [7:0] rel_margin;
+  } tdet_plaus_reg_t;
+
+  typedef struct packed {
+    logic [7:0] reserved_31;
+    logic [7:0] count;
+    logic       reserved_15;
+    isum_val_t  step;
+  } tdet_second_reg_t;
+
+  typedef struct packed {
+    logic [4:0] reserved_31;
+    ival_t      i_min;
+    logic [4:0] reserved_15;
+    ival_t      i_max;
+  } cbs_window_reg_t;
+
+  typedef struct packed {
+    logic [2:0] reserved_31;
+    tick_t      high;
+    logic [2:0] reserved_15;
+    tick_t      low;
+  } tick_pair_reg_t;
+
+  typedef struct packed {
+    logic [18:0] reserved_31;
+    tick_t       value;
+  } tick_reg_t;
+
+  typedef struct packed {
+    logic [7:0]  reserved_31;
+    logic [7:0]  count;
+    logic [3:0]  reserved_15;
+    logic [11:0] band;
+  } cbs_settle_reg_t;
+
+  typedef struct packed {
+    logic [27:0] reserved_31;
+    logic [3:0]  shift;
+  } pest_gain_reg_t;
+
+  // EVENT LOG, ESTIMATOR AND CAPTURE LAYOUTS
+  typedef struct packed {
+    logic [SeqNumW-1:0] seq;
+    logic [7:0]         reserved_15;
+    fallback_e          fallback;
+    logic [1:0]         reserved_3;
+    logic               dir_up;
+    logic               valid;
+  } evt_info_reg_t;
+
+  typedef struct packed {
+    logic [7:0]         reserved_31;
+    logic [SettleW-1:0] settle;
+  } evt_settle_reg_t;
+
+  typedef struct packed {
+    ts_t         trip_ts;
+    logic [15:0] takeover;
+  } evt_takeover_reg_t;
+
+  typedef struct packed {
+    logic [4:0]           reserved_31;
+    logic [CapCountW-1:0] post;
+    logic [4:0]           reserved_15;
+    logic [CapCountW-1:0] pre;
+  } cap_count_reg_t;
+
+  typedef struct packed {
+    logic [5:0]           reserved_31;
+    logic [CapAddrW-1:0]  start;
+    logic                 reserved_15;
+    logic [CapCountW-1:0] count;
+    logic                 reserved_3;
+    logic                 done;
+    logic                 triggered;
+    logic                 armed;
+  } cap_status_reg_t;
 
 endpackage

@@ -30,7 +30,10 @@ module ag_regs_shadow
     output cfg_pm_t    cfg_pm_o,
     output cfg_seq_t   cfg_seq_o,
     output cfg_prot_t  cfg_prot_o,
-    output cfg_sense_t cfg_sense_o
+    output cfg_sense_t cfg_sense_o,
+    output cfg_tdet_t  cfg_tdet_o,
+    output cfg_cbs_t   cfg_cbs_o,
+    output cfg_pest_t  cfg_pest_o
 );
 
   `include "ag_assert.svh"
@@ -238,6 +241,72 @@ module ag_regs_shadow
   assign cfg_sense_o.persist_vin      = persist_reg.byte2;
   assign cfg_sense_o.isum_age         = isum_age_reg.byte0;
 
+  // TRANSIENT DETECTOR
+  // Thresholds and bands are magnitudes, so their 12-bit fields are
+  // zero-extended into the signed deviation format.
+  pair12_reg_t       tdet_thresh_reg;
+  tdet_release_reg_t tdet_release_reg;
+  value16_reg_t      tdet_slope_reg;
+  tdet_plaus_reg_t   tdet_plaus_reg;
+  tdet_second_reg_t  tdet_second_reg;
+
+  assign tdet_thresh_reg          = pair12_reg_t'(active_q[ShTdetThresh]);
+  assign tdet_release_reg         = tdet_release_reg_t'(active_q[ShTdetRelease]);
+  assign tdet_slope_reg           = value16_reg_t'(active_q[ShTdetSlope]);
+  assign tdet_plaus_reg           = tdet_plaus_reg_t'(active_q[ShTdetPlaus]);
+  assign tdet_second_reg          = tdet_second_reg_t'(active_q[ShTdetSecond]);
+
+  assign cfg_tdet_o.th_high       = dev_t'(tdet_thresh_reg.low);
+  assign cfg_tdet_o.th_low        = dev_t'(tdet_thresh_reg.high);
+  assign cfg_tdet_o.slope_min     = vslope_t'(tdet_slope_reg.value);
+  assign cfg_tdet_o.release_band  = dev_t'(tdet_release_reg.band);
+  assign cfg_tdet_o.release_count = tdet_release_reg.count;
+  assign cfg_tdet_o.window        = tdet_release_reg.window;
+  assign cfg_tdet_o.plaus_rel     = tdet_plaus_reg.rel_margin;
+  assign cfg_tdet_o.plaus_abs     = tdet_plaus_reg.abs_margin;
+  assign cfg_tdet_o.second_step   = tdet_second_reg.step;
+  assign cfg_tdet_o.second_count  = tdet_second_reg.count;
+
+  // SOLVER AND EVENT SEQUENCER
+  cbs_window_reg_t cbs_window_reg;
+  tick_pair_reg_t  cbs_tmax_reg;
+  tick_reg_t       cbs_thold_reg;
+  value16_reg_t    cbs_headroom_reg;
+  cbs_settle_reg_t cbs_settle_reg;
+  value16_reg_t    cbs_timeout_reg;
+
+  assign cbs_window_reg           = cbs_window_reg_t'(active_q[ShCbsWindow]);
+  assign cbs_tmax_reg             = tick_pair_reg_t'(active_q[ShCbsTmax]);
+  assign cbs_thold_reg            = tick_reg_t'(active_q[ShCbsThold]);
+  assign cbs_headroom_reg         = value16_reg_t'(active_q[ShCbsHeadroom]);
+  assign cbs_settle_reg           = cbs_settle_reg_t'(active_q[ShCbsSettle]);
+  assign cbs_timeout_reg          = value16_reg_t'(active_q[ShCbsTimeout]);
+
+  assign cfg_cbs_o.i_max          = cbs_window_reg.i_max;
+  assign cfg_cbs_o.i_min          = cbs_window_reg.i_min;
+  assign cfg_cbs_o.t_on_max       = cbs_tmax_reg.low;
+  assign cfg_cbs_o.t_off_max      = cbs_tmax_reg.high;
+  assign cfg_cbs_o.t_hold_max     = cbs_thold_reg.value;
+  assign cfg_cbs_o.headroom_mv    = cbs_headroom_reg.value;
+  assign cfg_cbs_o.settle_band    = dev_t'(cbs_settle_reg.band);
+  assign cfg_cbs_o.settle_count   = cbs_settle_reg.count;
+  assign cfg_cbs_o.settle_timeout = cbs_timeout_reg.value;
+
+  // ESTIMATOR
+  pest_gain_reg_t pest_gain_reg;
+  pair16_reg_t    pest_l_reg;
+  pair16_reg_t    pest_c_reg;
+
+  assign pest_gain_reg         = pest_gain_reg_t'(active_q[ShPestGain]);
+  assign pest_l_reg            = pair16_reg_t'(active_q[ShPestLBounds]);
+  assign pest_c_reg            = pair16_reg_t'(active_q[ShPestCBounds]);
+
+  assign cfg_pest_o.gain_shift = pest_gain_reg.shift;
+  assign cfg_pest_o.l_min_nh   = pest_l_reg.low;
+  assign cfg_pest_o.l_max_nh   = pest_l_reg.high;
+  assign cfg_pest_o.c_min_uf   = pest_c_reg.low;
+  assign cfg_pest_o.c_max_uf   = pest_c_reg.high;
+
   // Reserved fields read back as zero and drive nothing
   logic unused_reserved;
 
@@ -286,7 +355,26 @@ module ag_regs_shadow
     persist_reg.reserved_31,
     isum_age_reg.reserved_31,
     isum_age_reg.byte2,
-    isum_age_reg.byte1
+    isum_age_reg.byte1,
+    tdet_thresh_reg.reserved_31,
+    tdet_thresh_reg.reserved_15,
+    tdet_release_reg.reserved_31,
+    tdet_release_reg.reserved_15,
+    tdet_slope_reg.reserved_31,
+    tdet_plaus_reg.reserved_31,
+    tdet_plaus_reg.reserved_15,
+    tdet_second_reg.reserved_31,
+    tdet_second_reg.reserved_15,
+    cbs_window_reg.reserved_31,
+    cbs_window_reg.reserved_15,
+    cbs_tmax_reg.reserved_31,
+    cbs_tmax_reg.reserved_15,
+    cbs_thold_reg.reserved_31,
+    cbs_headroom_reg.reserved_31,
+    cbs_settle_reg.reserved_31,
+    cbs_settle_reg.reserved_15,
+    cbs_timeout_reg.reserved_31,
+    pest_gain_reg.reserved_31
   };
 
   // ASSERTIONS

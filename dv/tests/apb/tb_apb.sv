@@ -16,7 +16,8 @@ module tb_apb;
     KindW1c    = 3,
     KindWo     = 4,
     KindCommit = 5,
-    KindCoef   = 6
+    KindCoef   = 6,
+    KindRam    = 7
   } kind_e;
 
   // REGISTER HEADER
@@ -189,6 +190,12 @@ module tb_apb;
   vsample_t      sb_vout = '0;
   vinsample_t    sb_vin = '0;
   isum_t         sb_isum = '0;
+  logic          sb_evt_logged = 1'b0;
+  logic          sb_cap_done = 1'b0;
+  evt_entry_t    sb_log_entry = '0;
+  log_status_t   sb_log_status = '0;
+  pest_status_t  sb_pest_status = '0;
+  cap_status_t   sb_cap_status = '0;
 
   // Forces go on the register file's own inputs, so that the other units
   // and their assertions keep seeing their real outputs.
@@ -202,6 +209,8 @@ module tb_apb;
     force dut.u_regs.ramp_done_i = sb_ramp_done;
     force dut.u_regs.pgood_i = sb_pgood;
     force dut.u_regs.run_i = sb_run;
+    force dut.u_regs.evt_logged_i = sb_evt_logged;
+    force dut.u_regs.cap_done_i = sb_cap_done;
   endtask
 
   task automatic force_status();
@@ -220,6 +229,40 @@ module tb_apb;
     force dut.u_regs.isum_i = sb_isum;
   endtask
 
+  task automatic force_log_status();
+    force dut.u_regs.log_entry_i = sb_log_entry;
+    force dut.u_regs.log_status_i = sb_log_status;
+    force dut.u_regs.pest_status_i = sb_pest_status;
+    force dut.u_regs.cap_status_i = sb_cap_status;
+  endtask
+
+  // Stand-in for the capture RAM: the word at an address is a fixed
+  // function of it, returned in the clock after the request.
+  logic          sb_rd_valid = 1'b0;
+  logic [63:0]   sb_rd_data = '0;
+  int unsigned   cap_requests[$];
+
+  function automatic logic [63:0] cap_word(int unsigned addr);
+    return {32'(addr) * 32'h9E37_79B1, 32'(addr) ^ 32'h5A5A_0000};
+  endfunction
+
+  always @(posedge clk) begin
+    if (dut.u_regs.cap_rd_req_o === 1'b1) begin
+      cap_requests.push_back(dut.u_regs.cap_rd_addr_o);
+      sb_rd_valid <= 1'b1;
+      sb_rd_data  <= cap_word(dut.u_regs.cap_rd_addr_o);
+    end else begin
+      sb_rd_valid <= 1'b0;
+      sb_rd_data  <= {2{32'hDEAD_BEEF}};
+    end
+  end
+
+  task automatic force_cap_ram();
+    force dut.u_regs.cap_status_i = sb_cap_status;
+    force dut.u_regs.cap_rd_valid_i = sb_rd_valid;
+    force dut.u_regs.cap_rd_data_i = sb_rd_data;
+  endtask
+
   // APB MASTER
   // Requests change at the falling edge and the DUT samples them at the
   // rising edge. A transfer returns a quarter period after the falling edge
@@ -229,7 +272,9 @@ module tb_apb;
     HookNone,
     HookWrap,
     HookFaultNew,
-    HookRampDone
+    HookRampDone,
+    HookEvtLogged,
+    HookCapDone
   } hook_e;
 
   int unsigned last_done;   // cycle whose closing edge completed the last transfer
@@ -245,6 +290,8 @@ module tb_apb;
       HookWrap:     sb_wrap = 1'b1;
       HookFaultNew: sb_fault_new = 1'b1;
       HookRampDone: sb_ramp_done = 1'b1;
+      HookEvtLogged: sb_evt_logged = 1'b1;
+      HookCapDone:  sb_cap_done = 1'b1;
       default:      ;
     endcase
     pulse_end = cyc + 1;
@@ -256,6 +303,8 @@ module tb_apb;
       sb_event_open = sb_event_open && !pulse_event;
       sb_fault_new  = 1'b0;
       sb_ramp_done  = 1'b0;
+      sb_evt_logged = 1'b0;
+      sb_cap_done   = 1'b0;
       pulse_event   = 1'b0;
     end
   end
@@ -389,25 +438,34 @@ module tb_apb;
   // PULSE AND CHANGE MONITORS
   typedef logic [$bits(cfg_core_t) + $bits(cfg_plant_t) + $bits(cfg_dpwm_t) + $bits(cfg_comp_t)
                  + $bits(cfg_pm_t) + $bits(cfg_seq_t) + $bits(cfg_prot_t)
-                 + $bits(cfg_sense_t) - 1:0] cfg_all_t;
+                 + $bits(cfg_sense_t) + $bits(cfg_tdet_t) + $bits(cfg_cbs_t)
+                 + $bits(cfg_pest_t) - 1:0] cfg_all_t;
 
   int unsigned commit_cycles[$];
   int unsigned cfg_change_cycles[$];
   int unsigned wrap_cycles[$];
   int unsigned fault_clear_cycles[$];
   int unsigned vref_go_cycles[$];
+  int unsigned log_latch_cycles[$];
+  int unsigned pest_reset_cycles[$];
+  int unsigned cap_arm_cycles[$];
+  int unsigned cap_sw_trigger_cycles[$];
   cfg_all_t    cfg_last;
 
   always @(negedge clk) begin
     cfg_all_t cfg_now;
     cfg_now = {dut.cfg_core, dut.cfg_plant, dut.cfg_dpwm, dut.cfg_comp, dut.cfg_pm, dut.cfg_seq,
-               dut.cfg_prot, dut.cfg_sense};
+               dut.cfg_prot, dut.cfg_sense, dut.cfg_tdet, dut.cfg_cbs, dut.cfg_pest};
     if (cfg_now !== cfg_last) cfg_change_cycles.push_back(cyc);
     cfg_last = cfg_now;
     if (dut.commit === 1'b1) commit_cycles.push_back(cyc);
     if (dut.wrap === 1'b1) wrap_cycles.push_back(cyc);
     if (dut.fault_clear === 1'b1) fault_clear_cycles.push_back(cyc);
     if (dut.vref_go === 1'b1) vref_go_cycles.push_back(cyc);
+    if (dut.log_latch === 1'b1) log_latch_cycles.push_back(cyc);
+    if (dut.pest_reset === 1'b1) pest_reset_cycles.push_back(cyc);
+    if (dut.cap_arm === 1'b1) cap_arm_cycles.push_back(cyc);
+    if (dut.cap_sw_trigger === 1'b1) cap_sw_trigger_cycles.push_back(cyc);
   end
 
   function automatic void clear_monitors();
@@ -416,6 +474,10 @@ module tb_apb;
     wrap_cycles.delete();
     fault_clear_cycles.delete();
     vref_go_cycles.delete();
+    log_latch_cycles.delete();
+    pest_reset_cycles.delete();
+    cap_arm_cycles.delete();
+    cap_sw_trigger_cycles.delete();
   endfunction
 
   function automatic string cycles_text(int unsigned cycles[$]);
@@ -575,6 +637,60 @@ module tb_apb;
     names.push_back("SENSE_PERSIST.VIN");
     seen.push_back(dut.cfg_sense.isum_age);
     names.push_back("SENSE_ISUM_AGE.CLOCKS");
+    seen.push_back(dut.cfg_tdet.th_high);
+    names.push_back("TDET_THRESH.HIGH");
+    seen.push_back(dut.cfg_tdet.th_low);
+    names.push_back("TDET_THRESH.LOW");
+    seen.push_back(dut.cfg_tdet.release_band);
+    names.push_back("TDET_RELEASE.BAND");
+    seen.push_back(dut.cfg_tdet.release_count);
+    names.push_back("TDET_RELEASE.COUNT");
+    seen.push_back(dut.cfg_tdet.window);
+    names.push_back("TDET_RELEASE.WINDOW");
+    seen.push_back($unsigned(dut.cfg_tdet.slope_min));
+    names.push_back("TDET_SLOPE.MIN");
+    seen.push_back(dut.cfg_tdet.plaus_rel);
+    names.push_back("TDET_PLAUS.REL");
+    seen.push_back($unsigned(dut.cfg_tdet.plaus_abs));
+    names.push_back("TDET_PLAUS.ABS");
+    seen.push_back($unsigned(dut.cfg_tdet.second_step));
+    names.push_back("TDET_SECOND.STEP");
+    seen.push_back(dut.cfg_tdet.second_count);
+    names.push_back("TDET_SECOND.COUNT");
+    seen.push_back($unsigned(dut.cfg_cbs.i_max));
+    names.push_back("CBS_WINDOW.I_MAX");
+    seen.push_back($unsigned(dut.cfg_cbs.i_min));
+    names.push_back("CBS_WINDOW.I_MIN");
+    seen.push_back(dut.cfg_cbs.t_on_max);
+    names.push_back("CBS_TMAX.T_ON_MAX");
+    seen.push_back(dut.cfg_cbs.t_off_max);
+    names.push_back("CBS_TMAX.T_OFF_MAX");
+    seen.push_back(dut.cfg_cbs.t_hold_max);
+    names.push_back("CBS_THOLD.T_HOLD_MAX");
+    seen.push_back(dut.cfg_cbs.headroom_mv);
+    names.push_back("CBS_HEADROOM.MV");
+    seen.push_back(dut.cfg_cbs.settle_band);
+    names.push_back("CBS_SETTLE.BAND");
+    seen.push_back(dut.cfg_cbs.settle_count);
+    names.push_back("CBS_SETTLE.COUNT");
+    seen.push_back(dut.cfg_cbs.settle_timeout);
+    names.push_back("CBS_TIMEOUT.PERIODS");
+    seen.push_back(dut.cfg_pest.gain_shift);
+    names.push_back("PEST_GAIN.SHIFT");
+    seen.push_back(dut.cfg_pest.l_min_nh);
+    names.push_back("PEST_L_BOUNDS.MIN");
+    seen.push_back(dut.cfg_pest.l_max_nh);
+    names.push_back("PEST_L_BOUNDS.MAX");
+    seen.push_back(dut.cfg_pest.c_min_uf);
+    names.push_back("PEST_C_BOUNDS.MIN");
+    seen.push_back(dut.cfg_pest.c_max_uf);
+    names.push_back("PEST_C_BOUNDS.MAX");
+    seen.push_back(32'(dut.cfg_cap.trigger));
+    names.push_back("CAP_CTRL.TRIGGER");
+    seen.push_back(dut.cfg_cap.pre);
+    names.push_back("CAP_COUNT.PRE");
+    seen.push_back(dut.cfg_cap.post);
+    names.push_back("CAP_COUNT.POST");
     foreach (seen[i]) check_field(seen[i], names[i], what);
   endtask
 
@@ -630,6 +746,7 @@ module tb_apb;
       "apb_irq":            test_irq();
       "apb_reset_mid":      test_reset_mid();
       "apb_first_access":   test_first_access();
+      "apb_cap_wait":       test_cap_wait();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -7,6 +7,8 @@ task automatic test_reset_values();
     expected = read_view(i, reg_reset[i]);
     if (reg_kind[i] == KindWo) expected = '0;
     read_reg(12'(reg_offset[i]), data);
+    // the capture RAM is not cleared by reset, see apb_cap_wait
+    if (reg_kind[i] == KindRam) continue;
     check_word(data, expected, {"reset value of ", reg_name[i]});
   end
   check_cfg("after reset");
@@ -56,6 +58,12 @@ task automatic test_ro_writes();
   wait_ready();
   randomize_shadows();
   for (int i = 0; i < num_regs; i++) begin
+    // capture RAM words are refused without a read, which would move CAP_INDEX
+    if (reg_kind[i] == KindRam) begin
+      write_reg(12'(reg_offset[i]), rand32(), 4'hF, 1'b1);
+      write_reg(12'(reg_offset[i]), rand32(), 4'h0, 1'b1);
+      continue;
+    end
     if (reg_kind[i] != KindRo) continue;
     read_reg(12'(reg_offset[i]), first_read);
     write_reg(12'(reg_offset[i]), ~first_read, 4'hF, 1'b1);
@@ -66,6 +74,8 @@ task automatic test_ro_writes();
 
   // write-only and command registers read back zero without error
   expect_reg(12'(offset_of("FAULT_CLEAR")), '0, "FAULT_CLEAR read");
+  expect_reg(12'(offset_of("PEST_CTRL")), '0, "PEST_CTRL read");
+  expect_reg(12'(offset_of("CAP_CMD")), '0, "CAP_CMD read");
   write_reg(12'(offset_of("COMMIT")), 32'hFFFF_FFFE);
   idle(2);
   expect_reg(12'(offset_of("COMMIT")), '0, "COMMIT after a write of zero to bit 0");
@@ -128,8 +138,8 @@ task automatic test_back_to_back();
     if (i < 0) begin
       check(err === 1'b1, $sformatf("no PSLVERR at unmapped %03h", addr));
     end else if (write) begin
-      check(err === (reg_kind[i] == KindRo), $sformatf("PSLVERR %b on write to %s", err,
-                                                        reg_name[i]));
+      check(err === (reg_kind[i] inside {KindRo, KindRam}),
+            $sformatf("PSLVERR %b on write to %s", err, reg_name[i]));
       if (plain_rw(i)) begin
         model[addr] = (model[addr] & ~(strobe_mask(strb) & reg_mask[i]))
                     | (wdata & strobe_mask(strb) & reg_mask[i]);
@@ -137,6 +147,9 @@ task automatic test_back_to_back();
     end else begin
       check(err === 1'b0, $sformatf("PSLVERR on read of %s", reg_name[i]));
       if (plain_rw(i)) check_word(data, read_view(i, model[addr]), {"read of ", reg_name[i]});
+      if (reg_name[i] == "CAP_DATA_HI") begin
+        model[offset_of("CAP_INDEX")] = (model[offset_of("CAP_INDEX")] + 1) % 1024;
+      end
       if (reg_name[i] == "ID") check_word(data, reg_reset[i], "read of ID");
     end
 
@@ -442,6 +455,47 @@ task automatic test_commands();
   write_reg(12'(offset_of("CTRL")), 32'h0);
   idle(1);
   check(dut.enable === 1'b0, "enable_o after clearing");
+
+  // PEST_CTRL and CAP_CMD pulse one clock after the write, per bit and strobe
+  clear_monitors();
+  write_reg(12'(offset_of("PEST_CTRL")), 32'h1);
+  done = last_done;
+  write_reg(12'(offset_of("PEST_CTRL")), 32'h1, 4'b1110);
+  write_reg(12'(offset_of("PEST_CTRL")), 32'hFFFF_FFFE);
+  idle(3);
+  expect_cycles(pest_reset_cycles, {done + 1}, "pest_reset_o");
+  write_reg(12'(offset_of("CAP_CMD")), apb_hdr_field("CAP_CMD.ARM", 1));
+  done = last_done;
+  write_reg(12'(offset_of("CAP_CMD")), apb_hdr_field("CAP_CMD.TRIGGER", 1));
+  idle(1);
+  write_reg(12'(offset_of("CAP_CMD")), 32'hFFFF_FFFF, 4'b1110);
+  idle(3);
+  expect_cycles(cap_arm_cycles, {done + 1}, "cap_arm_o");
+  expect_cycles(cap_sw_trigger_cycles, {done + 3}, "cap_sw_trigger_o");
+  clear_monitors();
+  write_reg(12'(offset_of("CAP_CMD")), 32'h3);
+  done = last_done;
+  idle(3);
+  expect_cycles(cap_arm_cycles, {done + 1}, "cap_arm_o with both bits");
+  expect_cycles(cap_sw_trigger_cycles, {done + 1}, "cap_sw_trigger_o with both bits");
+
+  // EVT_INDEX latches in the clock after the write, with the new age
+  clear_monitors();
+  write_model(index_of(offset_of("EVT_INDEX")), 32'h0000_0007);
+  done = last_done;
+  idle(1);
+  check(dut.log_age === 4'd7, "log_age_o after the EVT_INDEX write edge");
+  write_model(index_of(offset_of("EVT_INDEX")), 32'h0000_0005, 4'b1110);
+  idle(3);
+  expect_cycles(log_latch_cycles, {done + 1}, "log_latch_o");
+  check(dut.log_age === 4'd7, "log_age_o after a write without PSTRB[0]");
+
+  // the capture settings act at once
+  write_model(index_of(offset_of("CAP_CTRL")), 32'h2);
+  write_model(index_of(offset_of("CAP_COUNT")), 32'h0123_0456);
+  idle(1);
+  check(dut.cfg_cap.trigger === TrigSoftware && dut.cfg_cap.pre === 11'h456
+        && dut.cfg_cap.post === 11'h123, "cfg_cap_o after the writes");
   check_all_rw("after the commands");
 endtask
 
@@ -532,6 +586,55 @@ task automatic test_status_fields();
       expect_reg(12'(offset_of("TELEM_I")), expected, "TELEM_I");
     end
   end
+
+  // event log snapshot, estimator and capture status as the units report them
+  force_log_status();
+  for (int n = 0; n < 40; n++) begin
+    @(negedge clk);
+    sb_log_entry = evt_entry_t'($bits(evt_entry_t)'({rand32(), rand32(), rand32(), rand32(),
+                                                     rand32()}));
+    sb_log_entry.fallback = fallback_e'(rand_below(9));
+    sb_log_status = log_status_t'($bits(log_status_t)'({rand32(), rand32()}));
+    sb_pest_status = pest_status_t'($bits(pest_status_t)'({rand32(), rand32(), rand32()}));
+    sb_cap_status = cap_status_t'($bits(cap_status_t)'(rand32()));
+    idle(1);
+
+    expected = apb_hdr_field("EVT_INFO.VALID", sb_log_entry.valid)
+             | apb_hdr_field("EVT_INFO.DIR", sb_log_entry.dir_up)
+             | apb_hdr_field("EVT_INFO.FALLBACK", sb_log_entry.fallback)
+             | apb_hdr_field("EVT_INFO.SEQ", sb_log_entry.seq);
+    expect_reg(12'(offset_of("EVT_INFO")), expected, "EVT_INFO");
+    expect_reg(12'(offset_of("EVT_PEAK")), 32'(sb_log_entry.dv_peak), "EVT_PEAK sign-extended");
+    expect_reg(12'(offset_of("EVT_DI")), 32'(sb_log_entry.di_est), "EVT_DI sign-extended");
+    expected = apb_hdr_field("EVT_TIMES.T_ON", sb_log_entry.t_on)
+             | apb_hdr_field("EVT_TIMES.T_OFF", sb_log_entry.t_off);
+    expect_reg(12'(offset_of("EVT_TIMES")), expected, "EVT_TIMES");
+    expect_reg(12'(offset_of("EVT_HOLD")), apb_hdr_field("EVT_HOLD.T_HOLD", sb_log_entry.t_hold),
+               "EVT_HOLD");
+    expect_reg(12'(offset_of("EVT_SETTLE")),
+               apb_hdr_field("EVT_SETTLE.CLOCKS", sb_log_entry.settle), "EVT_SETTLE");
+    expected = apb_hdr_field("EVT_TAKEOVER.CLOCKS", sb_log_entry.takeover)
+             | apb_hdr_field("EVT_TAKEOVER.TRIP_TS", sb_log_entry.trip_ts);
+    expect_reg(12'(offset_of("EVT_TAKEOVER")), expected, "EVT_TAKEOVER");
+    expected = apb_hdr_field("EVT_COUNT.TOTAL", sb_log_status.total)
+             | apb_hdr_field("EVT_COUNT.LOST", sb_log_status.lost);
+    expect_reg(12'(offset_of("EVT_COUNT")), expected, "EVT_COUNT");
+
+    expect_reg(12'(offset_of("PEST_L")), apb_hdr_field("PEST_L.NH_Q4", sb_pest_status.eff.l_nh),
+               "PEST_L");
+    expect_reg(12'(offset_of("PEST_C")), apb_hdr_field("PEST_C.UF_Q4", sb_pest_status.eff.c_uf),
+               "PEST_C");
+    expected = apb_hdr_field("PEST_COUNT.USED", sb_pest_status.used)
+             | apb_hdr_field("PEST_COUNT.IGNORED", sb_pest_status.ignored);
+    expect_reg(12'(offset_of("PEST_COUNT")), expected, "PEST_COUNT");
+
+    expected = apb_hdr_field("CAP_STATUS.ARMED", sb_cap_status.armed)
+             | apb_hdr_field("CAP_STATUS.TRIGGERED", sb_cap_status.triggered)
+             | apb_hdr_field("CAP_STATUS.DONE", sb_cap_status.done)
+             | apb_hdr_field("CAP_STATUS.COUNT", sb_cap_status.count)
+             | apb_hdr_field("CAP_STATUS.START", sb_cap_status.start);
+    expect_reg(12'(offset_of("CAP_STATUS")), expected, "CAP_STATUS");
+  end
 endtask
 
 // INTERRUPTS
@@ -541,7 +644,9 @@ task automatic test_irq();
   logic [31:0] pgood_bit = apb_hdr_field("IRQ.PGOOD", 1);
   logic [31:0] commit_bit = apb_hdr_field("IRQ.COMMIT", 1);
   logic [31:0] ramp_bit = apb_hdr_field("IRQ.RAMP", 1);
-  logic [31:0] all_bits = fault_bit | pgood_bit | commit_bit | ramp_bit;
+  logic [31:0] event_bit = apb_hdr_field("IRQ.EVENT", 1);
+  logic [31:0] capture_bit = apb_hdr_field("IRQ.CAPTURE", 1);
+  logic [31:0] all_bits = fault_bit | pgood_bit | commit_bit | ramp_bit | event_bit | capture_bit;
   int unsigned cycle;
   force_events();
   wait_ready();
@@ -558,8 +663,19 @@ task automatic test_irq();
   pulse_hook(HookRampDone);
   write_reg(12'(offset_of("COMMIT")), 32'h1);
   idle(3);
+  expect_reg(12'(offset_of("IRQ_STATUS")), fault_bit | pgood_bit | commit_bit | ramp_bit,
+             "IRQ_STATUS after a ramp and a commit");
+  pulse_hook(HookEvtLogged);
+  idle(2);
+  expect_reg(12'(offset_of("IRQ_STATUS")), all_bits & ~capture_bit,
+             "IRQ_STATUS after an event was logged");
+  pulse_hook(HookCapDone);
+  idle(2);
   expect_reg(12'(offset_of("IRQ_STATUS")), all_bits, "IRQ_STATUS with every source");
   check(irq === 1'b0, "irq_o with nothing enabled");
+  write_reg(12'(offset_of("IRQ_STATUS")), event_bit | capture_bit);
+  expect_reg(12'(offset_of("IRQ_STATUS")), fault_bit | pgood_bit | commit_bit | ramp_bit,
+             "IRQ_STATUS after clearing EVENT and CAPTURE");
 
   // enabling a set bit raises irq_o at the write edge
   write_reg(12'(offset_of("IRQ_ENABLE")), ramp_bit);
@@ -571,7 +687,8 @@ task automatic test_irq();
   // W1C clears only the written ones with their strobes
   write_reg(12'(offset_of("IRQ_STATUS")), ramp_bit, 4'b0000);
   write_reg(12'(offset_of("IRQ_STATUS")), 32'h0);
-  expect_reg(12'(offset_of("IRQ_STATUS")), all_bits, "IRQ_STATUS after writes that clear nothing");
+  expect_reg(12'(offset_of("IRQ_STATUS")), fault_bit | pgood_bit | commit_bit | ramp_bit,
+             "IRQ_STATUS after writes that clear nothing");
   write_reg(12'(offset_of("IRQ_STATUS")), ramp_bit | fault_bit);
   idle(1);
   check(irq === 1'b0, "irq_o after its bit was cleared");
@@ -599,11 +716,34 @@ task automatic test_irq();
   expect_reg(12'(offset_of("IRQ_STATUS")), fault_bit, "fault event against its own clear");
   check(irq === 1'b1, "irq_o after a fault event met its clear");
 
+  access_hook = HookEvtLogged;
+  write_reg(12'(offset_of("IRQ_STATUS")), event_bit);
+  idle(1);
+  expect_reg(12'(offset_of("IRQ_STATUS")), fault_bit | event_bit,
+             "logged event against its own clear");
+  access_hook = HookCapDone;
+  write_reg(12'(offset_of("IRQ_STATUS")), capture_bit | event_bit);
+  idle(1);
+  expect_reg(12'(offset_of("IRQ_STATUS")), fault_bit | capture_bit,
+             "capture done against its own clear");
+  write_reg(12'(offset_of("IRQ_STATUS")), capture_bit);
+
   // a clear of one bit beside a new event on another
   access_hook = HookRampDone;
   write_reg(12'(offset_of("IRQ_STATUS")), fault_bit);
   idle(1);
   expect_reg(12'(offset_of("IRQ_STATUS")), ramp_bit, "ramp event beside a fault clear");
+
+  // the new sources raise irq_o only through their own enables
+  write_reg(12'(offset_of("IRQ_STATUS")), all_bits);
+  write_reg(12'(offset_of("IRQ_ENABLE")), event_bit);
+  pulse_hook(HookCapDone);
+  idle(2);
+  check(irq === 1'b0, "irq_o from CAPTURE with only EVENT enabled");
+  pulse_hook(HookEvtLogged);
+  idle(2);
+  check(irq === 1'b1, "irq_o from EVENT with EVENT enabled");
+  write_reg(12'(offset_of("IRQ_ENABLE")), all_bits);
 
   // a commit applied in the clock of a COMMIT-bit clear
   write_reg(12'(offset_of("IRQ_STATUS")), all_bits);
@@ -779,4 +919,104 @@ task automatic test_first_access();
   check(last_waits == 0, $sformatf("access from the second cycle waited %0d clocks", last_waits));
   model[offset_of("PLANT_ESR")] = 32'h55;
   check_all_rw("access one cycle later");
+endtask
+
+// CAPTURE READ-OUT
+// The capture RAM and its status are stand-ins on the register file's inputs.
+task automatic read_cap_entry(input int unsigned index, input int unsigned start,
+                              input string what);
+  logic [31:0] data;
+  int unsigned addr = (start + index) % 1024;
+  // an entry the capture does not hold reads as zero
+  logic [63:0] word = (index < sb_cap_status.count) ? cap_word(addr) : '0;
+  cap_requests.delete();
+  read_reg(12'(offset_of("CAP_DATA_LO")), data);
+  check(last_waits == 1, $sformatf("%s: CAP_DATA_LO waited %0d clocks, expected 1", what,
+                                   last_waits));
+  check(cap_requests.size() == 1 && cap_requests[0] == addr,
+        $sformatf("%s: RAM requests %s, expected one at %0d", what, cycles_text(cap_requests),
+                  addr));
+  check_word(data, word[31:0], {what, " CAP_DATA_LO"});
+  read_reg(12'(offset_of("CAP_DATA_HI")), data);
+  check(last_waits == 0, $sformatf("%s: CAP_DATA_HI waited %0d clocks", what, last_waits));
+  check_word(data, word[63:32], {what, " CAP_DATA_HI"});
+  model[offset_of("CAP_INDEX")] = (index + 1) % 1024;
+  expect_reg(12'(offset_of("CAP_INDEX")), model[offset_of("CAP_INDEX")],
+             {what, " CAP_INDEX after the high word"});
+endtask
+
+task automatic test_cap_wait();
+  logic [31:0] data;
+  logic [31:0] high;
+  int unsigned start;
+  int unsigned index;
+  force_cap_ram();
+  wait_ready();
+
+  // the high word is zero until the first low-word read, and its read moves the index
+  expect_reg(12'(offset_of("CAP_DATA_HI")), '0, "CAP_DATA_HI after reset");
+  expect_reg(12'(offset_of("CAP_INDEX")), 32'h1, "CAP_INDEX after the first high-word read");
+
+  // idle capture: one wait state, the word at START + CAP_INDEX
+  sb_cap_status = '0;
+  for (int n = 0; n < 12; n++) begin
+    start = rand_below(1024);
+    index = (n < 2) ? 1022 + n : rand_below(1024);
+    sb_cap_status.start = 10'(start);
+    sb_cap_status.count = 11'(rand_below(1025));
+    write_model(index_of(offset_of("CAP_INDEX")), index);
+    if (n % 2 == 1) idle(1 + rand_below(3));
+    read_cap_entry(index, start, $sformatf("idle entry %0d", n));
+  end
+
+  // a done capture reads the same way, and reads follow each other directly
+  sb_cap_status.armed = 1'b0;
+  sb_cap_status.triggered = 1'b1;
+  sb_cap_status.done = 1'b1;
+  start = 1000;
+  sb_cap_status.start = 10'(start);
+  sb_cap_status.count = 11'd1024;
+  write_model(index_of(offset_of("CAP_INDEX")), 20);
+  for (int n = 20; n < 30; n++) read_cap_entry(n, start, $sformatf("done entry %0d", n));
+  for (int n = 0; n < 4; n++) begin
+    read_reg(12'(offset_of("CAP_DATA_LO")), data);
+    check(last_waits == 1, $sformatf("repeated low word waited %0d clocks", last_waits));
+    check_word(data, 32'(cap_word((start + 30) % 1024)), "repeated low word");
+  end
+  read_reg(12'(offset_of("CAP_DATA_HI")), high);
+  check_word(high, 32'(cap_word((start + 30) % 1024) >> 32), "high word after repeated low words");
+  model[offset_of("CAP_INDEX")] = 31;
+
+  // armed and not done: PSLVERR, zero data, no wait and no RAM request
+  sb_cap_status.armed = 1'b1;
+  sb_cap_status.triggered = 1'b0;
+  sb_cap_status.done = 1'b0;
+  for (int n = 0; n < 4; n++) begin
+    cap_requests.delete();
+    read_reg(12'(offset_of("CAP_DATA_LO")), data, 1'b1);
+    check_word(data, '0, "PRDATA of a refused CAP_DATA_LO read");
+    check(last_waits == 0, $sformatf("refused read waited %0d clocks", last_waits));
+    check(cap_requests.size() == 0, "RAM request for a refused read");
+    sb_cap_status.triggered = (n >= 2);
+  end
+
+  // the other capture registers stay readable, and the high word is kept
+  read_reg(12'(offset_of("CAP_STATUS")), data);
+  check(apb_hdr_field_get("CAP_STATUS.ARMED", data) == 1, "CAP_STATUS.ARMED while armed");
+  read_reg(12'(offset_of("CAP_DATA_HI")), data);
+  check_word(data, high, "CAP_DATA_HI kept across refused reads");
+  model[offset_of("CAP_INDEX")] = 32;
+  expect_reg(12'(offset_of("CAP_INDEX")), 32'd32, "CAP_INDEX while armed");
+
+  // armed and done together is not refused
+  sb_cap_status.done = 1'b1;
+  read_cap_entry(32, start, "armed and done");
+
+  // writes to the RAM words are refused and change nothing
+  sb_cap_status = '0;
+  write_reg(12'(offset_of("CAP_DATA_LO")), rand32(), 4'hF, 1'b1);
+  write_reg(12'(offset_of("CAP_DATA_HI")), rand32(), 4'hF, 1'b1);
+  expect_reg(12'(offset_of("CAP_INDEX")), model[offset_of("CAP_INDEX")],
+             "CAP_INDEX after refused writes");
+  check_all_rw("after the capture reads");
 endtask

@@ -1,0 +1,1 @@
+${AG_ROOT}/dv/unit/evcap/evcap_model.c
