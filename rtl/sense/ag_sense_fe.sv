@@ -249,6 +249,7 @@ module ag_sense_fe
   logic        [NumPhases-1:0][WinLen-1:0][IWinW-1:0] iph_window;
   phase_mask_t                                        iph_stat_we;
   phase_mask_t                                        iph_raw_stb;
+  phase_mask_t                                        iph_verdict;
   icode_t      [NumPhases-1:0]                        iph_raw_code;
   icode_t      [NumPhases-1:0]                        iph_code;
   phase_mask_t                                        iph_fault;
@@ -305,7 +306,7 @@ module ag_sense_fe
         .stat_slot_i    (iph_done_slot),
         .stat_median_i  (iph_stat_median),
         .stat_thresh_i  (iph_stat_thresh),
-        .verdict_o      (),
+        .verdict_o      (iph_verdict[p]),
         .pend_ts_o      (),
         .beat_o         (iph_o[p].beat),
         .ok_o           (iph_o[p].ok),
@@ -371,18 +372,23 @@ module ag_sense_fe
   end
 
   // SUMMED CURRENT
-  ag_sense_isum u_isum (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .age_max_i   (cfg_i.isum_age),
-      .iph_i       (iph_o),
-      .carry_i     (carry_i),
-      .gate_i      (gate_i),
-      .slope_up_i  (terms_i.slope_up),
-      .slope_down_i(terms_i.slope_down),
-      .target_ts_i (vout_pend_ts),
-      .verdict_i   (vout_verdict),
-      .isum_o      (isum_o)
+  ag_sense_isum #(
+      .IntegralW(DriftAccW)
+  ) u_isum (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .now_i        (now_q),
+      .age_max_i    (cfg_i.isum_age),
+      .integral_i   (drift_q),
+      .iph_stb_i    (iph_stb_i),
+      .iph_taken_i  (iph_raw_stb),
+      .iph_verdict_i(iph_verdict),
+      .iph_i        (iph_o),
+      .carry_i      (carry_i),
+      .vout_stb_i   (vout_stb_i),
+      .target_ts_i  (vout_pend_ts),
+      .verdict_i    (vout_verdict),
+      .isum_o       (isum_o)
   );
 
   // OUTPUTS

@@ -18,6 +18,7 @@ extern "C" {
 #define I_BIAS 1024
 #define I_ENTRY_TOP 4095
 #define DRIFT_MOD 16384
+#define MOVE_MOD (1LL << 26)
 
 #define WHY_RANGE 1
 #define WHY_STUCK 2
@@ -38,6 +39,8 @@ typedef struct {
   /* pending sample */
   int pend, pend_code, pend_why, pend_far;
   int64_t pend_abs;
+  int64_t pend_drift;               /* S at the strobe */
+  int64_t pend_phase_s[NUM_PHASES]; /* every phase's S at a voltage strobe */
   int64_t last_strobe;
   int count;
 } chan_t;
@@ -61,6 +64,7 @@ typedef struct {
   int64_t cycle;
   int amps;
   int64_t ts_abs;
+  int64_t drift; /* S at the strobe */
 } valid_t;
 
 static chan_t chans[NUM_CHANS];
@@ -196,6 +200,7 @@ static void issue(int c, int64_t at, int why) {
     v->cycle = at;
     v->amps = ch->pend_code - I_ZERO;
     v->ts_abs = ch->pend_abs;
+    v->drift = ch->pend_drift;
     valid_count[c]++;
   }
 }
@@ -210,7 +215,9 @@ static const valid_t *latest_valid(int p, int64_t by) {
   return 0;
 }
 
-static void sum_for(int64_t beat_at, int64_t tv_abs) {
+/* Each phase sample moves to the voltage strobe by its integral S between the
+   two strobes, taken modulo 2^26 as a signed number. */
+static void sum_for(int64_t beat_at, int64_t tv_abs, const int64_t *phase_s) {
   const context_t *ctx = &context[(beat_at - 5) % RING];
   int64_t sum = 0;
   int ok = 1;
@@ -223,9 +230,9 @@ static void sum_for(int64_t beat_at, int64_t tv_abs) {
     }
     int64_t age = tv_abs - v->ts_abs;
     if (age > isum_age) ok = 0;
-    int64_t a = clamp64(age, -512, 511);
-    int64_t m = ((ctx->gate_high >> p) & 1) ? ctx->slope_up : -(int64_t)ctx->slope_down;
-    int64_t advanced = v->amps + floor_div(a * m + 2048, 4096);
+    int64_t move = ((phase_s[p] - v->drift) % MOVE_MOD + MOVE_MOD) % MOVE_MOD;
+    if (move >= MOVE_MOD / 2) move -= MOVE_MOD;
+    int64_t advanced = v->amps + floor_div(move + 2048, 4096);
     sum += clamp64(advanced, -2048, 2047);
   }
   expect_t *e = slot_of(beat_at);
@@ -265,7 +272,7 @@ static void step_chan(int c, int64_t cycle, int stb, int code, int switching) {
       int why = ch->pend_why;
       int confirm = range_ok && abs_int(code - ch->pend_code - delta) <= ch->tol;
       if (ch->pend_far && !confirm) why |= WHY_OUTLIER;
-      if (c == CHAN_VOUT) sum_for(cycle + 2, ch->pend_abs);
+      if (c == CHAN_VOUT) sum_for(cycle + 2, ch->pend_abs, ch->pend_phase_s);
       issue(c, cycle + 2, why);
     }
     if (switching && ch->fill > 0 && code == ch->last_code) {
@@ -276,6 +283,9 @@ static void step_chan(int c, int64_t cycle, int stb, int code, int switching) {
     ch->pend = 1;
     ch->pend_code = code;
     ch->pend_abs = now_abs;
+    ch->pend_drift = ch->drift;
+    if (c == CHAN_VOUT)
+      for (int p = 0; p < NUM_PHASES; p++) ch->pend_phase_s[p] = chans[p].drift;
     ch->pend_why = (range_ok ? 0 : WHY_RANGE) | ((ch->stuck && ch->run >= ch->stuck) ? WHY_STUCK : 0);
     ch->pend_far = hampel_fails(ch, code, delta);
     for (int i = WIN_LEN - 1; i > 0; i--) {
@@ -290,7 +300,7 @@ static void step_chan(int c, int64_t cycle, int stb, int code, int switching) {
     if (ch->pend) {
       int why = ch->pend_why | WHY_MISSING;
       if (ch->pend_far) why |= WHY_OUTLIER;
-      if (c == CHAN_VOUT) sum_for(cycle + 2, ch->pend_abs);
+      if (c == CHAN_VOUT) sum_for(cycle + 2, ch->pend_abs, ch->pend_phase_s);
       issue(c, cycle + 2, why);
       ch->pend = 0;
     } else {
