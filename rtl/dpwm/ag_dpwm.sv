@@ -21,7 +21,8 @@ module ag_dpwm
     output phase_mask_t                 cstart_o,
     output phase_mask_t                 blank_o,
     output logic                        switching_o,
-    output logic                        override_busy_o
+    output logic                        override_busy_o,
+    output override_state_t             override_state_o
 );
 
   `include "ag_assert.svh"
@@ -140,6 +141,12 @@ module ag_dpwm
   // STATUS
   assign switching_o     = run_i & !kill_i & (|active_i);
   assign override_busy_o = override_busy;
+  assign override_state_o = '{
+          busy: override_busy,
+          high: override_high,
+          hold: override_hold,
+          release_edge: override_release
+      };
 
   // CHECKS
   `AG_ASSERT_NEVER(PinOverlap, |(pwmh_o & pwml_o))

@@ -11,9 +11,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/ag_pkg.sv"
 // read is for simulation only and builds no logic.
 lint_off -rule SYNCASYNCNET
 
-// These top-level nets feed the transient detector, solver and event unit,
-// which are not built yet; they are kept so those units plug in unchanged.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'now'*"
+// The fine reference and the compensator's saturation flag are unit outputs
+// that no unit reads; the override's busy flag is read by the testbench's
+// on-time checker, which binds to the top.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'vref_fine'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'comp_sat'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'override_busy'*"

@@ -308,7 +308,8 @@ module ag_ref_seq
   // Only the reciprocal of Vin is needed here
   logic unused_inputs;
   assign unused_inputs = ^{vout_i.why, vout_i.ts, terms_i.duty_ff, terms_i.slope_up,
-                           terms_i.slope_down, terms_i.inv_m1, terms_i.inv_m2, terms_i.inv_esr};
+                           terms_i.slope_down, terms_i.inv_m1, terms_i.inv_m2, terms_i.inv_esr,
+                           terms_i.c_gain, terms_i.inv_c, terms_i.esr_gain, terms_i.inv_tau};
 
   // OUTPUTS
   assign vref_fine_o = vref_q;

@@ -70,10 +70,11 @@ module ag_top
   logic [15:0]   vref_slew;
   logic          vref_go;
   logic          fault_clear;
-
-  // Transient path not yet present: no event is ever open
-  logic          event_open;
-  assign event_open = 1'b0;
+  cfg_tdet_t     cfg_tdet;
+  cfg_cbs_t      cfg_cbs;
+  cfg_pest_t     cfg_pest;
+  cfg_cap_t      cfg_cap;
+  logic          pest_reset;
 
   // SAMPLE STREAMS
   ts_t                          now;
@@ -113,11 +114,40 @@ module ag_top
   phase_mask_t                  cstart;
   phase_mask_t                  blank;
   logic                         switching;
-  logic                         override_busy;
   override_t                    override_cmd;
+  logic                         override_busy;
 
-  // Transient path not yet present: no override is ever requested
-  assign override_cmd = '0;
+  override_state_t              override_state;
+
+  // TRANSIENT PATH
+  tdet_t                        tdet;
+  logic                         event_open;
+  logic                         trip_taken;
+  logic                         config_hold;
+  logic                         comp_freeze;
+  logic                         cbs_preset;
+  duty_t                        cbs_preset_duty;
+  isum_val_t                    i_work;
+  evt_rec_t                     evt_rec;
+  plant_eff_t                   plant_eff;
+  pest_status_t                 pest_status;
+  logic                         comp_preset;
+  duty_t                        comp_preset_duty;
+
+  // EVENT LOG AND CAPTURE
+  logic                         log_latch;
+  logic       [LogIdxW-1:0]     log_age;
+  evt_entry_t                   log_entry;
+  log_status_t                  log_status;
+  logic                         evt_logged;
+  logic                         cap_arm;
+  logic                         cap_sw_trigger;
+  cap_status_t                  cap_status;
+  logic                         cap_done;
+  logic                         cap_rd_req;
+  logic       [CapAddrW-1:0]    cap_rd_addr;
+  logic                         cap_rd_valid;
+  logic       [CapWidth-1:0]    cap_rd_data;
 
   // PROTECTION
   logic                         kill;
@@ -142,7 +172,7 @@ module ag_top
     .pready_o        (apb_pready_o),
     .pslverr_o       (apb_pslverr_o),
     .wrap_i          (wrap),
-    .event_open_i    (event_open),
+    .event_open_i    (config_hold),
     .enable_o        (enable),
     .commit_o        (commit),
     .cfg_core_o      (cfg_core),
@@ -158,6 +188,25 @@ module ag_top
     .vref_slew_o     (vref_slew),
     .vref_go_o       (vref_go),
     .fault_clear_o   (fault_clear),
+    .cfg_tdet_o      (cfg_tdet),
+    .cfg_cbs_o       (cfg_cbs),
+    .cfg_pest_o      (cfg_pest),
+    .cfg_cap_o       (cfg_cap),
+    .pest_reset_o    (pest_reset),
+    .log_latch_o     (log_latch),
+    .log_age_o       (log_age),
+    .log_entry_i     (log_entry),
+    .log_status_i    (log_status),
+    .evt_logged_i    (evt_logged),
+    .cap_arm_o       (cap_arm),
+    .cap_sw_trigger_o(cap_sw_trigger),
+    .cap_status_i    (cap_status),
+    .cap_done_i      (cap_done),
+    .cap_rd_req_o    (cap_rd_req),
+    .cap_rd_addr_o   (cap_rd_addr),
+    .cap_rd_valid_i  (cap_rd_valid),
+    .cap_rd_data_i   (cap_rd_data),
+    .pest_status_i   (pest_status),
     .fault_status_i  (fault_status),
     .fault_new_i     (fault_new),
     .kill_i          (kill),
@@ -207,6 +256,7 @@ module ag_top
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .cfg_plant_i     (cfg_plant),
+    .eff_i           (plant_eff),
     .vin_i           (vin),
     .vref_i          (vref),
     .n_active_i      (n_active),
@@ -248,13 +298,118 @@ module ag_top
     .run_i           (run),
     .vout_i          (vout),
     .vref_i          (vref),
-    .freeze_i        (event_open),
-    .preset_i        (seq_preset),
-    .preset_duty_i   (seq_preset_duty),
+    .freeze_i        (comp_freeze),
+    .preset_i        (comp_preset),
+    .preset_duty_i   (comp_preset_duty),
     .duty_o          (duty),
     .update_o        (duty_update),
     .bank_o          (comp_bank),
     .sat_o           (comp_sat)
+  );
+
+  // The sequencer presets only at soft start, the solver only at handback
+  assign comp_preset      = seq_preset | cbs_preset;
+  assign comp_preset_duty = seq_preset ? seq_preset_duty : cbs_preset_duty;
+
+  // TRANSIENT DETECTOR
+  ag_tdet u_tdet (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg_tdet),
+    .run_i           (run),
+    .vout_i          (vout),
+    .isum_i          (isum),
+    .vref_i          (vref),
+    .terms_i         (terms),
+    .event_open_i    (event_open),
+    .i_work_i        (i_work),
+    .tdet_o          (tdet)
+  );
+
+  // A commit must not land in the clock of an accepted trip beat, because the
+  // first request already took the old settings and event_open rises a clock
+  // later. The register file sees the trip as an open event in that clock.
+  assign trip_taken  = tdet.beat && tdet.trip && run
+      && (cfg_core.mode == ModeTob || cfg_core.mode == ModeTobAdaptive);
+  assign config_hold = event_open || trip_taken;
+
+  // CHARGE-BALANCE SOLVER AND EVENT SEQUENCER
+  ag_cbs u_cbs (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg_cbs),
+    .mode_i          (cfg_core.mode),
+    .min_on_i        (cfg_dpwm.min_on),
+    .commit_i        (commit),
+    .run_i           (run),
+    .kill_i          (kill),
+    .oc_cut_i        (oc_cut),
+    .tdet_i          (tdet),
+    .terms_i         (terms),
+    .vref_i          (vref),
+    .vin_i           (vin),
+    .n_active_i      (n_active),
+    .now_i           (now),
+    .duty_i          (duty),
+    .override_state_i(override_state),
+    .override_o      (override_cmd),
+    .freeze_o        (comp_freeze),
+    .preset_o        (cbs_preset),
+    .preset_duty_o   (cbs_preset_duty),
+    .event_open_o    (event_open),
+    .i_work_o        (i_work),
+    .evt_o           (evt_rec)
+  );
+
+  // PARAMETER ESTIMATOR
+  ag_pest u_pest (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg_pest),
+    .cfg_plant_i     (cfg_plant),
+    .mode_i          (cfg_core.mode),
+    .commit_i        (commit),
+    .reset_i         (pest_reset),
+    .tdet_i          (tdet),
+    .terms_i         (terms),
+    .n_active_i      (n_active),
+    .event_open_i    (event_open),
+    .override_state_i(override_state),
+    .evt_i           (evt_rec),
+    .eff_o           (plant_eff),
+    .status_o        (pest_status)
+  );
+
+  // EVENT LOG AND CAPTURE
+  ag_evcap u_evcap (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg_cap),
+    .settle_band_i   (cfg_cbs.settle_band),
+    .vout_i          (vout),
+    .isum_i          (isum),
+    .vref_i          (vref),
+    .duty_i          (duty),
+    .gate_i          (gate),
+    .event_open_i    (event_open),
+    .override_busy_i (override_state.busy),
+    .kill_i          (kill),
+    .trip_i          (tdet.trip),
+    .fault_new_i     (fault_new),
+    .evt_i           (evt_rec),
+    .log_latch_i     (log_latch),
+    .log_age_i       (log_age),
+    .log_entry_o     (log_entry),
+    .log_status_o    (log_status),
+    .evt_logged_o    (evt_logged),
+    .cap_arm_i       (cap_arm),
+    .cap_sw_trigger_i(cap_sw_trigger),
+    .cap_status_o    (cap_status),
+    .cap_done_o      (cap_done),
+    .cap_rd_req_i    (cap_rd_req),
+    .cap_rd_addr_i   (cap_rd_addr),
+    .cap_rd_valid_o  (cap_rd_valid),
+    .cap_rd_data_o   (cap_rd_data)
   );
 
   // PHASE MANAGER
@@ -271,7 +426,7 @@ module ag_top
     .cstart_i        (cstart),
     .wrap_i          (wrap),
     .oc_i            (oc_event),
-    .trip_i          (1'b0),
+    .trip_i          (tdet.trip),
     .event_open_i    (event_open),
     .phase_duty_o    (phase_duty),
     .active_o        (active),
@@ -302,7 +457,8 @@ module ag_top
     .cstart_o        (cstart),
     .blank_o         (blank),
     .switching_o     (switching),
-    .override_busy_o (override_busy)
+    .override_busy_o (override_busy),
+    .override_state_o(override_state)
   );
 
   // PROTECTION SUPERVISOR
@@ -331,5 +487,13 @@ module ag_top
   // INVARIANTS AT THE PINS
   `AG_ASSERT_NEVER(GateOverlap, |(pwmh_o & pwml_o))
   `AG_ASSERT(KillTurnsGatesOff, kill |-> ##[0:2] (pwml_o == '0))
+
+  // TRANSIENT PATH
+  // Commits, phase changes and handovers wait while an event is open.
+  `AG_ASSERT(OverrideBusyAgrees, override_busy == override_state.busy)
+  `AG_ASSERT(CommitOutsideEvent, commit |-> !$past(config_hold) || !$past(enable))
+  `AG_ASSERT(PhasesHoldInEvent,
+             event_open && $past(event_open) && run && $past(run) |-> $stable(active))
+  `AG_ASSERT(OverrideOnlyInEvent, override_state.busy |-> event_open)
 
 endmodule
