@@ -35,6 +35,7 @@ module ag_phase_mgr
   logic                        handover_start;
   logic                        handover_done;
   ival_t                       handover_target;
+  ival_t                       join_target;
   logic                        avg_valid;
   phase_idx_t                  avg_phase;
   ival_t                       avg_fresh;
@@ -105,10 +106,16 @@ module ag_phase_mgr
       .carry_i       (active),
       .leaving_i     (leaving),
       .joining_i     (joining),
+      .start_i       (handover_start),
+      .wrap_i        (wrap_i),
+      .cstart_i      (cstart_i),
+      .slot_i        (slot_o),
+      .n_slots_i     (n_slots_o),
       .avg_valid_i   (avg_valid),
       .avg_phase_i   (avg_phase),
       .avg_i         (avg_fresh),
       .ramp_target_i (handover_target),
+      .join_target_i (join_target),
       .duty_i        (duty_i),
       .phase_duty_o  (phase_duty_o),
       .avg_o         (avg_latest),
@@ -119,22 +126,24 @@ module ag_phase_mgr
 
   // HANDOVER RAMP
   ag_pm_handover u_handover (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear),
-      .cycles_i   (cfg_i.handover_cycles),
-      .zero_i     (cfg_i.handover_zero),
-      .leaving_i  (leaving),
-      .start_i    (handover_start),
-      .wrap_i     (wrap_i),
-      .hold_i     (event_open_i),
-      .avg_i      (avg_latest),
-      .have_i     (have),
-      .avg_valid_i(avg_valid),
-      .avg_phase_i(avg_phase),
-      .avg_fresh_i(avg_fresh),
-      .target_o   (handover_target),
-      .done_o     (handover_done)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .cycles_i     (cfg_i.handover_cycles),
+      .zero_i       (cfg_i.handover_zero),
+      .leaving_i    (leaving),
+      .joining_i    (joining),
+      .start_i      (handover_start),
+      .wrap_i       (wrap_i),
+      .hold_i       (event_open_i),
+      .avg_i        (avg_latest),
+      .have_i       (have),
+      .avg_valid_i  (avg_valid),
+      .avg_phase_i  (avg_phase),
+      .avg_fresh_i  (avg_fresh),
+      .target_o     (handover_target),
+      .join_target_o(join_target),
+      .done_o       (handover_done)
   );
 
   // A leaving phase switches until it is gated off, so it is in both masks.

@@ -1,4 +1,4 @@
-// Current balance: phase means, per-phase trim integrators and the trimmed duties.
+// Current balance: phase means, per-phase trim integrators, pulse corrections and the trimmed duties.
 module ag_pm_balance
   import ag_pkg::*;
 (
@@ -10,10 +10,16 @@ module ag_pm_balance
     input  phase_mask_t                 carry_i,
     input  phase_mask_t                 leaving_i,
     input  phase_mask_t                 joining_i,
+    input  logic                        start_i,
+    input  logic                        wrap_i,
+    input  phase_mask_t                 cstart_i,
+    input  phase_idx_t  [NumPhases-1:0] slot_i,
+    input  phase_cnt_t                  n_slots_i,
     input  logic                        avg_valid_i,
     input  phase_idx_t                  avg_phase_i,
     input  ival_t                       avg_i,
     input  ival_t                       ramp_target_i,
+    input  ival_t                       join_target_i,
     input  duty_t                       duty_i,
     output duty_t       [NumPhases-1:0] phase_duty_o,
     output ival_t       [NumPhases-1:0] avg_o,
@@ -57,6 +63,8 @@ module ag_pm_balance
   // 1/N in Q1.15 for N active phases
   function automatic logic [MeanRecipW-1:0] mean_recip(phase_cnt_t n);
     case (n)
+      // The arms only return, and Verilator counts no hit on such an arm
+      // verilator coverage_off
       4'd1: return 16'd32768;
       4'd2: return 16'd16384;
       4'd3: return 16'd10923;
@@ -66,6 +74,7 @@ module ag_pm_balance
       4'd7: return 16'd4681;
       4'd8: return 16'd4096;
       default: return 16'd0;
+      // verilator coverage_on
     endcase
   endfunction
 
@@ -129,7 +138,7 @@ module ag_pm_balance
   ival_t                        load_mean_q;
   logic                         load_ready_q;
 
-  assign bal_mask = carry_i & have_q & ~leaving_i;
+  assign bal_mask = carry_i & have_q & ~leaving_i & ~joining_i;
   assign mean_mask = load_turn_q ? carry_i : bal_mask;
   assign mean_count = popcount(mean_mask);
 
@@ -209,34 +218,51 @@ module ag_pm_balance
   logic                       update_valid_q;
   phase_idx_t                 update_phase_q;
   wide_trim_t                 update_limit_q;
-  logic       [          3:0] update_shift_q;
+  acc_t                       increment_q;
   err_t                       update_err_q;
   acc_t       [NumPhases-1:0] acc_q;
+  acc_t                       acc_sel_q;  // integrator of update_phase_q
   logic                       wide_range;
   acc_t                       acc_limit;
   logic       [          3:0] shift;
-  acc_t                       increment;
+  err_t                       err;
   acc_t                       acc_sum;
   acc_t                       acc_next;
   ival_t                      target;
   logic                       usable;
+  logic                       join_pending;
 
-  assign target = leaving_i[avg_phase_i] ? ramp_target_i : bal_mean_q;
+  always_comb begin
+    if (leaving_i[avg_phase_i]) begin
+      target = ramp_target_i;
+    end else if (joining_i[avg_phase_i]) begin
+      target = join_target_i;
+    end else begin
+      target = bal_mean_q;
+    end
+  end
+
+  // The leaving phase of a rotation holds its trim until the incoming phase's
+  // first average has set the ramp that it follows.
+  assign join_pending = (joining_i & ~have_q) != '0;
   assign usable = carry_i[avg_phase_i] && have_q[avg_phase_i]
-      && (leaving_i[avg_phase_i] || bal_ok_q);
+      && (leaving_i[avg_phase_i] ? !join_pending : (joining_i[avg_phase_i] || bal_ok_q));
 
   // The leaving phase must reach the duty of zero current, which the dead time
   // moves by up to dead_lh / period once its valley current turns negative, so
   // it has its own wider limit and a faster integrator. The incoming phase of a
-  // rotation shares the leaving phase's slot and with it the duty that slot
-  // latches, which can sit thousands of LSB off the other slots at low
-  // frequency, so it gets the same range until the handover ends.
+  // rotation follows the leaving phase's ramp in mirror image and gets the same
+  // range until the handover ends.
   assign wide_range = leaving_i[avg_phase_i] || joining_i[avg_phase_i];
 
   assign acc_limit = acc_t'(update_limit_q) <<< TrimFracW;
-  assign shift = ShiftTop - update_shift_q;
-  assign increment = acc_t'(update_err_q) <<< shift;
-  assign acc_sum = acc_q[update_phase_q] + increment;
+  assign err = err_t'(target) - err_t'(avg_i);
+  assign shift = ShiftTop - ((wide_range && bal_shift_i > LeaveShift) ? LeaveShift : bal_shift_i);
+
+  // The integrator is picked in the clock of the average, one clock before its
+  // update, to keep the phase select off the adder. A phase never has averages
+  // in two clocks in a row, so the pick never misses a write of its own.
+  assign acc_sum = acc_sel_q + increment_q;
 
   always_comb begin
     if (acc_sum > acc_limit) begin
@@ -253,15 +279,17 @@ module ag_pm_balance
       update_valid_q <= 1'b0;
       update_phase_q <= '0;
       update_limit_q <= '0;
-      update_shift_q <= '0;
+      increment_q    <= '0;
       update_err_q   <= '0;
       acc_q          <= '0;
+      acc_sel_q      <= '0;
     end else begin
       update_valid_q <= avg_valid_i && usable && !clear_i;
       update_phase_q <= avg_phase_i;
       update_limit_q <= wide_range ? LeaveTrimMax : wide_trim_t'(bal_trim_max_i);
-      update_shift_q <= (wide_range && bal_shift_i > LeaveShift) ? LeaveShift : bal_shift_i;
-      update_err_q   <= err_t'(target) - err_t'(avg_i);
+      increment_q    <= acc_t'(err) <<< shift;
+      update_err_q   <= err;
+      acc_sel_q      <= acc_q[avg_phase_i];
 
       for (int p = 0; p < NumPhases; p++) begin
         if (clear_i || !carry_i[p]) begin
@@ -325,6 +353,203 @@ module ag_pm_balance
     end
   end
 
+  // JOIN CUT
+  // A rotation's incoming phase starts from zero current in the slot just ahead
+  // of the leaving phase, and its first pulse lifts it to half its ripple
+  // current. The leaving phase gives up the same current over its next two
+  // pulses, D (1 - D) / 2 of duty in all, split 1 : n between them so that the
+  // charge of the pair is balanced over the join.
+  typedef logic [2*DutyW-1:0] square_t;
+  typedef logic [DutyW+MeanRecipW-1:0] cut_prod_t;
+  typedef enum logic [1:0] {
+    CutIdle,
+    CutFirst,
+    CutSecond
+  } cut_state_t;
+
+  duty_t      duty_square;  // D^2, high half
+  duty_t      cut_share                      [NumPhases+1];
+  duty_t      cut_total_q;
+  duty_t      cut_first_q;
+  cut_state_t cut_state_q;
+  duty_t      cut;
+
+  assign duty_square = duty_t'((square_t'(duty_i) * square_t'(duty_i)) >> DutyW);
+
+  // Every phase count has its own constant product, so that the count only
+  // selects one and stays off the multiplier.
+  always_comb begin
+    for (int n = 0; n <= NumPhases; n++) begin
+      cut_share[n] = duty_t
+          '((cut_prod_t'(cut_total_q) * cut_prod_t'(mean_recip(phase_cnt_t'(n)))) >> MeanFracW);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_total_q <= '0;
+      cut_first_q <= '0;
+      cut_state_q <= CutIdle;
+    end else begin
+      cut_total_q <= duty_t'(({1'b0, duty_i} - {1'b0, duty_square}) >> 1);
+      cut_first_q <= (n_slots_i > phase_cnt_t'(NumPhases)) ? '0 : cut_share[n_slots_i];
+
+      if (clear_i || joining_i == '0) begin
+        cut_state_q <= CutIdle;
+      end else if (start_i) begin
+        cut_state_q <= CutFirst;
+      end else if ((cstart_i & leaving_i) != '0) begin
+        cut_state_q <= cut_state_q == CutFirst ? CutSecond : CutIdle;
+      end
+    end
+  end
+
+  always_comb begin
+    case (cut_state_q)
+      CutFirst:  cut = cut_first_q;
+      CutSecond: cut = cut_total_q - cut_first_q;
+      default:   cut = '0;
+    endcase
+  end
+
+  // CARRIER MOVES
+  // A phase whose slot fraction changes while it stays active has one cycle
+  // shortened or lengthened by the move, which would leave its current off by
+  // the move times Vout / L. Its first pulse at the new offset is corrected by
+  // the duty times the move, as a fraction of the period. One multiplier serves
+  // the phases in turn, and a correction waits for the phase's own carrier
+  // start at the old offset if that is still to come.
+  typedef logic [DutyW-1:0] frac_t;
+  typedef logic signed [DutyW-1:0] move_t;
+  typedef logic signed [DutyW:0] correct_t;
+  typedef logic signed [2*DutyW+1:0] move_prod_t;
+
+  function automatic logic [DutyW:0] slot_recip(phase_cnt_t n);
+    case (n)
+      // The arms only return, and Verilator counts no hit on such an arm
+      // verilator coverage_off
+      4'd1: return 17'd65536;
+      4'd2: return 17'd32768;
+      4'd3: return 17'd21846;
+      4'd4: return 17'd16384;
+      4'd5: return 17'd13108;
+      4'd6: return 17'd10923;
+      4'd7: return 17'd9363;
+      default: return 17'd8192;
+      // verilator coverage_on
+    endcase
+  endfunction
+
+  frac_t       [NumPhases-1:0] frac;
+  frac_t       [NumPhases-1:0] frac_q;
+  move_t       [NumPhases-1:0] move_q;
+  correct_t    [NumPhases-1:0] correct_q;
+  phase_mask_t                 carry_last_q;
+  phase_mask_t                 seen_q;  // carrier start passed in this master cycle
+  phase_mask_t                 armed_q;  // a correction is to be applied
+  phase_mask_t                 pending_q;  // waiting for the multiplier
+  phase_mask_t                 waiting_q;  // old-offset carrier start still to come
+  phase_mask_t                 moved;
+  phase_mask_t                 ready;  // correction computed
+  phase_idx_t                  pick;
+  logic                        pick_valid;
+  logic                        mult_valid_q;
+  phase_idx_t                  mult_phase_q;
+  move_t                       mult_move_q;
+  move_prod_t                  move_product;
+
+  always_comb begin
+    pick       = '0;
+    pick_valid = 1'b0;
+    for (int p = NumPhases - 1; p >= 0; p--) begin
+      frac[p]  = frac_t'(slot_i[p] * slot_recip(n_slots_i));
+      moved[p] = carry_i[p] && carry_last_q[p] && frac[p] != frac_q[p];
+      ready[p] = armed_q[p] && !pending_q[p] && !(mult_valid_q && mult_phase_q == phase_idx_t'(p));
+      if (pending_q[p] && !moved[p]) begin
+        pick       = phase_idx_t'(p);
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  assign move_product = move_prod_t'($signed({1'b0, duty_i})) * move_prod_t'(mult_move_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frac_q       <= '0;
+      carry_last_q <= '0;
+      seen_q       <= '0;
+      mult_valid_q <= 1'b0;
+      mult_phase_q <= '0;
+      mult_move_q  <= '0;
+    end else begin
+      frac_q       <= frac;
+      carry_last_q <= carry_i;
+      seen_q       <= cstart_i | (wrap_i ? '0 : seen_q);
+      mult_valid_q <= pick_valid;
+      mult_phase_q <= pick;
+      mult_move_q  <= move_q[pick];
+    end
+  end
+
+  for (genvar p = 0; p < NumPhases; p++) begin : g_move
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        move_q[p]    <= '0;
+        correct_q[p] <= '0;
+        armed_q[p]   <= 1'b0;
+        pending_q[p] <= 1'b0;
+        waiting_q[p] <= 1'b0;
+      end else if (clear_i || !carry_i[p]) begin
+        move_q[p]    <= '0;
+        armed_q[p]   <= 1'b0;
+        pending_q[p] <= 1'b0;
+        waiting_q[p] <= 1'b0;
+      end else if (moved[p]) begin
+        // a second move before the first is applied adds to it
+        move_q[p]    <= (armed_q[p] ? move_q[p] : '0) + move_t'(frac[p] - frac_q[p]);
+        armed_q[p]   <= 1'b1;
+        pending_q[p] <= 1'b1;
+        waiting_q[p] <= !seen_q[p];
+      end else begin
+        if (pick_valid && pick == phase_idx_t'(p)) begin
+          pending_q[p] <= 1'b0;
+        end
+        if (mult_valid_q && mult_phase_q == phase_idx_t'(p)) begin
+          correct_q[p] <= correct_t'(move_product >>> DutyW);
+        end
+        if (cstart_i[p] && waiting_q[p]) begin
+          waiting_q[p] <= 1'b0;
+        end else if (cstart_i[p] && ready[p]) begin
+          armed_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ADJUSTMENTS
+  // The cut and the move correction are registered per phase to keep them off
+  // the path of the output clamp, which moves them one clock later.
+  correct_t [NumPhases-1:0] adjust_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adjust_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPhases; p++) begin
+        correct_t adjust;
+        adjust = '0;
+        if (leaving_i[p]) begin
+          adjust = adjust - correct_t'({1'b0, cut});
+        end
+        if (ready[p] && !waiting_q[p]) begin
+          adjust = adjust + correct_q[p];
+        end
+        adjust_q[p] <= clear_i ? '0 : adjust;
+      end
+    end
+  end
+
   // TRIMMED DUTIES
   // The output clamp repeats the trim clamp so that a lower limit from a
   // commit, or the end of a cancelled handover, holds at once rather than at
@@ -352,6 +577,7 @@ module ag_pm_balance
       for (int p = 0; p < NumPhases; p++) begin
         duty_sum_t sum;
         sum = duty_sum_t'({2'b00, duty_i}) + duty_sum_t'(trim[p]);
+        sum = sum + duty_sum_t'(adjust_q[p]);
         if (sum < 0) begin
           phase_duty_o[p] <= '0;
         end else if (sum > DutyTop) begin
@@ -372,6 +598,11 @@ module ag_pm_balance
     `AG_ASSERT(IdleTrimZero, $past(carry_i[p]) || (acc_q[p] == '0 && trim_q[p] == '0))
   end
   `AG_ASSERT(HaveOnlyCarry, (have_q & ~$past(carry_i)) == '0)
+  `AG_ASSERT_NEVER(AverageBackToBack,
+                   avg_valid_i && update_valid_q && update_phase_q == avg_phase_i)
+  `AG_ASSERT(CutOnlyInRotation, cut_state_q == CutIdle || $past(joining_i) != '0)
+  `AG_ASSERT(MoveOnlyCarry, ((armed_q | pending_q | waiting_q) & ~$past(carry_i)) == '0)
+  `AG_ASSERT(PendingArmed, (pending_q & ~armed_q) == '0)
   `AG_ASSERT_KNOWN(PhaseDutyKnown, phase_duty_o)
 
 endmodule

@@ -1,4 +1,4 @@
-// Handover ramp: the leaving phase's target current and the gate-off condition.
+// Handover ramps: the leaving and incoming phases' target currents and the gate-off condition.
 module ag_pm_handover
   import ag_pkg::*;
 (
@@ -8,6 +8,7 @@ module ag_pm_handover
     input  logic        [          7:0] cycles_i,
     input  logic        [          7:0] zero_i,
     input  phase_mask_t                 leaving_i,
+    input  phase_mask_t                 joining_i,
     input  logic                        start_i,
     input  logic                        wrap_i,
     input  logic                        hold_i,
@@ -17,6 +18,7 @@ module ag_pm_handover
     input  phase_idx_t                  avg_phase_i,
     input  ival_t                       avg_fresh_i,
     output ival_t                       target_o,
+    output ival_t                       join_target_o,
     output logic                        done_o
 );
 
@@ -36,6 +38,20 @@ module ag_pm_handover
   localparam ramp_t RampHalf = ramp_t'(1) <<< (RampFracW - 1);
   localparam ramp_t RampMax = ramp_t'((1 << (IValW - 1)) - 1);
   localparam ramp_t RampMin = -ramp_t'(1 << (IValW - 1));
+
+  typedef logic signed [IValW:0] pair_t;
+
+  localparam pair_t PairMax = pair_t'((1 << (IValW - 1)) - 1);
+  localparam pair_t PairMin = -pair_t'(1 << (IValW - 1));
+
+  function automatic ival_t clamp_pair(pair_t value);
+    if (value > PairMax) begin
+      return ival_t'(PairMax);
+    end else if (value < PairMin) begin
+      return ival_t'(PairMin);
+    end
+    return ival_t'(value);
+  endfunction
 
   // START VALUE
   ival_t start_avg;
@@ -71,6 +87,9 @@ module ag_pm_handover
 
   // RAMP
   logic                  running_q;
+  ival_t                 pair_q;  // leaving phase current when a rotation starts
+  logic                  join_first;
+  ival_t                 rebase;
   logic     [CycleW-1:0] cycle_q;
   ival_t                 start_q;
   ramp_t                 step_q;
@@ -102,12 +121,20 @@ module ag_pm_handover
   assign elapsed_limit = elapsed_t'(cycles_i) + elapsed_t'(OverrunCycles);
   assign elapsed_over = elapsed_q >= elapsed_limit;
   assign zero_band = ival_t'(zero_i);
+
+  // A rotation's incoming phase starts at about half its ripple current, and
+  // the leaving phase gives up as much. When the incoming phase's first average
+  // arrives, the ramp restarts from the pair's current less that average, so
+  // that the two targets add up to the pair's current from then on.
+  assign join_first = avg_valid_i && joining_i[avg_phase_i] && !have_i[avg_phase_i];
+  assign rebase = clamp_pair(pair_t'(pair_q) - pair_t'(avg_fresh_i));
   assign in_band = avg_fresh_i <= zero_band && avg_fresh_i >= -zero_band
       && target_q <= zero_band && target_q >= -zero_band;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
+      pair_q    <= '0;
       cycle_q   <= '0;
       start_q   <= '0;
       step_q    <= '0;
@@ -129,6 +156,7 @@ module ag_pm_handover
         timeout_q <= 1'b0;
       end else if (start_i) begin
         running_q <= 1'b1;
+        pair_q    <= start_avg;
         cycle_q   <= '0;
         start_q   <= start_avg;
         ramp_q    <= ramp_t'(start_avg) <<< RampFracW;
@@ -136,6 +164,14 @@ module ag_pm_handover
         done_q    <= 1'b0;
         elapsed_q <= '0;
         timeout_q <= 1'b0;
+      end else if (running_q && join_first) begin
+        cycle_q  <= '0;
+        start_q  <= rebase;
+        ramp_q   <= ramp_t'(rebase) <<< RampFracW;
+        target_q <= cycles_i == '0 ? '0 : rebase;
+        if (wrap_i && !hold_i && !elapsed_over) begin
+          elapsed_q <= elapsed_q + 1'b1;
+        end
       end else if (running_q) begin
         if (wrap_i && !hold_i && !ramp_over) begin
           cycle_q <= cycle_q + 1'b1;
@@ -156,8 +192,9 @@ module ag_pm_handover
     end
   end
 
-  assign target_o = target_q;
-  assign done_o   = done_q;
+  assign target_o      = target_q;
+  assign join_target_o = clamp_pair(pair_t'(pair_q) - pair_t'(target_q));
+  assign done_o        = done_q;
 
   // CHECKS
   `AG_ASSERT(LeavingOneHot, $onehot0(leaving_i))

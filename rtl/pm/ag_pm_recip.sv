@@ -266,7 +266,10 @@ module ag_pm_recip #(
       8'd254: recip_o = 17'd258;
       8'd255: recip_o = 17'd257;
 
+      // Every 8-bit index has its own item, so the default is unreachable
+      // verilator coverage_off
       default: recip_o = 17'd0;
+      // verilator coverage_on
     endcase
   end
 

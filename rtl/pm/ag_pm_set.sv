@@ -100,6 +100,7 @@ module ag_pm_set
   phase_cnt_t  len_q;  // window length, leaving and incoming phases included
   logic        handover_q;
   logic        rotation_q;  // the handover is a rotation
+  logic        drain_q;  // leaving phase of a rotation runs its last cycle
   slots_t      slot_q;
   phase_cnt_t  level_q;  // shed mode phase count before a handover
   dwell_t      add_count_q;
@@ -117,6 +118,7 @@ module ag_pm_set
   phase_cnt_t  len_d;
   logic        handover_d;
   logic        rotation_d;
+  logic        drain_d;
   slots_t      slot_d;
   phase_cnt_t  level_d;
   dwell_t      add_count_d;
@@ -129,32 +131,72 @@ module ag_pm_set
   phase_mask_t joining_d;
   phase_cnt_t  n_slots_d;
 
-  // DECISIONS
-  phase_cnt_t  stay;
-  phase_cnt_t  level_now;
-  phase_cnt_t  wanted;
-  logic        fast_request;
-  logic        fast_now;
-  logic        counted_wrap;
-  logic        decide;
-  logic        rotate_enabled;
-  logic        rotate_due;
-  logic        above;
-  logic        below;
-  dwell_t      add_dwell;
-  dwell_t      shed_dwell;
-  phase_idx_t  incoming;
+  // WRAP AHEAD
+  // The master period is taken as the count between the last two wraps.
+  localparam int unsigned ClockCountW = 10;
+  localparam int unsigned WrapLead = 5;  // the leaving phase drops 3 clocks ahead of the wrap
+  localparam int unsigned DrainAgeW = 4;
+  localparam logic [DrainAgeW-1:0] DrainAgeFull = '1;
 
-  assign stay         = len_q - phase_cnt_t'(handover_q);
+  typedef logic [ClockCountW-1:0] clock_count_t;
+
+  clock_count_t                 since_wrap_q;
+  clock_count_t                 period_q;
+  logic         [DrainAgeW-1:0] drain_age_q;  // clocks since the drain started, saturating
+  logic                         wrap_soon_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_wrap_q <= '0;
+      period_q     <= '0;
+      wrap_soon_q  <= 1'b0;
+      drain_age_q  <= '0;
+    end else begin
+      if (wrap_i) begin
+        since_wrap_q <= clock_count_t'(1);
+        period_q     <= since_wrap_q;
+      end else if (since_wrap_q != '1) begin
+        since_wrap_q <= since_wrap_q + 1'b1;
+      end
+      wrap_soon_q <= !wrap_i && since_wrap_q + clock_count_t'(WrapLead) >= period_q;
+
+      if (!drain_q) begin
+        drain_age_q <= '0;
+      end else if (drain_age_q != DrainAgeFull) begin
+        drain_age_q <= drain_age_q + 1'b1;
+      end
+    end
+  end
+
+  // DECISIONS
+  phase_cnt_t stay;
+  phase_cnt_t level_now;
+  phase_cnt_t wanted;
+  logic       fast_request;
+  logic       fast_now;
+  logic       counted_wrap;
+  logic       decide;
+  logic       drain_start;
+  logic       drain_end;
+  logic       rotate_enabled;
+  logic       rotate_due;
+  logic       above;
+  logic       below;
+  dwell_t     add_dwell;
+  dwell_t     shed_dwell;
+
+  assign stay = len_q - phase_cnt_t'(handover_q);
   assign fast_request = (oc_i & active_q) != '0 || trip_i;
-  assign fast_now     = !hold_i && (fast_request || (fast_q && wrap_i));
+  assign fast_now = !hold_i && (fast_request || (fast_q && wrap_i));
   assign counted_wrap = wrap_i && !hold_i;
-  assign decide       = !hold_i && (wrap_i || commit_i);
-  assign above        = isum_val_t'(load_mean_i) > add_thresh_i;
-  assign below        = isum_val_t'(load_mean_i) < shed_thresh_i;
-  assign add_dwell    = add_dwell_i == '0 ? dwell_t'(1) : add_dwell_i;
-  assign shed_dwell   = shed_dwell_i == '0 ? dwell_t'(1) : shed_dwell_i;
-  assign incoming     = base_q + phase_idx_t'(len_q);
+  assign decide = !hold_i && (wrap_i || commit_i);
+  assign drain_start = !hold_i && handover_q && rotation_q && !drain_q && done_i;
+  assign drain_end    = drain_q && drain_age_q == DrainAgeFull && wrap_soon_q && !fast_now
+      && !(decide && wanted > stay);
+  assign above = isum_val_t'(load_mean_i) > add_thresh_i;
+  assign below = isum_val_t'(load_mean_i) < shed_thresh_i;
+  assign add_dwell = add_dwell_i == '0 ? dwell_t'(1) : add_dwell_i;
+  assign shed_dwell = shed_dwell_i == '0 ? dwell_t'(1) : shed_dwell_i;
 
   always_comb begin
     if (level_q < count_min) begin
@@ -171,6 +213,7 @@ module ag_pm_set
     len_d          = len_q;
     handover_d     = handover_q;
     rotation_d     = rotation_q;
+    drain_d        = drain_q;
     slot_d         = slot_q;
     level_d        = level_now;
     add_count_d    = add_count_q;
@@ -187,6 +230,7 @@ module ag_pm_set
       len_d          = count_max;
       handover_d     = 1'b0;
       rotation_d     = 1'b0;
+      drain_d        = 1'b0;
       slot_d         = spread('0, count_max);
       level_d        = count_max;
       add_count_d    = '0;
@@ -217,11 +261,11 @@ module ag_pm_set
       end
       wanted = shed_mode ? level_d : count_max;
 
-      // rotation interval
+      // rotation interval, counted outside handovers
       rotate_enabled = rotate_cycles_i != '0 && stay < AllPhases;
       if (!rotate_enabled) begin
         rotate_count_d = '0;
-      end else if (counted_wrap && rotate_count_q < rotate_cycles_i) begin
+      end else if (counted_wrap && !handover_q && rotate_count_q < rotate_cycles_i) begin
         rotate_count_d = rotate_count_q + 1'b1;
       end
       rotate_due = rotate_enabled && rotate_count_d >= rotate_cycles_i;
@@ -232,6 +276,7 @@ module ag_pm_set
         if (stay < count_max) begin
           handover_d   = 1'b0;
           rotation_d   = 1'b0;
+          drain_d      = 1'b0;
           len_d        = count_max;
           slot_d       = spread(base_q, count_max);
           level_d      = count_max;
@@ -242,38 +287,56 @@ module ag_pm_set
         if (handover_q && wanted > stay) begin
           handover_d = 1'b0;
           rotation_d = 1'b0;
+          drain_d    = 1'b0;
           len_d      = wanted > len_q ? wanted : len_q;
           slot_d     = spread(base_q, len_d);
         end else if (!handover_q && wanted > len_q) begin
           len_d  = wanted;
           slot_d = spread(base_q, wanted);
-        end else if (handover_q && done_i && wrap_i) begin
+        end else if (drain_start) begin
+          drain_d = 1'b1;
+          slot_d  = spread(base_q + 1'b1, len_q - 1'b1);
+        end else if (handover_q && !rotation_q && done_i && wrap_i) begin
           handover_d = 1'b0;
           rotation_d = 1'b0;
+          drain_d    = 1'b0;
           len_d      = len_q - 1'b1;
-          if (rotation_q) begin
-            base_d         = base_q + 1'b1;
-            slot_d[base_q] = '0;
-          end else begin
-            slot_d = spread(base_q, len_d);
-          end
+          base_d     = rotation_q ? base_q + 1'b1 : base_q;
+          slot_d     = spread(base_d, len_d);
         end else if (!handover_q && wanted < len_q && wrap_i) begin
           handover_d = 1'b1;
           rotation_d = 1'b0;
           start_d    = 1'b1;
         end else if (!handover_q && rotate_due && wrap_i) begin
-          handover_d       = 1'b1;
-          rotation_d       = 1'b1;
-          start_d          = 1'b1;
-          len_d            = len_q + 1'b1;
-          slot_d[incoming] = slot_q[base_q];
-          rotate_count_d   = '0;
+          handover_d     = 1'b1;
+          rotation_d     = 1'b1;
+          start_d        = 1'b1;
+          len_d          = len_q + 1'b1;
+          slot_d         = spread(base_q, len_d);
+          rotate_count_d = '0;
         end
+      end else if (drain_start) begin
+        // The staying phases take their final slots now, and the DPWM moves
+        // them at the next wrap, just after the leaving phase drops out.
+        drain_d = 1'b1;
+        slot_d  = spread(base_q + 1'b1, len_q - 1'b1);
+      end
+
+      // The leaving phase of a rotation drops out a few clocks ahead of the
+      // wrap, before its next carrier start. An event does not hold this back,
+      // because the other phases already have their new slots.
+      if (drain_end) begin
+        handover_d = 1'b0;
+        rotation_d = 1'b0;
+        drain_d    = 1'b0;
+        len_d      = len_q - 1'b1;
+        base_d     = base_q + 1'b1;
+        slot_d     = spread(base_d, len_d);
       end
     end
 
     active_d  = window(base_d, len_d);
-    n_slots_d = len_d - phase_cnt_t'(handover_d && rotation_d);
+    n_slots_d = len_d - phase_cnt_t'(drain_d);
     leaving_d = '0;
     joining_d = '0;  // incoming phase of a rotation
     if (handover_d && rotation_d) begin
@@ -290,6 +353,7 @@ module ag_pm_set
       len_q          <= AllPhases;
       handover_q     <= 1'b0;
       rotation_q     <= 1'b0;
+      drain_q        <= 1'b0;
       slot_q         <= spread('0, AllPhases);
       level_q        <= AllPhases;
       add_count_q    <= '0;
@@ -307,6 +371,7 @@ module ag_pm_set
       len_q          <= len_d;
       handover_q     <= handover_d;
       rotation_q     <= rotation_d;
+      drain_q        <= drain_d;
       slot_q         <= slot_d;
       level_q        <= level_d;
       add_count_q    <= add_count_d;
@@ -346,13 +411,12 @@ module ag_pm_set
   `AG_ASSERT(JoiningMeansRotation, (joining_q != '0) == (handover_q && rotation_q))
   `AG_ASSERT(JoiningNotLeaving, (joining_q & leaving_q) == '0)
   `AG_ASSERT(JoiningActive, (joining_q & ~active_q) == '0)
-  `AG_ASSERT(JoiningSharesSlot,
-             joining_q == '0 || slot_q[base_q+phase_idx_t'(len_q-1'b1)] == slot_q[base_q])
-  `AG_ASSERT(SlotSpacing, n_slots_q == len_q - phase_cnt_t'(handover_q && rotation_q))
+  `AG_ASSERT(DrainInRotation, !drain_q || (handover_q && rotation_q))
+  `AG_ASSERT(SlotSpacing, n_slots_q == len_q - phase_cnt_t'(drain_q))
   for (genvar p = 0; p < NumPhases; p++) begin : g_slot_checks
     `AG_ASSERT(SlotInRange, !active_q[p] || {1'b0, slot_q[p]} < n_slots_q)
     for (genvar q = p + 1; q < NumPhases; q++) begin : g_pair
-      `AG_ASSERT(SlotUnique, !(active_q[p] && active_q[q] && !rotation_q) || slot_q[p] != slot_q[q])
+      `AG_ASSERT(SlotUnique, !(active_q[p] && active_q[q] && !drain_q) || slot_q[p] != slot_q[q])
     end
   end
   `AG_COVER(CoverRotation, start_q && rotation_q)

@@ -18,7 +18,10 @@ module ag_pm_recip #(
 """
 
 TAIL = """
+      // Every 8-bit index has its own item, so the default is unreachable
+      // verilator coverage_off
       default: recip_o = 17'd0;
+      // verilator coverage_on
     endcase
   end
 
