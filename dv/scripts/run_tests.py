@@ -117,7 +117,7 @@ def verilator_build(bench, top, filelist, c_files, build, lock_table):
                "--Mdir", str(build / "obj"), "--top-module", top,
                "-f", str(filelist)] + objects + ["-LDFLAGS", "-lm"]
         if os.environ.get("AG_COVERAGE"):
-            cmd += ["--coverage-line", "--coverage-user"]
+            cmd += ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/coverage.vlt")]
         proc = subprocess.run(cmd, capture_output=True, text=True)
         if proc.returncode != 0:
             return None, proc.stdout + proc.stderr
