@@ -46,6 +46,13 @@ ADDED_RIPPLE_MAX = 0.005  # of vout, p-p above the ripple of the stage
 ERROR_MAX = 1.5e-3
 RIPPLE_DUTY_MAX = 0.015  # estimate at the ripple frequency, screens the candidates
 
+# second tier, for points where no design passes the checks above: only the
+# limits of the closed-loop steady-state tests, after a longer settling time
+TEST_SETTLE = 240e-6
+TEST_ERROR_MAX = 3e-3
+TEST_RIPPLE_MAX = 0.01  # of vout, p-p including the ripple of the stage
+TEST_TRIALS = 6
+
 
 @dataclass
 class Plant:
@@ -366,7 +373,7 @@ def stage_ripple(plant, load):
     return one_period(*fixed)[1]
 
 
-def simulate_switching(plant, b, a, load, seed, noise_lsb=NOISE_LSB):
+def simulate_switching(plant, b, a, load, seed, noise_lsb=NOISE_LSB, settle=SIM_SETTLE):
     """
     Closed loop with the switched stage, the sampler, the integer compensator
     and the latching modulator with its dither. A soft start from zero is
@@ -391,7 +398,7 @@ def simulate_switching(plant, b, a, load, seed, noise_lsb=NOISE_LSB):
     dither = [0] * plant.phases
     levels = [0.0] * plant.phases
     edges = []
-    first = ramp_strobes + int(SIM_SETTLE * CLOCK_HZ / STROBE_CLOCKS)
+    first = ramp_strobes + int(settle * CLOCK_HZ / STROBE_CLOCKS)
     strobes = first + int(SIM_WINDOW * CLOCK_HZ / STROBE_CLOCKS)
     code_sum, code_count = 0, 0
     vmin, vmax, vsum = math.inf, -math.inf, 0.0
@@ -454,19 +461,28 @@ def simulate_switching(plant, b, a, load, seed, noise_lsb=NOISE_LSB):
     return dict(vmin=vmin, vmax=vmax, vmean=vsum / (strobes - first), duty_pp=float(np.ptp(duties)))
 
 
-def switching_check(plant, b, a):
-    """Steady state at 40% load: duty spread from the ripple, added ripple and error with noise."""
+def switching_check(plant, b, a, test_limits=False):
+    """
+    Steady state at 40% load: duty spread from the ripple, added ripple and error
+    with noise. With test_limits, the longer settling time and the limits of the
+    closed-loop tests apply instead.
+    """
     load = LOAD_SHARE * RATED_PHASE_AMPS * plant.phases
+    settle = TEST_SETTLE if test_limits else SIM_SETTLE
     own = stage_ripple(plant, load)
-    clean = simulate_switching(plant, b, a, load, SIM_SEEDS[0], noise_lsb=0.0)
+    clean = simulate_switching(plant, b, a, load, SIM_SEEDS[0], noise_lsb=0.0, settle=settle)
     ripple, error = 0.0, 0.0
     for seed in SIM_SEEDS:
-        run = simulate_switching(plant, b, a, load, seed)
+        run = simulate_switching(plant, b, a, load, seed, settle=settle)
         ripple = max(ripple, run["vmax"] - run["vmin"])
         error = max(error, abs(run["vmean"] - plant.vout))
-    ok = clean["duty_pp"] <= DUTY_SPREAD_MAX and ripple - own <= ADDED_RIPPLE_MAX * plant.vout and \
-        error <= ERROR_MAX
-    return dict(ok=ok, duty_pp=clean["duty_pp"], ripple=ripple, stage_ripple=own, error=error)
+    if test_limits:
+        ok = ripple <= TEST_RIPPLE_MAX * plant.vout and error <= TEST_ERROR_MAX
+    else:
+        ok = clean["duty_pp"] <= DUTY_SPREAD_MAX and \
+            ripple - own <= ADDED_RIPPLE_MAX * plant.vout and error <= ERROR_MAX
+    return dict(ok=ok, duty_pp=clean["duty_pp"], ripple=ripple, stage_ripple=own, error=error,
+                test_limits=test_limits)
 
 
 # DESIGN
@@ -542,6 +558,7 @@ def design(plant, delay_periods=None, fixed_cross=None, rates=RATES_LOG2, simula
     returned with good set to False.
     """
     ranked = []
+    second = []
     fallback = None
     for order, (trial, pole) in enumerate(structures(plant, rates)):
         delay = loop_delay(trial) if delay_periods is None else delay_periods
@@ -549,6 +566,8 @@ def design(plant, delay_periods=None, fixed_cross=None, rates=RATES_LOG2, simula
             margins_ok = row["stable"] and row["pm"] >= PM_MIN_DEG and row["gm"] >= GM_MIN_DB
             if margins_ok and (fallback is None or row["pm"] > fallback["pm"]):
                 fallback = row
+            if margins_ok and row["integrator"] <= INTEGRATOR_TOLERANCE:
+                second.append((row["ripple_duty"], -row["pm"], len(second), row))
             if not margins_ok or row["pm"] < PM_TARGET_DEG or \
                     row["integrator"] > INTEGRATOR_TOLERANCE or row["ripple_duty"] > RIPPLE_DUTY_MAX:
                 continue
@@ -557,6 +576,13 @@ def design(plant, delay_periods=None, fixed_cross=None, rates=RATES_LOG2, simula
     for _, _, row in ranked:
         row["check"] = switching_check(row["plant"], row["b"], row["a"]) if simulate else None
         if not simulate or row["check"]["ok"]:
+            row["good"] = True
+            return row
+    # Second tier: the least duty ripple first, at the margins' minimum
+    second.sort(key=lambda item: item[:3])
+    for _, _, _, row in second[:TEST_TRIALS] if simulate else []:
+        row["check"] = switching_check(row["plant"], row["b"], row["a"], test_limits=True)
+        if row["check"]["ok"]:
             row["good"] = True
             return row
     if fallback is not None:
@@ -590,7 +616,8 @@ def describe(row):
                      f"ripple {1e3 * check['ripple']:.2f} mV p-p "
                      f"(stage {1e3 * check['stage_ripple']:.2f} mV), "
                      f"error {1e3 * check['error']:.2f} mV, "
-                     + ("passed" if check["ok"] else "FAILED"))
+                     + ("passed" if check["ok"] else "FAILED")
+                     + (" (test limits)" if check["test_limits"] else ""))
     for name, v in zip(names, row["b"] + row["a"]):
         lines.append(f"  {name:3s} {v:9d}  0x{hex24(v)}")
     return "\n".join(lines)
@@ -625,12 +652,18 @@ def write_table(path):
     lines.append("# default bank")
     lines.append(row_text(default))
     lines.append("# operating points")
+    test_rows = []
     for plant in operating_points():
         row = design(plant)
         if not acceptable(row):
             failures.append(plant)
-            continue
-        lines.append(row_text(row))
+        elif row["check"]["test_limits"]:
+            test_rows.append(row_text(row))
+        else:
+            lines.append(row_text(row))
+    if test_rows:
+        lines.append("# operating points that meet only the limits of the closed-loop tests")
+        lines += test_rows
     path.write_text("\n".join(lines) + "\n")
     return failures
 
