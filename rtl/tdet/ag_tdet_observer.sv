@@ -68,6 +68,7 @@ module ag_tdet_observer
   // fanout off the beat multipliers, at the cost of one clock of delay.
   logic [InvEsrW-1:0] inv_esr_q;
   logic [InvTauW-1:0] inv_tau_q;
+  logic [InvTauW-1:0] inv_tau_s1_q;  // the rate of this sample's own clock
 
   always_ff @(posedge clk_i) begin
     inv_esr_q <= terms_i.inv_esr;
@@ -93,6 +94,7 @@ module ag_tdet_observer
   always_ff @(posedge clk_i) begin
     if (push_i) begin
       vi_s1_q      <= ViW'(code_i) * ViW'(inv_esr_q);
+      inv_tau_s1_q <= inv_tau_q;
       isum_s1_q    <= isum_i;
       isum_ok_s1_q <= isum_ok_i;
       init_s1_q    <= init_q || restart_i;
@@ -219,9 +221,9 @@ module ag_tdet_observer
   // Part i is e times the i-th quarter of the gain.
   always_ff @(posedge clk_i) begin
     if (push_s1_q) begin
-      rate_low_s2_q <= (DtW + RateLowW)'(dt_s1_q) * (DtW + RateLowW)'(inv_tau_q[RateLowW-1:0]);
+      rate_low_s2_q <= (DtW + RateLowW)'(dt_s1_q) * (DtW + RateLowW)'(inv_tau_s1_q[RateLowW-1:0]);
       rate_high_s2_q <= (DtW + RateHighW)'(dt_s1_q) *
-          (DtW + RateHighW)'(inv_tau_q[InvTauW-1:RateLowW]);
+          (DtW + RateHighW)'(inv_tau_s1_q[InvTauW-1:RateLowW]);
       e_s2_q <= (vc_t'(code_s1_q) <<< VcFracW) - vc_q;
       init_s2_q <= init_s1_q;
       code_s2_q <= code_s1_q;
