@@ -3,8 +3,11 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "model_cbs.h"
 #include "model_comp.h"
 #include "model_ctrl.h"
+#include "model_event.h"
+#include "plant.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -226,6 +229,384 @@ static void test_protection(void) {
   EXPECT_EQ("no retries latches at once", model_retry_fault(&retry, 0, 0), 1);
 }
 
+
+/* CHARGE BALANCE */
+static model_cbs_plant_t default_plant(void) {
+  model_cbs_plant_t plant;
+  plant.phases = 8;
+  plant.l_h = 120e-9;
+  plant.c_f = 1000e-6;
+  plant.esr_ohm = 0.3e-3;
+  plant.vin_v = 12.0;
+  plant.vref_v = 1.0;
+  plant.i_max_a = 1e3;
+  plant.i_min_a = -1e3;
+  plant.t_on_max_s = 8191 * PLANT_TICK_S;
+  plant.t_off_max_s = 8191 * PLANT_TICK_S;
+  plant.t_hold_max_s = 8191 * PLANT_TICK_S;
+  return plant;
+}
+
+#define BRUTE_DT (PLANT_TICK_S / 10.0)
+
+/* Charge left when the current is back at the load, for a first interval of
+   first_s (or, limited, a hold of hold_s at the window edge). The deficits
+   are integrated in small steps with the ramps of the solver's plant. */
+static double brute_end_charge(double m1, double m2, double delta, double charge, int high_first,
+                               double first_s, int limited, double head, double hold_s,
+                               double *ramp_s, double *second_s, double *extreme) {
+  double up = high_first ? -m1 : m2;  /* slope of the deficit in the first interval */
+  double down = high_first ? m2 : -m1;
+  double t;
+  *extreme = delta;
+  if (limited) {
+    double edge = high_first ? -head : head;
+    *ramp_s = 0.0;
+    while (high_first ? delta > edge : delta < edge) {
+      double step = BRUTE_DT;
+      if (fabs(edge - delta) < fabs(up) * step) step = fabs(edge - delta) / fabs(up);
+      charge += (delta + up * step / 2.0) * step;
+      delta += up * step;
+      *ramp_s += step;
+    }
+    *extreme = delta;
+    charge += delta * hold_s;
+  } else {
+    for (t = 0.0; t < first_s; t += BRUTE_DT) {
+      double step = first_s - t < BRUTE_DT ? first_s - t : BRUTE_DT;
+      charge += (delta + up * step / 2.0) * step;
+      delta += up * step;
+    }
+    *extreme = delta;
+  }
+  *second_s = 0.0;
+  while (high_first ? delta < 0.0 : delta > 0.0) {
+    double step = BRUTE_DT;
+    if (fabs(delta) < fabs(down) * step) step = fabs(delta) / fabs(down);
+    charge += (delta + down * step / 2.0) * step;
+    delta += down * step;
+    *second_s += step;
+  }
+  return charge;
+}
+
+/* Projection, then the instants by bisection on the free interval. */
+static void check_brute(const char *what, const model_cbs_plant_t *plant,
+                        const model_cbs_state_t *state, int high_first, int limited) {
+  model_cbs_solution_t sol;
+  model_cbs_detail_t detail;
+  double m1 = model_cbs_m1(plant), m2 = model_cbs_m2(plant);
+  double delta = state->iload_a - state->isum_a;
+  double charge = plant->c_f * (plant->vref_v - state->v - plant->esr_ohm * delta);
+  double lo = 0.0, hi = 1e-4, ramp = 0.0, second = 0.0, extreme = 0.0, head, t;
+  double first, hold = 0.0, sign;
+  int n;
+
+  model_cbs_solve_ex(plant, state, NULL, &sol, &detail);
+  if (sol.high_first != high_first || sol.limited != limited) {
+    printf("model self-test: %s: high first %d limited %d, expected %d and %d\n", what,
+           sol.high_first, sol.limited, high_first, limited);
+    failures++;
+  }
+  for (t = 0.0; t < state->tau_s; t += BRUTE_DT) {
+    double step = state->tau_s - t < BRUTE_DT ? state->tau_s - t : BRUTE_DT;
+    charge += (delta - state->slope_a_s * step / 2.0) * step;
+    delta -= state->slope_a_s * step;
+  }
+  head = sol.high_first ? plant->phases * plant->i_max_a - state->iload_a
+                        : state->iload_a - plant->phases * plant->i_min_a;
+  sign = sol.high_first ? 1.0 : -1.0;
+  for (n = 0; n < 60; n++) {
+    double mid = (lo + hi) / 2.0;
+    double left = brute_end_charge(m1, m2, delta, charge, sol.high_first, mid, sol.limited, head,
+                                   mid, &ramp, &second, &extreme);
+    if (sign * left > 0.0) lo = mid;
+    else hi = mid;
+  }
+  brute_end_charge(m1, m2, delta, charge, sol.high_first, lo, sol.limited, head, lo, &ramp,
+                   &second, &extreme);
+  if (sol.limited) {
+    hold = lo;
+    first = ramp;
+  } else {
+    first = lo;
+  }
+  {
+    double model_first = sol.high_first ? detail.t_on_raw_s : detail.t_off_raw_s;
+    double model_second = sol.high_first ? detail.t_off_raw_s : detail.t_on_raw_s;
+    double tol = 2e-3;
+    if (fabs(first - model_first) > tol * model_first + 2 * BRUTE_DT ||
+        fabs(second - model_second) > tol * model_second + 2 * BRUTE_DT ||
+        fabs(hold - detail.t_hold_raw_s) > tol * detail.t_hold_raw_s + 4 * BRUTE_DT) {
+      printf("model self-test: %s: brute %.2f/%.2f/%.2f ticks, model %.2f/%.2f/%.2f\n", what,
+             first / PLANT_TICK_S, hold / PLANT_TICK_S, second / PLANT_TICK_S,
+             model_first / PLANT_TICK_S, detail.t_hold_raw_s / PLANT_TICK_S,
+             model_second / PLANT_TICK_S);
+      failures++;
+    }
+  }
+  if (sol.limited && fabs(extreme) > head * (1.0 + 1e-9)) {
+    printf("model self-test: %s: current %.2f A past the window\n", what, fabs(extreme) - head);
+    failures++;
+  }
+}
+
+static void test_cbs_sides(void) {
+  model_cbs_plant_t plant = default_plant();
+  model_cbs_state_t state;
+  double tick = PLANT_TICK_S;
+
+  /* step up, high side first, projected over a free interval */
+  state.v = 0.985;
+  state.isum_a = 20.0;
+  state.iload_a = 120.0;
+  state.tau_s = 39 * tick;
+  state.slope_a_s = 0.0;
+  check_brute("step up", &plant, &state, 1, 0);
+
+  /* release from a running low side */
+  state.v = 1.012;
+  state.isum_a = 150.0;
+  state.iload_a = 10.0;
+  state.slope_a_s = -model_cbs_m2(&plant);
+  check_brute("release", &plant, &state, 0, 0);
+
+  /* current above the load with the charge still short */
+  state.v = 0.90;
+  state.isum_a = 80.0;
+  state.iload_a = 60.0;
+  state.slope_a_s = model_cbs_m1(&plant);
+  check_brute("high first, current above the load", &plant, &state, 1, 0);
+
+  /* current below the load with the output high */
+  state.v = 1.03;
+  state.isum_a = 40.0;
+  state.iload_a = 60.0;
+  state.slope_a_s = 0.0;
+  check_brute("low first, current below the load", &plant, &state, 0, 0);
+
+  /* a high side that reaches the load at the takeover, so the charge left
+     comes from the projection alone */
+  state.tau_s = 100 * tick;
+  state.slope_a_s = model_cbs_m1(&plant);
+  state.iload_a = 250.0;
+  state.isum_a = state.iload_a - state.slope_a_s * state.tau_s;
+  state.v = 1.0 - plant.esr_ohm * (state.iload_a - state.isum_a);
+  check_brute("projection over a high side", &plant, &state, 1, 0);
+  state.tau_s = 39 * tick;
+
+  /* limited both ways */
+  plant.i_max_a = 20.0;
+  plant.i_min_a = -15.0;
+  state.v = 0.95;
+  state.isum_a = 10.0;
+  state.iload_a = 150.0;
+  state.slope_a_s = 0.0;
+  check_brute("limited step up", &plant, &state, 1, 1);
+  state.v = 1.005;
+  state.isum_a = 150.0;
+  state.iload_a = 0.0;
+  check_brute("limited release", &plant, &state, 0, 1);
+
+  /* 1 phase at 5 V to 1.5 V, 240 nH, 2000 uF */
+  plant = default_plant();
+  plant.phases = 1;
+  plant.vin_v = 5.0;
+  plant.vref_v = 1.5;
+  plant.l_h = 240e-9;
+  plant.c_f = 2000e-6;
+  state.v = 1.49;
+  state.isum_a = 2.0;
+  state.iload_a = 25.0;
+  state.tau_s = 80 * tick;
+  state.slope_a_s = 0.0;
+  check_brute("one phase step up", &plant, &state, 1, 0);
+}
+
+static void test_cbs_rules(void) {
+  model_cbs_plant_t plant = default_plant();
+  model_cbs_state_t state;
+  model_cbs_solution_t sol;
+  model_cbs_options_t options;
+  model_cbs_detail_t detail;
+  double tick = PLANT_TICK_S;
+  double m1 = model_cbs_m1(&plant), m2 = model_cbs_m2(&plant);
+
+  /* on the curve from the high side: no low-side time */
+  state.iload_a = 100.0;
+  state.isum_a = 60.0;
+  state.v = 1.0 - plant.esr_ohm * 40.0 + (40.0 * 40.0 / (2.0 * m1)) / plant.c_f;
+  state.tau_s = 0.0;
+  state.slope_a_s = 0.0;
+  model_cbs_solve(&plant, &state, &sol);
+  EXPECT_EQ("on the curve, high first", sol.high_first, 1);
+  EXPECT_EQ("on the curve, t_on is the ramp", lround(sol.t_on_s / tick), lround(40.0 / m1 / tick));
+  EXPECT_EQ("on the curve, no t_off", lround(sol.t_off_s / tick), 0);
+
+  /* cut at a maximum */
+  plant.t_off_max_s = 50 * tick;
+  state.v = 1.02;
+  state.isum_a = 150.0;
+  state.iload_a = 0.0;
+  model_cbs_solve(&plant, &state, &sol);
+  EXPECT_EQ("release is low first", sol.high_first, 0);
+  EXPECT_EQ("t_off at its maximum", lround(sol.t_off_s / tick), 50);
+  EXPECT_EQ("cut", sol.cut, 1);
+  plant = default_plant();
+
+  /* load alone outside the window */
+  plant.i_max_a = 10.0;
+  state.v = 0.97;
+  state.isum_a = 40.0;
+  state.iload_a = 100.0;
+  model_cbs_solve(&plant, &state, &sol);
+  EXPECT_EQ("load past the window is limited", sol.limited, 1);
+  EXPECT_EQ("load past the window is cut", sol.cut, 1);
+  EXPECT_EQ("load past the window holds the maximum", lround(sol.t_hold_s / tick), 8191);
+  plant = default_plant();
+
+  /* minimum on-time in the second interval, low side first */
+  model_cbs_options_init(&options);
+  options.second_half = 1;
+  options.min_on_s = 10 * tick;
+  state.isum_a = 60.0;
+  state.iload_a = 60.0;
+  state.v = 1.0 + 1.2e-3;
+  model_cbs_solve_ex(&plant, &state, &options, &sol, &detail);
+  EXPECT_EQ("small release is low first", sol.high_first, 0);
+  EXPECT_EQ("short t_on raised to the minimum", detail.rounded, 1);
+  EXPECT_EQ("raised t_on", lround(sol.t_on_s / tick), 10);
+  EXPECT_EQ("t_off from the raised t_on", lround(sol.t_off_s / tick),
+            lround((m1 * 10 * tick - 0.0) / m2 / tick));
+  state.v = 1.0 + 0.3e-3;
+  model_cbs_solve_ex(&plant, &state, &options, &sol, &detail);
+  EXPECT_EQ("tiny t_on dropped", detail.rounded, 0);
+  EXPECT_EQ("dropped t_on", lround(sol.t_on_s / tick), 0);
+  EXPECT_EQ("no t_off with the current at the load", lround(sol.t_off_s / tick), 0);
+  options.second_half = 0;
+  model_cbs_solve_ex(&plant, &state, &options, &sol, &detail);
+  EXPECT_EQ("first half keeps a short t_on", detail.rounded, -1);
+  EXPECT_EQ("short t_on kept", sol.t_on_s > 0.0, 1);
+}
+
+static void check_ideal(const char *what, const model_cbs_plant_t *plant, double i_from,
+                        double i_to, double end_tol_v) {
+  model_ideal_t ideal;
+  int status = model_ideal_step(plant, 0.2e-3, i_from, i_to, 0.0, 39 * PLANT_TICK_S + 100e-9,
+                                0.01 * plant->vref_v, &ideal);
+  printf("model self-test: %s: peak %.2f mV, settle %.2f us, on/hold/off %.0f/%.0f/%.0f ticks, "
+         "end %.3f mV, phase current %.1f to %.1f A\n",
+         what, ideal.peak_v * 1e3, ideal.settle_s * 1e6, ideal.t_on_s / PLANT_TICK_S,
+         ideal.t_hold_s / PLANT_TICK_S, ideal.t_off_s / PLANT_TICK_S, ideal.end_dev_v * 1e3,
+         ideal.iph_min_a, ideal.iph_max_a);
+  EXPECT_EQ(what, status, 0);
+  if (end_tol_v > 0.0 && fabs(ideal.end_dev_v) > end_tol_v) {
+    printf("model self-test: %s: charge balance leaves %.3f mV\n", what, ideal.end_dev_v * 1e3);
+    failures++;
+  }
+  if (ideal.iph_max_a > plant->i_max_a + 1e-9 || ideal.iph_min_a < plant->i_min_a - 1e-9) {
+    printf("model self-test: %s: window left\n", what);
+    failures++;
+  }
+}
+
+static void test_ideal(void) {
+  model_cbs_plant_t plant = default_plant();
+  model_ideal_t ideal;
+  check_ideal("ideal 100 A step up", &plant, 0.0, 100.0, 0.2e-3);
+  check_ideal("ideal 100 A release", &plant, 100.0, 0.0, 0.2e-3);
+  check_ideal("ideal 200 A release", &plant, 200.0, 0.0, 0.2e-3);
+  plant.vref_v = 0.5;
+  check_ideal("ideal 100 A release at 0.5 V", &plant, 100.0, 0.0, 0.2e-3);
+  plant.vref_v = 1.0;
+  plant.i_max_a = 40.0;
+  plant.i_min_a = -20.0;
+  check_ideal("ideal 200 A release in the window", &plant, 200.0, 0.0, 0.0);
+  check_ideal("ideal 250 A step up in the window", &plant, 20.0, 270.0, 0.0);
+
+  /* no step, no excursion */
+  plant = default_plant();
+  EXPECT_EQ("ideal with no step", model_ideal_step(&plant, 0.2e-3, 50.0, 50.0, 0.0, 100e-9, 0.01,
+                                                   &ideal), 0);
+  EXPECT_EQ("no step settles at 0", ideal.settle_s == 0.0, 1);
+}
+
+
+/* EVENT RECORD */
+static void test_event(void) {
+  model_event_cfg_t cfg, linear;
+  model_event_t event;
+  model_event_record_t record;
+  model_cbs_solution_t sol;
+
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.mode_tob = 1;
+  cfg.headroom_mv = 1000;
+  cfg.min_on = 10;
+  cfg.vin_code = 3000;
+  cfg.vref = 2000;
+  cfg.plant = default_plant();
+  cfg.plant.i_max_a = 40.0;
+  cfg.plant.i_min_a = -32.0;
+
+  model_event_reset(&event);
+  memset(&linear, 0, sizeof(linear));
+  EXPECT_EQ("trip in LINEAR opens nothing",
+            model_event_trip(&event, &linear, 1, 0, 0, 1, 1, 1, 100, 0, 800), 0);
+  EXPECT_EQ("trip opens", model_event_trip(&event, &cfg, 1, 0, 0, 1, 1, 1, 100, 100, 800), 1);
+  EXPECT_EQ("second trip while open", model_event_trip(&event, &cfg, 1, 0, 0, 1, 1, 1, 200, 0, 5),
+            0);
+  EXPECT_EQ("clean trip", event.fallback, MODEL_FALLBACK_NONE);
+  EXPECT_EQ("working load", event.i_work, 900);
+  model_event_solve(&event, &cfg, 0, 39, 1960, 100, 0, &sol);
+  EXPECT_EQ("first solve of a step up is high first", sol.high_first, 1);
+  model_event_chk(&event, 1, 780, 0);
+  EXPECT_EQ("capacitor estimate taken", event.di_est, 780);
+  model_event_second(&event, 1, 1200);
+  EXPECT_EQ("second step taken", event.second, 1);
+  model_event_fault(&event, 1, 0);
+  model_event_chk(&event, 1, 700, 1);
+  EXPECT_EQ("first reason kept", event.fallback, MODEL_FALLBACK_PROTECTION);
+  memset(&record, 0, sizeof(record));
+  EXPECT_EQ("close", model_event_close(&event, 1, &record), 1);
+  EXPECT_EQ("record estimate", record.di_est, 1200);
+  EXPECT_EQ("record reason", record.fallback, MODEL_FALLBACK_PROTECTION);
+  EXPECT_EQ("record not interrupted", record.interrupted, 0);
+
+  /* reasons at the trip, in their order */
+  model_event_trip(&event, &cfg, 1, 1, 0, 0, 0, 0, 0, 0, 0);
+  EXPECT_EQ("protection first", event.fallback, MODEL_FALLBACK_PROTECTION);
+  model_event_close(&event, 0, &record);
+  EXPECT_EQ("no override after a trip fallback", record.overridden, 0);
+  EXPECT_EQ("no estimate after a trip fallback", record.di_est, 0);
+  model_event_trip(&event, &cfg, 1, 0, 0, 0, 0, 0, 0, 0, 0);
+  EXPECT_EQ("window before the sum", event.fallback, MODEL_FALLBACK_VOLT_INVALID);
+  model_event_close(&event, 1, &record);
+  model_event_trip(&event, &cfg, 1, 0, 0, 1, 0, 0, 0, 0, 0);
+  EXPECT_EQ("sum invalid", event.fallback, MODEL_FALLBACK_SUM_INVALID);
+  model_event_close(&event, 1, &record);
+  cfg.headroom_mv = 12000;
+  model_event_trip(&event, &cfg, 1, 0, 0, 1, 1, 0, 0, 0, 0);
+  EXPECT_EQ("headroom", event.fallback, MODEL_FALLBACK_HEADROOM);
+  model_event_close(&event, 1, &record);
+  cfg.headroom_mv = 1000;
+  model_event_trip(&event, &cfg, 1, 0, 0, 1, 1, 0, 0, 500, -500);
+  model_event_close(&event, 0, &record);
+  EXPECT_EQ("not settled", record.fallback, MODEL_FALLBACK_NOT_SETTLED);
+  model_event_trip(&event, &cfg, 1, 0, 0, 1, 1, 0, 0, 500, -500);
+  model_event_fault(&event, 0, 1);
+  model_event_close(&event, 0, &record);
+  EXPECT_EQ("kill interrupts", record.interrupted, 1);
+  EXPECT_EQ("kill is protection", record.fallback, MODEL_FALLBACK_PROTECTION);
+
+  /* times around the ideal run of a 100 A step up, 40 A a phase */
+  EXPECT_EQ("ideal times", model_event_times(&cfg, 0.2e-3, 0.985, 0.0, 100.0, 1e-3, 5.0, &record),
+            0);
+  EXPECT_EQ("t_on range ordered", record.t_lo[0] < record.t_hi[0], 1);
+  EXPECT_EQ("t_on range above zero", record.t_lo[0] > 0, 1);
+  EXPECT_EQ("t_off range ordered", record.t_lo[2] < record.t_hi[2], 1);
+}
+
 int model_selftest_run(void) {
   failures = 0;
   test_gain();
@@ -236,6 +617,10 @@ int model_selftest_run(void) {
   test_ontime_and_dither();
   test_slew_and_commit();
   test_protection();
+  test_cbs_sides();
+  test_cbs_rules();
+  test_ideal();
+  test_event();
   return failures;
 }
 

@@ -1,0 +1,396 @@
+#include "model_cbs.h"
+
+#include <math.h>
+#include <stdint.h>
+#include <string.h>
+
+#include "plant.h"
+
+#define TICK_S PLANT_TICK_S
+#define IDEAL_MAX_TICKS 2000000
+#define IDEAL_TAIL_S 20e-6
+#define IDEAL_CHARGE_TAU_S 5e-6
+
+/* SLOPES */
+double model_cbs_m1(const model_cbs_plant_t *plant) {
+  return plant->phases * (plant->vin_v - plant->vref_v) / plant->l_h;
+}
+
+double model_cbs_m2(const model_cbs_plant_t *plant) {
+  return plant->phases * plant->vref_v / plant->l_h;
+}
+
+/* ROUNDING AND MAXIMA */
+static double nearest_tick(double t_s) { return floor(t_s / TICK_S + 0.5) * TICK_S; }
+
+static double limit_instant(double t_s, double max_s, int *cut) {
+  double t = nearest_tick(t_s);
+  double top = nearest_tick(max_s);
+  if (t < 0.0) t = 0.0;
+  if (t > top) {
+    t = top;
+    *cut = 1;
+  }
+  return t;
+}
+
+void model_cbs_options_init(model_cbs_options_t *options) {
+  memset(options, 0, sizeof(*options));
+  options->force_side = -1;
+  options->force_limited = -1;
+  options->force_round = -1;
+}
+
+/* SOLVER */
+void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t *state,
+                        const model_cbs_options_t *options, model_cbs_solution_t *out,
+                        model_cbs_detail_t *detail) {
+  model_cbs_options_t defaults;
+  model_cbs_detail_t scratch;
+  double m1 = model_cbs_m1(plant);
+  double m2 = model_cbs_m2(plant);
+  double duty = plant->vref_v / plant->vin_v;
+  double i_hi = plant->phases * plant->i_max_a;
+  double i_lo = plant->phases * plant->i_min_a;
+  double delta, v_c, charge, tau, slope, dp, qp, m_curve, radicand, root;
+  double t_on, t_off, t_hold = 0.0, head;
+  int high_first, limited, forced;
+
+  if (!options) {
+    model_cbs_options_init(&defaults);
+    options = &defaults;
+  }
+  if (!detail) detail = &scratch;
+  memset(out, 0, sizeof(*out));
+  memset(detail, 0, sizeof(*detail));
+  detail->rounded = -1;
+  out->hold_duty = duty;
+
+  /* state and projection to the takeover */
+  delta = state->iload_a - state->isum_a;
+  v_c = state->v + plant->esr_ohm * delta;
+  charge = plant->c_f * (plant->vref_v - v_c);
+  tau = state->tau_s;
+  slope = state->slope_a_s;
+  dp = delta - slope * tau;
+  qp = charge + delta * tau - slope * tau * tau / 2.0;
+  detail->delta_a = dp;
+  detail->charge_c = qp;
+
+  /* switching curve */
+  m_curve = dp >= 0.0 ? m1 : m2;
+  high_first = qp >= -dp * fabs(dp) / (2.0 * m_curve);
+  forced = options->force_side >= 0 && options->force_side != high_first;
+  if (options->force_side >= 0) high_first = options->force_side;
+  out->high_first = high_first;
+
+  if (high_first) {
+    radicand = duty * (dp * dp + 2.0 * m1 * qp);
+  } else {
+    radicand = (1.0 - duty) * (dp * dp - 2.0 * m2 * qp);
+  }
+  detail->radicand = radicand;
+  if (radicand < 0.0 && !forced) {
+    out->radicand_neg = 1;
+    return;
+  }
+  root = radicand > 0.0 ? sqrt(radicand) : 0.0;
+  if (high_first) {
+    t_on = (dp + root) / m1;
+    t_off = root / m2;
+  } else {
+    t_off = (root - dp) / m2;
+    t_on = root / m1;
+  }
+
+  /* the interval that vanishes on the curve, on either side */
+  detail->curve_s = dp >= 0.0 ? t_off : t_on;
+
+  /* current window */
+  if (high_first) {
+    head = i_hi - state->iload_a;
+    limited = state->iload_a + root > i_hi;
+    if (head > 0.0)
+      detail->window_s =
+          (qp - (head * head - dp * dp) / (2.0 * m1) - head * head / (2.0 * m2)) / head;
+  } else {
+    head = state->iload_a - i_lo;
+    limited = state->iload_a - root < i_lo;
+    if (head > 0.0)
+      detail->window_s =
+          (-qp - (head * head - dp * dp) / (2.0 * m2) - head * head / (2.0 * m1)) / head;
+  }
+  if (head <= 0.0) detail->window_s = HUGE_VAL;
+  if (options->force_limited >= 0) limited = options->force_limited;
+  out->limited = limited;
+  if (limited) {
+    if (high_first) {
+      t_on = (head + dp) / m1;
+      t_off = head / m2;
+    } else {
+      t_off = (head - dp) / m2;
+      t_on = head / m1;
+    }
+    t_hold = detail->window_s;
+    if (head <= 0.0) {
+      detail->hold_cut = 1;
+      t_hold = plant->t_hold_max_s;
+      out->cut = 1;
+    }
+  }
+  detail->t_on_raw_s = t_on;
+  detail->t_hold_raw_s = t_hold;
+  detail->t_off_raw_s = t_off;
+
+  /* minimum on-time in the second interval, limited results too with their hold kept */
+  if (options->second_half && options->min_on_s > 0.0) {
+    double t_on_ticks = nearest_tick(t_on);
+    int branch = 2;
+    if (t_on_ticks < options->min_on_s) branch = t_on_ticks < options->min_on_s / 2.0 ? 0 : 1;
+    if (options->force_round >= 0) branch = options->force_round;
+    detail->rounded = branch;
+    if (branch != 2) {
+      double t_on_new = branch == 0 ? 0.0 : options->min_on_s;
+      if (high_first) {
+        double excess = m1 * t_on_new - dp;
+        t_off = (excess > 0.0 ? excess : 0.0) / m2;
+      } else {
+        t_off = (m1 * t_on_new - dp) / m2;
+      }
+      t_on = t_on_new;
+    }
+  }
+
+  /* rounding and maxima */
+  out->t_on_s = limit_instant(t_on, plant->t_on_max_s, &out->cut);
+  out->t_off_s = limit_instant(t_off, plant->t_off_max_s, &out->cut);
+  out->t_hold_s = limit_instant(t_hold, plant->t_hold_max_s, &out->cut);
+}
+
+void model_cbs_solve(const model_cbs_plant_t *plant, const model_cbs_state_t *state,
+                     model_cbs_solution_t *out) {
+  model_cbs_solve_ex(plant, state, NULL, out, NULL);
+}
+
+/* IDEAL CONTROLLER */
+enum { IDEAL_FIRST, IDEAL_HOLD, IDEAL_SECOND, IDEAL_LOAD };
+
+typedef struct {
+  plant_t plant;
+  int phases;
+  uint16_t high_word;
+  uint16_t low_word;
+  double vref_v;
+} ideal_rig_t;
+
+static double rig_isum(const plant_t *plant) {
+  double sum = 0.0;
+  for (int k = 0; k < PLANT_PHASES; k++) sum += plant->i_a[k];
+  return sum;
+}
+
+static void rig_step(ideal_rig_t *rig, int high) {
+  uint16_t word = high ? rig->high_word : rig->low_word;
+  plant_step(&rig->plant, &word, 1);
+}
+
+/* Summed current after one tick with the given gates, without stepping */
+static double rig_peek(const ideal_rig_t *rig, int high) {
+  uint16_t word = high ? rig->high_word : rig->low_word;
+  double sum = 0.0;
+  for (int k = 0; k < rig->phases; k++) sum += plant_peek_current(&rig->plant, k, &word, 1);
+  return sum;
+}
+
+/* Capacitor voltage error at the end of the second ramp started now. The ramp
+   runs on the true plant, so it integrates the actual output voltage. The
+   error grows with a later switch on both sides. */
+static double rig_predict(const ideal_rig_t *rig, int high_first) {
+  ideal_rig_t copy = *rig;
+  for (int n = 0; n < IDEAL_MAX_TICKS; n++) {
+    double isum = rig_isum(&copy.plant);
+    double iload = plant_load_current(&copy.plant);
+    if (high_first ? isum <= iload : isum >= iload) break;
+    rig_step(&copy, !high_first);
+  }
+  return high_first ? copy.plant.vc_v - copy.vref_v : copy.vref_v - copy.plant.vc_v;
+}
+
+static void rig_setup(ideal_rig_t *rig, const model_cbs_plant_t *cfg, double dcr_ohm) {
+  int phases = cfg->phases < 1 ? 1 : (cfg->phases > PLANT_PHASES ? PLANT_PHASES : cfg->phases);
+  memset(rig, 0, sizeof(*rig));
+  plant_init(&rig->plant);
+  for (int k = 0; k < PLANT_PHASES; k++) plant_set_phase(&rig->plant, k, cfg->l_h, dcr_ohm);
+  plant_set_output(&rig->plant, cfg->c_f, cfg->esr_ohm);
+  plant_set_vin(&rig->plant, cfg->vin_v);
+  rig->phases = phases;
+  rig->high_word = (uint16_t)((1u << phases) - 1u);
+  rig->low_word = (uint16_t)(rig->high_word << PLANT_PHASES);
+  rig->vref_v = cfg->vref_v;
+}
+
+static void rig_state(ideal_rig_t *rig, double vc_v, double isum_a, double iload_a) {
+  plant_set_load(&rig->plant, iload_a, 0.0);
+  plant_set_state(&rig->plant, vc_v, 0.0);
+  for (int k = 0; k < rig->phases; k++) rig->plant.i_a[k] = isum_a / rig->phases;
+  rig->plant.vout_v = vc_v + rig->plant.esr_ohm * (isum_a - iload_a);
+}
+
+typedef struct {
+  double peak_v;
+  long long last_out;  /* last tick outside the band, -1 for none */
+  long long tick;
+} ideal_track_t;
+
+static void track(ideal_track_t *tr, const ideal_rig_t *rig, double band_v) {
+  double dev = rig->plant.vout_v - rig->vref_v;
+  if (fabs(dev) > fabs(tr->peak_v)) tr->peak_v = dev;
+  if (fabs(dev) > band_v) tr->last_out = tr->tick;
+  tr->tick++;
+}
+
+/* Gate of one hold tick: constant current at the window edge, never past it */
+static int rig_hold_gate(const ideal_rig_t *rig, int high_first, double i_hi, double i_lo) {
+  if (high_first) return rig_peek(rig, 1) <= i_hi;
+  return rig_peek(rig, 0) < i_lo;
+}
+
+/* Error of the balance with one tick of the given gates first */
+static double rig_predict_after(const ideal_rig_t *rig, int high, int high_first) {
+  ideal_rig_t copy = *rig;
+  rig_step(&copy, high);
+  return rig_predict(&copy, high_first);
+}
+
+/* Runs the sequence from the present state of the rig, then holds the load.
+   The switch is taken at the last tick that leaves the balance short, and the
+   second ramp then trims the rest with single ticks of the first ramp's gates
+   that keep it short. A switch on the tick grid alone would
+   leave up to P tick / (D C) on the output, about 1 mV for a 100 A step up. */
+static int ideal_sequence(ideal_rig_t *rig, const model_cbs_plant_t *cfg, double band_v,
+                          ideal_track_t *tr, model_ideal_t *out) {
+  model_cbs_state_t state;
+  model_cbs_solution_t plan;
+  double i_hi = rig->phases * cfg->i_max_a;
+  double i_lo = rig->phases * cfg->i_min_a;
+  int phase = IDEAL_FIRST;
+  int high_first;
+  long long on = 0, off = 0, hold = 0, tail = 0;
+  long long tail_ticks = (long long)(IDEAL_TAIL_S / TICK_S);
+
+  /* side of the curve from the true state */
+  state.v = rig->plant.vout_v;
+  state.isum_a = rig_isum(&rig->plant);
+  state.iload_a = plant_load_current(&rig->plant);
+  state.tau_s = 0.0;
+  state.slope_a_s = 0.0;
+  model_cbs_solve(cfg, &state, &plan);
+  high_first = plan.high_first;
+  out->high_first = high_first;
+  out->iph_max_a = -1e9;
+  out->iph_min_a = 1e9;
+
+  for (long long n = 0; n < IDEAL_MAX_TICKS; n++) {
+    double isum = rig_isum(&rig->plant);
+    double iload = plant_load_current(&rig->plant);
+    int high = 0;
+
+    if (phase == IDEAL_FIRST) {
+      double next = rig_peek(rig, high_first);
+      if (high_first ? next > i_hi : next < i_lo) phase = IDEAL_HOLD;
+    }
+    if (phase == IDEAL_FIRST || phase == IDEAL_HOLD) {
+      int gate = phase == IDEAL_FIRST ? high_first : rig_hold_gate(rig, high_first, i_hi, i_lo);
+      if (rig_predict_after(rig, gate, high_first) >= 0.0) phase = IDEAL_SECOND;
+      high = gate;
+    }
+    if (phase == IDEAL_SECOND && (high_first ? isum <= iload : isum >= iload)) {
+      out->end_dev_v = rig->plant.vc_v - rig->vref_v;
+      phase = IDEAL_LOAD;
+    }
+
+    switch (phase) {
+      case IDEAL_FIRST:
+      case IDEAL_HOLD:
+        break;
+      case IDEAL_SECOND: {
+        /* a trim tick only where the balance stays short, since the ticks grow
+           smaller toward the end of the ramp */
+        int trim = 0;
+        if (rig_predict(rig, high_first) < 0.0)
+          trim = rig_predict_after(rig, high_first, high_first) <= 0.0;
+        high = trim ? high_first : !high_first;
+        break;
+      }
+      default: {
+        /* load held exactly, with a slow charge term against the tick ripple */
+        double target = iload + cfg->c_f * (rig->vref_v - rig->plant.vc_v) / IDEAL_CHARGE_TAU_S;
+        high = fabs(rig_peek(rig, 1) - target) < fabs(rig_peek(rig, 0) - target);
+        break;
+      }
+    }
+
+    if (phase == IDEAL_HOLD) {
+      hold++;
+    } else if (phase != IDEAL_LOAD) {
+      if (high) {
+        on++;
+      } else {
+        off++;
+      }
+    }
+    rig_step(rig, high);
+    track(tr, rig, band_v);
+    if (phase != IDEAL_LOAD) {
+      for (int k = 0; k < rig->phases; k++) {
+        if (rig->plant.i_a[k] > out->iph_max_a) out->iph_max_a = rig->plant.i_a[k];
+        if (rig->plant.i_a[k] < out->iph_min_a) out->iph_min_a = rig->plant.i_a[k];
+      }
+    }
+    if (phase == IDEAL_LOAD && ++tail >= tail_ticks) break;
+  }
+
+  out->t_on_s = on * TICK_S;
+  out->t_off_s = off * TICK_S;
+  out->t_hold_s = hold * TICK_S;
+  out->peak_v = tr->peak_v;
+  out->settle_s = tr->last_out < 0 ? 0.0 : (tr->last_out + 1) * TICK_S;
+  return phase == IDEAL_LOAD ? 0 : -1;
+}
+
+int model_ideal_step(const model_cbs_plant_t *plant, double dcr_ohm, double i_from_a,
+                     double i_to_a, double edge_s, double delay_s, double band_v,
+                     model_ideal_t *out) {
+  ideal_rig_t rig;
+  ideal_track_t tr = {0.0, -1, 0};
+  long long delay = (long long)floor(delay_s / TICK_S + 0.5);
+  double i_each, duty, acc = 0.5;
+
+  memset(out, 0, sizeof(*out));
+  rig_setup(&rig, plant, dcr_ohm);
+  i_each = i_from_a / rig.phases;
+  rig_state(&rig, plant->vref_v, i_from_a, i_from_a);
+  plant_set_load(&rig.plant, i_to_a, edge_s);
+
+  /* no action before the takeover: the old steady duty, spread over the ticks */
+  duty = (plant->vref_v + dcr_ohm * i_each) / plant->vin_v;
+  for (long long n = 0; n < delay; n++) {
+    int high;
+    acc += duty;
+    high = acc >= 1.0;
+    if (high) acc -= 1.0;
+    rig_step(&rig, high);
+    track(&tr, &rig, band_v);
+  }
+  return ideal_sequence(&rig, plant, band_v, &tr, out);
+}
+
+int model_ideal_from(const model_cbs_plant_t *plant, double dcr_ohm, double vc_v,
+                     double isum_a, double iload_a, double band_v, model_ideal_t *out) {
+  ideal_rig_t rig;
+  ideal_track_t tr = {0.0, -1, 0};
+  memset(out, 0, sizeof(*out));
+  rig_setup(&rig, plant, dcr_ohm);
+  rig_state(&rig, vc_v, isum_a, iload_a);
+  return ideal_sequence(&rig, plant, band_v, &tr, out);
+}

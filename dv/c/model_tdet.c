@@ -1,0 +1,528 @@
+#include "model_tdet.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../../sw/ag_regs.h"
+
+#define TDET_WIN_MAX 8
+#define TDET_HIST 6
+#define TDET_TS_MASK 0xffff
+#define TDET_SLOPE_MAX 32767
+#define TDET_ISUM_MAX 16383
+#define TDET_QUOT_MAX 32767
+#define TDET_CHK_DELAY 3
+
+typedef long long i64;
+typedef __int128 i128;
+
+/* STATE */
+static model_tdet_cfg_t cfg;
+static model_tdet_terms_t terms;
+
+static struct {
+  long seq; /* valid samples since reset */
+
+  /* slope window, newest first, and the slopes of the last two windows */
+  int code[TDET_WIN_MAX];
+  int ts[TDET_WIN_MAX];
+  int count;
+  int slope_late[2];
+  double exact_late[2];
+
+  /* pair and arming */
+  int prev_valid;
+  int prev_dev;
+  int prev_ts;
+  int prev_code;
+  int prev_isum;
+  int prev_isum_ok;
+  int armed;
+  int band_run;
+  int run_prev;
+
+  /* observer */
+  int vc_set;
+  i64 v_c; /* Q12.8 */
+  int last_ts;
+  int i_load;
+  int hist[TDET_HIST];
+
+  /* last trip */
+  int dir_up;
+  int trip_ts;
+  int i_base;
+  int di_cur;
+
+  /* capacitor fit */
+  int fit_on;
+  int fit_n;
+  int fit_trip_ts;
+  int fit_first_ts;
+  int fit_first_code;
+  int fit_last_ts;
+  int fit_last_isum;
+  long fit_last_seq;
+  i64 fit_sum; /* S */
+  i64 fit_t[TDET_WIN_MAX];
+  i64 fit_z[TDET_WIN_MAX];
+  int fit_di_cur;
+
+  /* chk waiting for its beat */
+  int chk_pending;
+  int chk_wait;
+  int chk_di_cap;
+  int chk_di_cur;
+  long chk_fit_last_seq;
+
+  /* second step */
+  int sec_run;
+  int sec_sign;
+  long sec_start_seq;
+} st;
+
+static int ts_diff(int newer, int older) { return (newer - older) & TDET_TS_MASK; }
+
+static int window_size(int window) {
+  if (window < 4) return 4;
+  if (window > 8) return 8;
+  return window;
+}
+
+static i64 floor_div(i128 num, i128 den) {
+  i128 q = num / den;
+  if ((num % den != 0) && ((num < 0) != (den < 0))) q--;
+  return (i64)q;
+}
+
+static int sat(i64 value, int max) {
+  if (value > max) return max;
+  if (value < -max - 1) return -max - 1;
+  return (int)value;
+}
+
+void model_tdet_init(void) {
+  memset(&st, 0, sizeof(st));
+  st.armed = 1;
+}
+
+void model_tdet_config(const model_tdet_cfg_t *config) { cfg = *config; }
+
+void model_tdet_fit_window(int window) { cfg.fit_window = window; }
+
+void model_tdet_terms(const model_tdet_terms_t *plant) { terms = *plant; }
+
+void model_tdet_plant_terms(double c_uf, double esr_uohm, model_tdet_terms_t *plant) {
+  i64 c16 = (i64)floor(c_uf * 16.0);
+  i64 esr = (i64)floor(esr_uohm);
+  i64 product = esr * c16;
+  int shift = 0;
+  while ((product >> shift) >= (1LL << 24)) shift++;
+  plant->c_gain = 256 * c16 / 9;
+  plant->esr_gain = 24576 * esr / 125;
+  plant->inv_esr = esr > 0 ? 16000LL * 4096 / (3 * esr) : (1LL << 20) - 1;
+  plant->inv_tau = (product >> shift) > 0 ? (375LL << (35 - shift)) / (product >> shift) : (1LL << 24) - 1;
+}
+
+/* LEAST SQUARES, in integers: N = W sum(t y) - sum(t) sum(y), D = W sum(t^2) - sum(t)^2 */
+static void fit_sums(const i64 *t, const i64 *y, int n, i128 *num, i128 *den) {
+  i128 st_ = 0, sy = 0, sty = 0, stt = 0;
+  for (int i = 0; i < n; i++) {
+    st_ += t[i];
+    sy += y[i];
+    sty += (i128)t[i] * y[i];
+    stt += (i128)t[i] * t[i];
+  }
+  *num = (i128)n * sty - st_ * sy;
+  *den = (i128)n * stt - st_ * st_;
+}
+
+static int sign_of(int value) { return value > 0 ? 1 : (value < 0 ? -1 : 0); }
+
+/* BEAT */
+void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
+  memset(out, 0, sizeof(*out));
+  out->ok = in->ok;
+
+  int run_rise = in->run && !st.run_prev;
+  st.run_prev = in->run;
+  if (run_rise) {
+    st.armed = 1;
+    st.band_run = 0;
+    st.vc_set = 0;
+  }
+  if (!in->event_open) st.sec_run = 0;
+
+  if (!in->ok) {
+    st.prev_valid = 0;
+    return;
+  }
+  st.seq++;
+
+  int dev = in->vref - in->code;
+  out->dev = dev;
+
+  /* WINDOW */
+  for (int i = TDET_WIN_MAX - 1; i > 0; i--) {
+    st.code[i] = st.code[i - 1];
+    st.ts[i] = st.ts[i - 1];
+  }
+  st.code[0] = in->code;
+  st.ts[0] = in->ts;
+  if (st.count < TDET_WIN_MAX) st.count++;
+
+  int w = window_size(cfg.window);
+  int fit_w = window_size(cfg.fit_window);
+  int win_ok = st.count >= w && ts_diff(st.ts[0], st.ts[w - 1]) <= 16 * w;
+  i128 num = 0, den = 1;
+  int slope = 0;
+  double slope_exact = 0.0;
+  if (win_ok) {
+    i64 t[TDET_WIN_MAX], y[TDET_WIN_MAX];
+    for (int i = 0; i < w; i++) {
+      t[i] = ts_diff(st.ts[i], st.ts[w - 1]);
+      y[i] = st.code[i];
+    }
+    fit_sums(t, y, w, &num, &den);
+    slope = sat(floor_div(2048 * num + den, 2 * den), TDET_SLOPE_MAX);
+    slope_exact = 1024.0 * (double)num / (double)den;
+  }
+  out->win_ok = win_ok;
+  out->slope = st.slope_late[1];
+  out->slope_exact = st.exact_late[1];
+  st.slope_late[1] = st.slope_late[0];
+  st.exact_late[1] = st.exact_late[0];
+  st.slope_late[0] = slope;
+  st.exact_late[0] = slope_exact;
+
+  /* OBSERVER */
+  if (!st.vc_set) {
+    st.v_c = 256LL * in->code;
+    st.vc_set = 1;
+    if (in->isum_ok) st.i_load = sat(in->isum, TDET_ISUM_MAX);
+  } else {
+    i64 e = 256LL * in->code - st.v_c;
+    if (in->isum_ok)
+      st.i_load = sat(in->isum - floor_div((i128)e * terms.inv_esr + (1 << 19), 1 << 20),
+                      TDET_ISUM_MAX);
+    i64 a = (i64)ts_diff(in->ts, st.last_ts) * terms.inv_tau;
+    if (a > (1LL << 28)) a = 1LL << 28;
+    st.v_c += floor_div((i128)e * a + (1LL << 27), 1LL << 28);
+  }
+  st.last_ts = in->ts;
+  for (int i = TDET_HIST - 1; i > 0; i--) st.hist[i] = st.hist[i - 1];
+  st.hist[0] = st.i_load;
+  out->i_load = st.i_load;
+
+  /* SECOND STEP */
+  int second = 0;
+  if (in->event_open && in->isum_ok) {
+    int diff = st.i_load - in->i_work;
+    if (abs(diff) > cfg.second_step) {
+      int sign = diff > 0 ? 1 : -1;
+      if (st.sec_run > 0 && sign == st.sec_sign) {
+        st.sec_run++;
+      } else {
+        st.sec_run = 1;
+        st.sec_sign = sign;
+        st.sec_start_seq = st.seq;
+      }
+      if (st.sec_run >= (cfg.second_count < 1 ? 1 : cfg.second_count)) {
+        second = 1;
+        st.sec_run = 0;
+      }
+    } else {
+      st.sec_run = 0;
+    }
+  }
+
+  /* TRIP */
+  int trip = 0;
+  if (st.prev_valid && st.armed && in->run && sign_of(dev) != 0 &&
+      sign_of(dev) == sign_of(st.prev_dev)) {
+    int mag = abs(dev), prev_mag = abs(st.prev_dev);
+    int slope_min = cfg.slope_min < 0 ? 0 : cfg.slope_min;
+    i128 bound = (i128)(2 * slope_min - 1) * den;
+    if (mag >= cfg.th_high && prev_mag >= cfg.th_high) trip = 1;
+    if (mag >= cfg.th_low && prev_mag >= cfg.th_low && win_ok) {
+      if (dev > 0 && 2048 * num + bound < 0) trip = 1;
+      if (dev < 0 && 2048 * num >= bound) trip = 1;
+    }
+  }
+  if (trip) {
+    st.dir_up = dev > 0;
+    st.trip_ts = st.prev_ts;
+    st.i_base = (int)floor_div((i64)st.hist[2] + st.hist[3] + st.hist[4] + st.hist[5], 4);
+    st.di_cur = sat(floor_div((i64)st.hist[0] + st.hist[1], 2) - st.i_base, TDET_ISUM_MAX);
+    st.armed = 0;
+    st.band_run = 0;
+  } else if (!st.armed) {
+    if (abs(dev) <= cfg.band) {
+      st.band_run++;
+      if (st.band_run >= cfg.count) st.armed = 1;
+    } else {
+      st.band_run = 0;
+    }
+  }
+  out->trip = trip;
+  out->dir_up = st.dir_up;
+  out->trip_ts = st.trip_ts;
+  out->i_base = st.i_base;
+  out->di_cur = st.di_cur;
+
+  /* CHK, three valid samples after the fit's last */
+  if (trip || second) st.chk_pending = 0;
+  if (st.chk_pending && --st.chk_wait == 0) {
+    st.chk_pending = 0;
+    int larger = abs(st.chk_di_cap) > abs(st.chk_di_cur) ? abs(st.chk_di_cap) : abs(st.chk_di_cur);
+    int allowed = cfg.plaus_abs + (int)floor_div((i64)cfg.plaus_rel * larger, 256);
+    out->chk = 1;
+    out->di_cap = st.chk_di_cap;
+    out->plaus_margin = abs(st.chk_di_cap - st.chk_di_cur) - allowed;
+    out->plaus_held = st.sec_run > 0 && st.sec_start_seq <= st.chk_fit_last_seq;
+    out->plaus_fault = out->plaus_margin > 0 && !out->plaus_held;
+  }
+
+  /* CAPACITOR FIT */
+  i64 tau_esr = (i64)floor_div((i128)terms.c_gain * terms.esr_gain, 1 << 20);
+  if (second || trip) st.fit_on = 0;
+  if (st.fit_on && in->isum_ok) {
+    if (ts_diff(in->ts, st.fit_trip_ts) > 16 * w) {
+      st.fit_on = 0;
+    } else {
+      st.fit_sum += (i64)(st.fit_last_isum + in->isum) * ts_diff(in->ts, st.fit_last_ts);
+      st.fit_last_ts = in->ts;
+      st.fit_last_isum = in->isum;
+      st.fit_last_seq = st.seq;
+      st.fit_t[st.fit_n] = ts_diff(in->ts, st.fit_first_ts);
+      st.fit_z[st.fit_n] = terms.c_gain * (in->code - st.fit_first_code) - tau_esr * in->isum -
+                           128 * st.fit_sum;
+      st.fit_n++;
+    }
+  }
+  if (trip) {
+    st.fit_n = 0;
+    st.fit_sum = 0;
+    st.fit_trip_ts = st.prev_ts;
+    st.fit_di_cur = st.di_cur;
+    if (st.prev_isum_ok) {
+      st.fit_first_ts = st.prev_ts;
+      st.fit_first_code = st.prev_code;
+      st.fit_last_ts = st.prev_ts;
+      st.fit_last_isum = st.prev_isum;
+      st.fit_last_seq = st.seq - 1;
+      st.fit_t[0] = 0;
+      st.fit_z[0] = -tau_esr * st.prev_isum;
+      st.fit_n = 1;
+    }
+    if (in->isum_ok) {
+      if (st.fit_n == 0) {
+        st.fit_first_ts = in->ts;
+        st.fit_first_code = in->code;
+      } else {
+        st.fit_sum += (i64)(st.fit_last_isum + in->isum) * ts_diff(in->ts, st.fit_last_ts);
+      }
+      st.fit_last_ts = in->ts;
+      st.fit_last_isum = in->isum;
+      st.fit_last_seq = st.seq;
+      st.fit_t[st.fit_n] = ts_diff(in->ts, st.fit_first_ts);
+      st.fit_z[st.fit_n] = terms.c_gain * (in->code - st.fit_first_code) - tau_esr * in->isum -
+                           128 * st.fit_sum;
+      st.fit_n++;
+    }
+    st.fit_on = st.fit_n > 0;
+  }
+  if (st.fit_on && st.fit_n >= fit_w) {
+    i128 fit_num, fit_den;
+    fit_sums(st.fit_t, st.fit_z, fit_w, &fit_num, &fit_den);
+    int quotient = sat(floor_div(-2 * fit_num + 256 * fit_den, 512 * fit_den), TDET_QUOT_MAX);
+    st.fit_on = 0;
+    st.chk_pending = 1;
+    st.chk_wait = TDET_CHK_DELAY;
+    st.chk_di_cap = sat((i64)quotient - st.i_base, TDET_ISUM_MAX);
+    st.chk_di_cur = st.fit_di_cur;
+    st.chk_fit_last_seq = st.fit_last_seq;
+  }
+
+  if (second) {
+    out->second = 1;
+    out->di_second = sat((i64)st.i_load - st.i_base, TDET_ISUM_MAX);
+  }
+
+  st.prev_valid = 1;
+  st.prev_dev = dev;
+  st.prev_ts = in->ts;
+  st.prev_code = in->code;
+  st.prev_isum = in->isum;
+  st.prev_isum_ok = in->isum_ok;
+}
+
+/* RESET VALUES */
+#define FIELD(reg, fld) \
+  {#reg "." #fld, (int)((AG_##reg##_RESET & AG_##reg##_##fld##_MASK) >> AG_##reg##_##fld##_SHIFT)}
+
+static const struct {
+  const char *name;
+  int value;
+} reset_fields[] = {
+    FIELD(TDET_THRESH, HIGH),       FIELD(TDET_THRESH, LOW),         FIELD(TDET_SLOPE, MIN),
+    FIELD(TDET_RELEASE, BAND),      FIELD(TDET_RELEASE, COUNT),      FIELD(TDET_RELEASE, WINDOW),
+    FIELD(TDET_PLAUS, REL),         FIELD(TDET_PLAUS, ABS),          FIELD(TDET_SECOND, STEP),
+    FIELD(TDET_SECOND, COUNT),      FIELD(CBS_WINDOW, I_MAX),        FIELD(CBS_WINDOW, I_MIN),
+    {"SENSE_HAMPEL_V.TOL",
+     (int)((AG_SENSE_HAMPEL_V_RESET & AG_SENSE_HAMPEL_TOL_MASK) >> AG_SENSE_HAMPEL_TOL_SHIFT)},
+    FIELD(PROT_OC, LIMIT),
+};
+
+int model_tdet_reset(const char *field) {
+  for (size_t i = 0; i < sizeof(reset_fields) / sizeof(reset_fields[0]); i++)
+    if (strcmp(reset_fields[i].name, field) == 0) return reset_fields[i].value;
+  return -1;
+}
+
+/* DPI */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+int tm_selftest(void);
+int tm_reset(const char *field);
+void tm_init(void);
+void tm_config(int th_high, int th_low, int slope_min, int band, int count, int window,
+               int plaus_rel, int plaus_abs, int second_step, int second_count);
+void tm_fit_window(int window);
+void tm_terms(long long inv_esr, long long c_gain, long long esr_gain, long long inv_tau);
+void tm_plant(double c_uf, double esr_uohm);
+void tm_beat(int run, int ok, int code, int ts, int vref, int isum, int isum_ok, int event_open,
+             int i_work, int *dev, int *slope, int *win_ok, int *i_load, int *trip, int *dir_up,
+             int *trip_ts, int *i_base, int *di_cur, int *chk, int *di_cap, int *plaus_fault,
+             int *plaus_margin, int *plaus_held, int *second, int *di_second,
+             double *slope_exact);
+
+#ifdef __cplusplus
+}
+#endif
+
+int tm_reset(const char *field) { return model_tdet_reset(field); }
+
+void tm_init(void) { model_tdet_init(); }
+
+void tm_config(int th_high, int th_low, int slope_min, int band, int count, int window,
+               int plaus_rel, int plaus_abs, int second_step, int second_count) {
+  model_tdet_cfg_t config = {th_high,   th_low,    slope_min,   band,         count,
+                             window,    plaus_rel, plaus_abs,   second_step, second_count,
+                             window};
+  model_tdet_config(&config);
+}
+
+void tm_fit_window(int window) { model_tdet_fit_window(window); }
+
+void tm_terms(long long inv_esr, long long c_gain, long long esr_gain, long long inv_tau) {
+  model_tdet_terms_t plant = {inv_esr, c_gain, esr_gain, inv_tau};
+  model_tdet_terms(&plant);
+}
+
+void tm_plant(double c_uf, double esr_uohm) {
+  model_tdet_terms_t plant;
+  model_tdet_plant_terms(c_uf, esr_uohm, &plant);
+  model_tdet_terms(&plant);
+}
+
+void tm_beat(int run, int ok, int code, int ts, int vref, int isum, int isum_ok, int event_open,
+             int i_work, int *dev, int *slope, int *win_ok, int *i_load, int *trip, int *dir_up,
+             int *trip_ts, int *i_base, int *di_cur, int *chk, int *di_cap, int *plaus_fault,
+             int *plaus_margin, int *plaus_held, int *second, int *di_second,
+             double *slope_exact) {
+  model_tdet_in_t in = {run, ok, code, ts, vref, isum, isum_ok, event_open, i_work};
+  model_tdet_out_t out;
+  model_tdet_beat(&in, &out);
+  *dev = out.dev;
+  *slope = out.slope;
+  *win_ok = out.win_ok;
+  *i_load = out.i_load;
+  *trip = out.trip;
+  *dir_up = out.dir_up;
+  *trip_ts = out.trip_ts;
+  *i_base = out.i_base;
+  *di_cur = out.di_cur;
+  *chk = out.chk;
+  *di_cap = out.di_cap;
+  *plaus_fault = out.plaus_fault;
+  *plaus_margin = out.plaus_margin;
+  *plaus_held = out.plaus_held;
+  *second = out.second;
+  *di_second = out.di_second;
+  *slope_exact = out.slope_exact;
+}
+
+/* SELF-TEST
+   Closed-form cases: a ramp with a gap in the timestamps and across the wrap
+   of the timestamp, and a load step on an ideal capacitor with ESR fed at a
+   constant summed current. */
+static int selftest_check(int ok, const char *what, double seen, double expected) {
+  if (!ok) printf("Error: model closed-form case: %s %.3f, expected %.3f\n", what, seen, expected);
+  return ok ? 0 : 1;
+}
+
+int tm_selftest(void) {
+  model_tdet_cfg_t config = {48, 12, 256, 8, 16, 8, 48, 107, 320, 4, 8};
+  model_tdet_in_t in = {1, 1, 0, 0, 2000, 0, 1, 0, 0};
+  model_tdet_out_t out;
+  model_tdet_terms_t plant;
+  int failures = 0;
+
+  /* a ramp of a quarter LSB a tick, one strobe missing inside the window */
+  model_tdet_plant_terms(1000.0, 300.0, &plant);
+  for (int start = 0; start < 2; start++) {
+    model_tdet_init();
+    model_tdet_config(&config);
+    model_tdet_terms(&plant);
+    for (int k = 0; k < 14; k++) {
+      int t = k < 6 ? 8 * k : 8 * k + 8;
+      in.ts = (t + (start ? 65536 - 40 : 0)) & TDET_TS_MASK;
+      in.code = 1000 + t / 4;
+      in.vref = in.code;
+      model_tdet_beat(&in, &out);
+    }
+    failures += selftest_check(out.slope == 256, "ramp slope", out.slope, 256.0);
+  }
+  int ramp_slope = out.slope;
+
+  /* 1000 LSB load step on 500 LSB of summed current */
+  double c = plant.c_gain / 256.0;
+  double esr = plant.esr_gain / 1048576.0;
+  double v_c = 2000.0;
+  int step_at = 40;
+  int tripped = 0, chk = 0, di_cur = 0, di_cap = 0;
+  model_tdet_init();
+  model_tdet_config(&config);
+  model_tdet_terms(&plant);
+  for (int k = 0; k < 60; k++) {
+    double load = k >= step_at ? 1500.0 : 500.0;
+    if (k > step_at) v_c += (500.0 - 1500.0) * 8.0 / c;
+    in.ts = 8 * k;
+    in.isum = 500;
+    in.code = (int)lround(v_c + esr * (500.0 - load));
+    in.vref = 2000;
+    model_tdet_beat(&in, &out);
+    if (out.trip && !tripped) {
+      tripped = 1;
+      failures += selftest_check(k == step_at + 1 && out.dir_up && out.trip_ts == 8 * step_at,
+                                 "trip sample", k, step_at + 1);
+      di_cur = out.di_cur;
+    }
+    if (out.chk && !chk) {
+      chk = 1;
+      di_cap = out.di_cap;
+      failures += selftest_check(k == step_at + 7 + 3, "chk beat", k, step_at + 10);
+      failures += selftest_check(!out.plaus_fault, "plausibility fault", 1.0, 0.0);
+    }
+  }
+  failures += selftest_check(tripped && abs(di_cur - 1000) < 100, "di_cur", di_cur, 1000.0);
+  failures += selftest_check(chk && abs(di_cap - 1000) < 50, "di_cap", di_cap, 1000.0);
+  printf("model closed-form cases: ramp slope %d, step di_cur %d, di_cap %d, %d wrong\n",
+         ramp_slope, di_cur, di_cap, failures);
+  return failures;
+}

@@ -1,0 +1,1 @@
+${AG_ROOT}/dv/unit/pest/pest_rig.c

@@ -1,0 +1,985 @@
+// Unit testbench of the transient detector behind the sense front end, checked beat by beat against the C model.
+module tb_tdet;
+  import ag_pkg::*;
+
+  // RIG AND MODEL
+  import "DPI-C" function void tr_init(input int seed);
+  import "DPI-C" function void tr_plant(input real c_uf, input real esr_uohm, input real l_nh);
+  import "DPI-C" function int tr_settle(input real load_a);
+  import "DPI-C" function void tr_load(input real amps, input real edge_ns);
+  import "DPI-C" function void tr_dither(input real amps);
+  import "DPI-C" function void tr_clock(
+    output int vout_stb,
+    output int vout_code,
+    output int iph_stb,
+    output int iph_code[8],
+    output int vin_stb,
+    output int vin_code,
+    output int gate_high,
+    output int gate_low
+  );
+  import "DPI-C" function void tr_vadc(
+    input real noise_lsb,
+    input real outlier_rate,
+    input int outlier_lsb,
+    input real pair_fraction,
+    input real missing_rate
+  );
+  import "DPI-C" function void tr_vadc_kick(input int lsb, input int samples);
+  import "DPI-C" function void tr_vadc_stuck(input int samples);
+  import "DPI-C" function void tr_vadc_drop(input int strobes);
+  import "DPI-C" function void tr_iadc_drop(input int phase, input int strobes);
+  import "DPI-C" function real tr_vout();
+  import "DPI-C" function real tr_iload();
+  import "DPI-C" function real tr_uniform();
+
+  import "DPI-C" function int tm_selftest();
+  import "DPI-C" function void tm_init();
+  import "DPI-C" function void tm_config(
+    input int th_high,
+    input int th_low,
+    input int slope_min,
+    input int band,
+    input int count,
+    input int window,
+    input int plaus_rel,
+    input int plaus_abs,
+    input int second_step,
+    input int second_count
+  );
+  import "DPI-C" function void tm_fit_window(input int window);
+  import "DPI-C" function void tm_plant(input real c_uf, input real esr_uohm);
+  import "DPI-C" function void tm_terms(
+    input longint inv_esr,
+    input longint c_gain,
+    input longint esr_gain,
+    input longint inv_tau
+  );
+  import "DPI-C" function int tm_reset(input string field);
+  import "DPI-C" function void tm_beat(
+    input int run,
+    input int ok,
+    input int code,
+    input int ts,
+    input int vref,
+    input int isum,
+    input int isum_ok,
+    input int event_open,
+    input int i_work,
+    output int dev,
+    output int slope,
+    output int win_ok,
+    output int i_load,
+    output int trip,
+    output int dir_up,
+    output int trip_ts,
+    output int i_base,
+    output int di_cur,
+    output int chk,
+    output int di_cap,
+    output int plaus_fault,
+    output int plaus_margin,
+    output int plaus_held,
+    output int second,
+    output int di_second,
+    output real slope_exact
+  );
+
+  // The model follows the fixed-point rules of the detector on the plant terms
+  // the detector's products see, so every field is compared exactly.
+  localparam int TripBudget = 21;  // clocks from the strobe of the first sample of the pair
+  localparam int TdetLatency = 3;
+  int MaxReports = 20;  // +MAX_REPORTS=<n> prints more
+  localparam int SamplePeriod = 8;
+  localparam int WarmSamples = 48;
+  localparam real ProgrammedL = 120.0;
+  localparam real ProgrammedEsr = 300.0;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  longint cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.5 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  cfg_sense_t                    cfg_sense;
+  cfg_plant_t                    cfg_plant;
+  plant_eff_t                    eff;
+  cfg_tdet_t                     cfg;
+  vcode_t                        vout_code;
+  logic                          vout_stb;
+  icode_t        [NumPhases-1:0] iph_code;
+  phase_mask_t                   iph_stb;
+  vincode_t                      vin_code;
+  logic                          vin_stb;
+  gate_t         [NumPhases-1:0] gate;
+  plant_terms_t                  terms;
+  ts_t                           now;
+  vsample_t                      vout;
+  vinsample_t                    vin;
+  isample_t      [NumPhases-1:0] iph;
+  isum_t                         isum;
+  phase_mask_t                   over;
+  sensor_fault_t                 sensor_fault;
+  vcode_t                        vref;
+  logic                          run;
+  logic                          event_open;
+  isum_val_t                     i_work;
+  tdet_t                         tdet;
+
+  // The detector's input comes from the sense front end, or straight from the
+  // bench in the direct cases.
+  bit                            direct = 1'b0;
+  vsample_t                      vout_direct;
+  isum_t                         isum_direct;
+  vsample_t                      vout_in;
+  isum_t                         isum_in;
+
+  assign vout_in = direct ? vout_direct : vout;
+  assign isum_in = direct ? isum_direct : isum;
+
+  ag_sense_fe u_sense (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg_sense),
+      .oc_limit_i    (icode_t'(907)),
+      .vout_code_i   (vout_code),
+      .vout_stb_i    (vout_stb),
+      .iph_code_i    (iph_code),
+      .iph_stb_i     (iph_stb),
+      .vin_code_i    (vin_code),
+      .vin_stb_i     (vin_stb),
+      .switching_i   (1'b1),
+      .carry_i       ('1),
+      .gate_i        (gate),
+      .terms_i       (terms),
+      .now_o         (now),
+      .vout_o        (vout),
+      .vin_o         (vin),
+      .iph_o         (iph),
+      .isum_o        (isum),
+      .over_o        (over),
+      .sensor_fault_o(sensor_fault)
+  );
+
+  ag_plant_terms u_terms (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cfg_plant_i(cfg_plant),
+      .eff_i      (eff),
+      .vin_i      (vin),
+      .vref_i     (vref),
+      .n_active_i (phase_cnt_t'(NumPhases)),
+      .terms_o    (terms)
+  );
+
+  ag_tdet u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cfg_i       (cfg),
+      .run_i       (run),
+      .vout_i      (vout_in),
+      .isum_i      (isum_in),
+      .vref_i      (vref),
+      .terms_i     (terms),
+      .event_open_i(event_open),
+      .i_work_i    (i_work),
+      .tdet_o      (tdet)
+  );
+
+  // RIG CLOCK
+  // The rig runs at the falling edge and drives the converter ports for the
+  // next rising edge, as the top-level bench does.
+  always @(negedge clk) begin
+    int v_stb, v_code, i_stb, vin_s, vin_c, g_high, g_low;
+    int i_code[8];
+    tr_clock(v_stb, v_code, i_stb, i_code, vin_s, vin_c, g_high, g_low);
+    vout_stb <= v_stb[0];
+    vout_code <= vcode_t'(v_code);
+    iph_stb <= phase_mask_t'(i_stb);
+    for (int k = 0; k < NumPhases; k++) begin
+      iph_code[k] <= icode_t'(i_code[k]);
+      gate[k].high <= g_high[k];
+      gate[k].low <= g_low[k];
+    end
+    vin_stb <= vin_s[0];
+    vin_code <= vincode_t'(vin_c);
+  end
+
+  // SETTINGS
+  string test_name;
+  int seed;
+  real plant_c_uf;
+  real programmed_c_uf;
+  int errors = 0;
+  int intent_errors = 0;
+
+  // A mismatch is printed and counted, and the run goes on so that every figure
+  // is still measured. The verdict at the end raises the error.
+  int mismatch[string];
+
+  function automatic void report(string msg, input string kind = "other");
+    errors++;
+    if (mismatch.exists(kind)) mismatch[kind]++;
+    else mismatch[kind] = 1;
+    if (errors <= MaxReports) $display("Error: %s", msg);
+  endfunction
+
+  function automatic void intent(string msg);
+    intent_errors++;
+    if (intent_errors <= MaxReports) $display("Error: intent: %s", msg);
+  endfunction
+
+  function automatic void sense_defaults();
+    cfg_sense = '0;
+    cfg_sense.v_lo = 12'd0;
+    cfg_sense.v_hi = 12'd4000;
+    cfg_sense.i_lo = 10'd1;
+    cfg_sense.i_hi = 10'd1022;
+    cfg_sense.vin_lo = 12'd250;
+    cfg_sense.vin_hi = 12'd4000;
+    cfg_sense.stuck_v = 16'd2048;
+    cfg_sense.stuck_i = 16'd2048;
+    cfg_sense.stuck_vin = 16'd0;
+    cfg_sense.timeout_v = 8'd24;
+    cfg_sense.timeout_i = 8'd32;
+    cfg_sense.timeout_vin = 10'd512;
+    cfg_sense.hampel_k_v = 8'd48;
+    cfg_sense.hampel_floor_v = 8'd4;
+    cfg_sense.hampel_tol_v = 8'd8;
+    cfg_sense.hampel_k_i = 8'd48;
+    cfg_sense.hampel_floor_i = 8'd4;
+    cfg_sense.hampel_tol_i = 8'd16;
+    cfg_sense.hampel_k_vin = 8'd48;
+    cfg_sense.hampel_floor_vin = 8'd4;
+    cfg_sense.hampel_tol_vin = 8'd8;
+    cfg_sense.persist_v = 8'd16;
+    cfg_sense.persist_i = 8'd16;
+    cfg_sense.persist_vin = 8'd16;
+    cfg_sense.isum_age = 8'd24;
+  endfunction
+
+  // TDET_* reset values, from the register header
+  function automatic void tdet_defaults();
+    cfg.th_high = dev_t'(tm_reset("TDET_THRESH.HIGH"));
+    cfg.th_low = dev_t'(tm_reset("TDET_THRESH.LOW"));
+    cfg.slope_min = vslope_t'(tm_reset("TDET_SLOPE.MIN"));
+    cfg.release_band = dev_t'(tm_reset("TDET_RELEASE.BAND"));
+    cfg.release_count = 8'(tm_reset("TDET_RELEASE.COUNT"));
+    cfg.window = win_t'(tm_reset("TDET_RELEASE.WINDOW"));
+    cfg.plaus_rel = 8'(tm_reset("TDET_PLAUS.REL"));
+    cfg.plaus_abs = isum_val_t'(tm_reset("TDET_PLAUS.ABS"));
+    cfg.second_step = isum_val_t'(tm_reset("TDET_SECOND.STEP"));
+    cfg.second_count = 8'(tm_reset("TDET_SECOND.COUNT"));
+  endfunction
+
+  // INPUT BEATS
+  typedef struct {
+    longint       cycle;
+    int           run;
+    int           ok;
+    int           code;
+    int           ts;
+    int           vref;
+    int           isum;
+    int           isum_ok;
+    int           event_open;
+    int           i_work;
+    plant_terms_t terms;
+    cfg_tdet_t    cfg;
+    win_t         fit_window;
+  } beat_in_t;
+
+  beat_in_t inputs[$];
+
+  // The detector registers the plant terms, and the fit its window size,
+  // before their products use them. A beat therefore sees both as they stood
+  // one clock before its own.
+  plant_terms_t terms_held;
+  win_t         fit_window_held;
+
+  always @(posedge clk) begin
+    terms_held <= terms;
+    fit_window_held <= cfg.window;
+  end
+
+  // step bookkeeping
+  int  last_di_second;
+  bit  step_armed = 1'b0;
+  bit  step_want_first = 1'b0;
+  int  step_first_ts;
+  bit  step_tripped;
+  bit  step_dir_up;
+  int  step_delay;
+  int  step_pipe;
+  bit  step_chk;
+  bit  step_plaus;
+  bit  step_second;
+  int  step_di_cur;
+  int  step_i_base;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (step_want_first && vout_stb) begin
+        step_first_ts = int'(now);
+        step_want_first = 1'b0;
+      end
+      if (vout_in.beat) begin
+        beat_in_t b;
+        b.cycle = cycle;
+        b.run = run;
+        b.ok = vout_in.ok;
+        b.code = int'(vout_in.code);
+        b.ts = int'(vout_in.ts);
+        b.vref = int'(vref);
+        b.isum = int'($signed(isum_in.amps));
+        b.isum_ok = isum_in.ok;
+        b.event_open = event_open;
+        b.i_work = int'($signed(i_work));
+        b.cfg = cfg;
+        b.terms = terms_held;
+        b.fit_window = fit_window_held;
+        if (!isum_in.beat) report($sformatf("cycle %0d: voltage beat without a summed-current beat",
+                                         cycle));
+        inputs.push_back(b);
+      end
+    end
+  end
+
+  // COMPARISON
+  int beats_checked = 0;
+  int valid_checked = 0;
+  int trips = 0;
+  int trips_up = 0;
+  int chks = 0;
+  int plaus_faults = 0;
+  int plaus_held = 0;
+  int seconds = 0;
+  int low_rule_trips = 0;
+  int worst_pipe = 0;
+  int last_trip_dir;
+
+  // model outputs of one beat
+  typedef struct {
+    int  dev;
+    int  slope;
+    int  win_ok;
+    int  i_load;
+    int  trip;
+    int  dir_up;
+    int  trip_ts;
+    int  i_base;
+    int  di_cur;
+    int  chk;
+    int  di_cap;
+    int  plaus_fault;
+    int  plaus_margin;
+    int  plaus_held;
+    int  second;
+    int  di_second;
+    real slope_exact;
+  } expect_t;
+
+  function automatic expect_t model_beat(input beat_in_t b);
+    expect_t e;
+    tm_config(b.cfg.th_high, b.cfg.th_low, b.cfg.slope_min, b.cfg.release_band,
+              b.cfg.release_count, b.cfg.window, b.cfg.plaus_rel, b.cfg.plaus_abs,
+              b.cfg.second_step, b.cfg.second_count);
+    tm_fit_window(int'(b.fit_window));
+    tm_terms(longint'(b.terms.inv_esr), longint'(b.terms.c_gain), longint'(b.terms.esr_gain),
+             longint'(b.terms.inv_tau));
+    tm_beat(b.run, b.ok, b.code, b.ts, b.vref, b.isum, b.isum_ok, b.event_open, b.i_work, e.dev,
+            e.slope, e.win_ok, e.i_load, e.trip, e.dir_up, e.trip_ts, e.i_base, e.di_cur, e.chk,
+            e.di_cap, e.plaus_fault, e.plaus_margin, e.plaus_held, e.second, e.di_second,
+            e.slope_exact);
+    beats_checked++;
+    return e;
+  endfunction
+
+  function automatic void expect_int(input string at, input string kind, input int seen,
+                                     input int expected);
+    if (seen != expected) report($sformatf("%s: %s %0d, expected %0d", at, kind, seen, expected),
+                                 kind);
+  endfunction
+
+  // signed fields of the design's beat
+  int d_dev, d_slope, d_isum, d_load, d_base, d_cur, d_cap, d_second;
+
+  function automatic void check_beat(input beat_in_t b);
+    expect_t e;
+    string at;
+
+    at = $sformatf("beat ts %0d (cycle %0d)", b.ts, cycle);
+    d_dev = int'(tdet.dev);
+    d_slope = int'(tdet.slope);
+    d_isum = int'(tdet.isum);
+    d_load = int'(tdet.i_load);
+    d_base = int'(tdet.i_base);
+    d_cur = int'(tdet.di_cur);
+    d_cap = int'(tdet.di_cap);
+    d_second = int'(tdet.di_second);
+    e = model_beat(b);
+
+    if (cycle - b.cycle != TdetLatency)
+      report($sformatf("%s: output %0d clocks after the input beat", at, cycle - b.cycle), "latency");
+    if (tdet.ok !== b.ok[0]) report($sformatf("%s: ok %b, input %0d", at, tdet.ok, b.ok), "ok");
+    if (!b.ok) begin
+      if (tdet.trip || tdet.chk || tdet.second)
+        report($sformatf("%s: pulse on a suspect beat (trip %b chk %b second %b)", at, tdet.trip,
+                         tdet.chk, tdet.second), "pulse");
+      return;
+    end
+    valid_checked++;
+
+    // pass-through, window and observer
+    if (int'(tdet.code) != b.code || int'(tdet.ts) != b.ts)
+      report($sformatf("%s: code/ts %0d/%0d, expected %0d/%0d", at, tdet.code, tdet.ts, b.code,
+                       b.ts), "code");
+    if (d_isum != b.isum || tdet.isum_ok != b.isum_ok[0])
+      report($sformatf("%s: isum %0d ok %b, expected %0d ok %0d", at, d_isum, tdet.isum_ok,
+                       b.isum, b.isum_ok), "isum");
+    expect_int(at, "dev", d_dev, e.dev);
+    expect_int(at, "win_ok", int'(tdet.win_ok), e.win_ok);
+    if (d_slope != e.slope)
+      report($sformatf("%s: slope %0d, expected %0d (%0.2f) of the window two valid samples back",
+                       at, d_slope, e.slope, e.slope_exact), "slope");
+    expect_int(at, "i_load", d_load, e.i_load);
+
+    // trip and the values held from it
+    if (tdet.trip != e.trip[0]) begin
+      report($sformatf("%s: trip %b, expected %0d (dev %0d)", at, tdet.trip, e.trip, e.dev),
+             "trip");
+    end else if (e.trip) begin
+      trips++;
+      if (e.dir_up) trips_up++;
+      if (e.dev < b.cfg.th_high && -e.dev < b.cfg.th_high) low_rule_trips++;
+      trip_seen(b, e.dir_up, e.trip_ts, e.di_cur, e.i_base);
+    end
+    expect_int(at, "dir_up", int'(tdet.dir_up), e.dir_up);
+    expect_int(at, "trip_ts", int'(tdet.trip_ts), e.trip_ts);
+    expect_int(at, "i_base", d_base, e.i_base);
+    expect_int(at, "di_cur", d_cur, e.di_cur);
+
+    // capacitor estimate and plausibility
+    if (tdet.chk != e.chk[0]) begin
+      report($sformatf("%s: chk %b, expected %0d (model di_cap %0d)", at, tdet.chk, e.chk,
+                       e.di_cap), "chk");
+    end else if (e.chk) begin
+      chks++;
+      if (e.plaus_held) plaus_held++;
+      if (e.plaus_fault) plaus_faults++;
+      if (step_armed) begin
+        step_chk = 1'b1;
+        step_plaus |= e.plaus_fault[0];
+      end
+      $display("  chk at %s: di_cap %0d (model %0d), di_cur %0d, margin %0d%s, plaus_fault %b",
+               at, d_cap, e.di_cap, e.di_cur, e.plaus_margin,
+               e.plaus_held ? " (held by a second-step count)" : "", tdet.plaus_fault);
+    end
+    expect_int(at, "di_cap", d_cap, e.chk ? e.di_cap : 0);
+    expect_int(at, "plaus_fault", int'(tdet.plaus_fault), e.chk ? e.plaus_fault : 0);
+
+    // second step
+    if (tdet.second != e.second[0]) begin
+      report($sformatf("%s: second %b, expected %0d", at, tdet.second, e.second), "second");
+    end else if (e.second) begin
+      seconds++;
+      expect_int(at, "di_second", d_second, e.di_second);
+      if (step_armed) step_second = 1'b1;
+      $display("  second at ts %0d: di_second %0d (model %0d)", b.ts, d_second, e.di_second);
+    end
+  endfunction
+
+  function automatic void trip_seen(input beat_in_t b, input int dir_up, input int trip_ts,
+                                    input int di_cur, input int i_base);
+    int pipe;
+    pipe = (int'(now) - trip_ts) & 16'hffff;
+    if (pipe > worst_pipe && ((b.ts - trip_ts) & 16'hffff) == SamplePeriod) worst_pipe = pipe;
+    if (((b.ts - trip_ts) & 16'hffff) == SamplePeriod && pipe > TripBudget)
+      report($sformatf("trip beat %0d clocks after the strobe of the first sample, budget %0d",
+                       pipe, TripBudget));
+    last_trip_dir = dir_up;
+    if (step_armed && !step_tripped) begin
+      step_tripped = 1'b1;
+      step_dir_up = dir_up[0];
+      step_delay = (int'(now) - step_first_ts) & 16'hffff;
+      step_pipe = pipe;
+      step_di_cur = di_cur;
+      step_i_base = i_base;
+    end
+  endfunction
+
+  // +MODEL_ONLY runs the stimulus against the model alone, to check the cases'
+  // own intent while the design is not there.
+  bit model_only = 1'b0;
+  bit trace = 1'b0;
+
+  function automatic void model_alone(input beat_in_t b, output bit second_seen);
+    expect_t e;
+    e = model_beat(b);
+    second_seen = e.second[0];
+    if (e.second) last_di_second = e.di_second;
+    if (trace)
+      $display("  beat ts %0d ok %0d code %0d vref %0d isum %0d/%0d dev %0d slope %0d win %0d i_load %0d",
+               b.ts, b.ok, b.code, b.vref, b.isum, b.isum_ok, e.dev, e.slope, e.win_ok, e.i_load);
+    if (!b.ok) return;
+    valid_checked++;
+    if (e.trip) begin
+      trips++;
+      if (e.dir_up) trips_up++;
+      if (e.dev < b.cfg.th_high && -e.dev < b.cfg.th_high) low_rule_trips++;
+      trip_seen(b, e.dir_up, e.trip_ts, e.di_cur, e.i_base);
+      $display("  model trip at ts %0d: dev %0d i_base %0d di_cur %0d", b.ts, e.dev, e.i_base,
+               e.di_cur);
+    end
+    if (e.chk) begin
+      chks++;
+      if (e.plaus_held) plaus_held++;
+      if (e.plaus_fault) plaus_faults++;
+      if (step_armed) begin
+        step_chk = 1'b1;
+        step_plaus |= e.plaus_fault[0];
+      end
+      $display("  model chk at ts %0d: di_cap %0d di_cur %0d margin %0d", b.ts, e.di_cap,
+               e.di_cur, e.plaus_margin);
+    end
+    if (e.second) begin
+      seconds++;
+      if (step_armed) step_second = 1'b1;
+      $display("  model second at ts %0d: di_second %0d", b.ts, e.di_second);
+    end
+  endfunction
+
+  // As the event sequencer does, a second step moves the working load current.
+
+  always @(posedge clk) begin
+    bit second_seen;
+    second_seen = 1'b0;
+    if (rst_n && model_only && inputs.size() > 0) model_alone(inputs.pop_front(), second_seen);
+    if (rst_n && !model_only && tdet.beat) begin
+      if (inputs.size() == 0) report($sformatf("cycle %0d: output beat with no input beat", cycle));
+      else check_beat(inputs.pop_front());
+      second_seen = tdet.second;
+      last_di_second = d_second;
+    end
+    if (second_seen && event_open) i_work <= isum_val_t'(step_i_base + last_di_second);
+  end
+
+  // TERMS
+  // The model takes C_eff and ESR from the programmed values; the terms the
+  // detector sees must be those values to the last bit of their formats.
+  bit terms_checked = 1'b0;
+
+  task automatic check_terms();
+    real c_gain, esr_gain;
+    longint expect_c, expect_inv_c, expect_esr, expect_inv_tau;
+    c_gain = programmed_c_uf * 1e-6 * 0.5e-3 / (0.09375 * 3e-9);
+    esr_gain = ProgrammedEsr * 1e-6 * 0.09375 / 0.5e-3;
+    expect_c = longint'(c_gain * 256.0 - 0.5);
+    expect_inv_c = longint'(268435456.0 / c_gain - 0.5);
+    expect_esr = longint'(esr_gain * 1048576.0 - 0.5);
+    expect_inv_tau = longint'(268435456.0 / (c_gain * esr_gain) - 0.5);
+    if (!terms.valid) begin
+      report("plant terms not valid");
+      return;
+    end
+    if (!near_term(terms.c_gain, expect_c) || !near_term(terms.inv_c, expect_inv_c) ||
+        !near_term(terms.esr_gain, expect_esr) || !near_term(terms.inv_tau, expect_inv_tau))
+      report($sformatf("terms c_gain %0d inv_c %0d esr_gain %0d inv_tau %0d, expected %0d %0d %0d %0d",
+                       terms.c_gain, terms.inv_c, terms.esr_gain, terms.inv_tau, expect_c,
+                       expect_inv_c, expect_esr, expect_inv_tau));
+    terms_checked = 1'b1;
+  endtask
+
+  function automatic bit near_term(input longint value, input longint expected);
+    return value >= expected - 1 && value <= expected + 1;
+  endfunction
+
+  // CASES
+  // Stimulus changes fall 1 ns after a rising edge, away from the rig's
+  // falling-edge call, so that every simulator orders them the same way.
+  task automatic wait_samples(input int samples);
+    repeat (samples * SamplePeriod) @(posedge clk);
+    #1;
+  endtask
+
+  // Brings the stage to its steady state at the load, sets the reference to
+  // the mean output, and lets the detector re-arm.
+  task automatic settle(input real load_a);
+    int code;
+    code = tr_settle(load_a);
+    vref = vcode_t'(code);
+    wait_samples(WarmSamples);
+  endtask
+
+  task automatic step_begin();
+    step_armed = 1'b1;
+    step_want_first = 1'b1;
+    step_tripped = 1'b0;
+    step_chk = 1'b0;
+    step_plaus = 1'b0;
+    step_second = 1'b0;
+  endtask
+
+  task automatic step_end(input string label, input real from_a, input real to_a,
+                          input bit expect_trip);
+    step_armed = 1'b0;
+    if (step_tripped) begin
+      $display("step %s %0.0f -> %0.0f A: trip %s after %0d clocks from the first sample after the step (%0d samples waited, trip beat %0d clocks after the pair's first strobe, budget %0d), di_cur %0.1f A",
+               label, from_a, to_a, step_dir_up ? "up" : "down", step_delay,
+               (step_delay - step_pipe) / SamplePeriod, step_pipe, TripBudget,
+               step_di_cur * 0.09375);
+      if (step_dir_up != (to_a > from_a)) intent($sformatf("step %s: trip in the wrong direction",
+                                                           label));
+    end else begin
+      $display("step %s %0.0f -> %0.0f A: no trip", label, from_a, to_a);
+      if (expect_trip) intent($sformatf("step %s %0.0f -> %0.0f A: no trip", label, from_a, to_a));
+    end
+  endtask
+
+  task automatic step_case(input string label, input real from_a, input real to_a,
+                           input real edge_ns, input int observe, input bit expect_trip = 1'b1);
+    settle(from_a);
+    step_begin();
+    tr_load(to_a, edge_ns);
+    wait_samples(observe + $rtoi(edge_ns / 24.0));
+    step_end(label, from_a, to_a, expect_trip);
+  endtask
+
+  task automatic set_window(input int w);
+    cfg.window = win_t'(w);
+  endtask
+
+  // STEPS
+  task automatic run_steps();
+    real levels[12][2] = '{
+        '{20.0, 200.0}, '{200.0, 20.0}, '{40.0, 200.0}, '{200.0, 40.0}, '{20.0, 40.0},
+        '{40.0, 20.0}, '{100.0, 150.0}, '{150.0, 100.0}, '{180.0, 200.0}, '{200.0, 180.0},
+        '{60.0, 120.0}, '{120.0, 60.0}};
+    foreach (levels[i])
+      step_case($sformatf("%0d", i), levels[i][0], levels[i][1], 30.0, 40);
+  endtask
+
+  task automatic run_ramps();
+    step_case("ramp 1us", 40.0, 200.0, 1000.0, 40);
+    step_case("ramp 4us", 200.0, 40.0, 4000.0, 40);
+    step_case("ramp 10us", 60.0, 180.0, 10000.0, 40);
+    step_case("ramp 20us", 180.0, 60.0, 20000.0, 40);
+    step_case("ramp 2us small", 100.0, 120.0, 2000.0, 60);
+  endtask
+
+  task automatic run_windows();
+    int windows[7] = '{4, 6, 8, 3, 0, 9, 15};
+    foreach (windows[i]) begin
+      set_window(windows[i]);
+      step_case($sformatf("W=%0d small up", windows[i]), 100.0, 120.0, 30.0, 40);
+      step_case($sformatf("W=%0d small down", windows[i]), 120.0, 100.0, 30.0, 40);
+      step_case($sformatf("W=%0d large", windows[i]), 40.0, 160.0, 30.0, 40);
+    end
+  endtask
+
+  // Random settings, with steps around the thresholds
+  task automatic run_thresholds();
+    for (int i = 0; i < 24; i++) begin
+      int high, low;
+      real from_a, size_a;
+      high = 12 + int'(tr_uniform() * 30.0);
+      low = 4 + int'(tr_uniform() * (high - 4));
+      cfg.th_high = dev_t'(high);
+      cfg.th_low = dev_t'(low);
+      cfg.slope_min = vslope_t'(32 + int'(tr_uniform() * 480.0));
+      cfg.release_band = dev_t'(2 + int'(tr_uniform() * (low - 2)));
+      cfg.release_count = 8'(1 + int'(tr_uniform() * 40.0));
+      cfg.window = win_t'(4 + int'(tr_uniform() * 5.0));
+      from_a = 40.0 + tr_uniform() * 100.0;
+      size_a = 5.0 + tr_uniform() * 55.0;
+      if (tr_uniform() < 0.5) size_a = -size_a;
+      $display("settings %0d: HIGH %0d LOW %0d SLOPE %0d BAND %0d COUNT %0d W %0d", i, high, low,
+               int'(cfg.slope_min), int'(cfg.release_band), int'(cfg.release_count),
+               int'(cfg.window));
+      step_case($sformatf("thresholds %0d", i), from_a, from_a + size_a, 30.0 + tr_uniform() * 3000.0,
+                60, 1'b0);
+      // a step back before the release count has run out
+      step_begin();
+      tr_load(from_a, 30.0);
+      wait_samples(60);
+      step_end($sformatf("thresholds %0d back", i), from_a + size_a, from_a, 1'b0);
+    end
+  endtask
+
+  // Outliers, single and paired, with no step: no trip at all. Random outliers
+  // are left to the false-trigger run, because two of them can fall back to
+  // back and make a run of three.
+  task automatic run_outliers();
+    int trips_before;
+    settle(100.0);
+    trips_before = trips;
+    for (int i = 0; i < 1500; i++) begin
+      int size;
+      size = 20 + int'(tr_uniform() * 180.0);
+      tr_vadc_kick(tr_uniform() < 0.5 ? -size : size, 1 + (tr_uniform() < 0.5));
+      wait_samples(10 + int'(tr_uniform() * 20.0));
+    end
+    wait_samples(40);
+    $display("outliers: %0d trips with 1500 placed singles and pairs of 10 to 100 mV", trips - trips_before);
+    if (trips != trips_before) intent("outliers tripped the detector");
+  endtask
+
+  // Stuck and missing strobes, a gap inside the window and an invalid sum
+  task automatic run_stuck_missing();
+    settle(100.0);
+    tr_vadc_stuck(30);
+    wait_samples(60);
+    tr_vadc_drop(1);
+    wait_samples(40);
+    tr_vadc_drop(3);
+    wait_samples(40);
+
+    // a step behind a dropped strobe, and one behind a held code
+    settle(60.0);
+    step_begin();
+    tr_load(160.0, 30.0);
+    tr_vadc_drop(1);
+    wait_samples(40);
+    step_end("behind a missing strobe", 60.0, 160.0, 1'b1);
+
+    settle(160.0);
+    step_begin();
+    tr_vadc_stuck(3);
+    tr_load(60.0, 30.0);
+    wait_samples(40);
+    step_end("behind a held code", 160.0, 60.0, 1'b1);
+
+    // a gap between the samples of the pair: one strobe out after the first
+    settle(100.0);
+    step_begin();
+    tr_load(120.0, 30.0);
+    wait_samples(1);
+    tr_vadc_drop(1);
+    wait_samples(40);
+    step_end("gap after the first sample", 100.0, 120.0, 1'b1);
+
+    // the summed current invalid around a step, which leaves samples out of the fit
+    settle(80.0);
+    step_begin();
+    tr_load(180.0, 30.0);
+    wait_samples(2);
+    tr_iadc_drop(3, 3);
+    wait_samples(40);
+    step_end("sum invalid after the trip", 80.0, 180.0, 1'b1);
+
+    settle(180.0);
+    step_begin();
+    tr_iadc_drop(5, 3);
+    tr_load(80.0, 30.0);
+    wait_samples(40);
+    step_end("sum invalid at the trip", 180.0, 80.0, 1'b1);
+
+    // strobes missing for longer than the fit may wait
+    settle(60.0);
+    step_begin();
+    tr_load(200.0, 30.0);
+    wait_samples(3);
+    tr_vadc_drop(8);
+    wait_samples(40);
+    step_end("long gap after the trip", 60.0, 200.0, 1'b1);
+  endtask
+
+  // Outliers inside the window while a step arrives
+  task automatic run_suspect();
+    for (int i = 0; i < 12; i++) begin
+      real from_a, to_a;
+      from_a = 60.0 + 10.0 * (i % 4);
+      to_a = (i % 2) ? from_a - 30.0 - 5.0 * i : from_a + 30.0 + 8.0 * i;
+      settle(from_a);
+      step_begin();
+      wait_samples(i % 3);
+      tr_vadc_kick((i % 2) ? -80 : 80, 1 + (i % 4 == 1));
+      tr_load(to_a, 30.0);
+      wait_samples(40);
+      step_end($sformatf("suspect %0d", i), from_a, to_a, 1'b1);
+    end
+  endtask
+
+  // Second step while the bench holds an event open
+  task automatic run_second();
+    real pairs[6][3] = '{
+        '{40.0, 100.0, 180.0}, '{180.0, 120.0, 40.0}, '{60.0, 120.0, 60.0},
+        '{50.0, 150.0, 200.0}, '{200.0, 100.0, 160.0}, '{80.0, 160.0, 120.0}};
+    foreach (pairs[i]) begin
+      settle(pairs[i][0]);
+      step_begin();
+      tr_load(pairs[i][1], 30.0);
+      for (int k = 0; k < 100 * SamplePeriod && !step_tripped; k++) @(posedge clk);
+      #1;
+      event_open = 1'b1;
+      i_work = isum_val_t'(step_i_base + step_di_cur);
+      wait_samples(24);
+      tr_load(pairs[i][2], 30.0);
+      wait_samples(40);
+      event_open = 1'b0;
+      step_end($sformatf("second %0d", i), pairs[i][0], pairs[i][1], 1'b1);
+      if ((pairs[i][2] - pairs[i][1] > 35.0 || pairs[i][1] - pairs[i][2] > 35.0) && !step_second)
+        intent($sformatf("second %0d: no second step for %0.0f -> %0.0f A", i, pairs[i][1],
+                         pairs[i][2]));
+    end
+  endtask
+
+  // Plausibility: with the true capacitance the estimates agree on large steps
+  task automatic run_plaus();
+    real levels[6][2] = '{
+        '{40.0, 200.0}, '{200.0, 40.0}, '{50.0, 170.0}, '{170.0, 50.0}, '{20.0, 160.0},
+        '{160.0, 20.0}};
+    bit far;
+    far = plant_c_uf > 1.5 * programmed_c_uf || plant_c_uf < 0.67 * programmed_c_uf;
+    foreach (levels[i]) begin
+      step_case($sformatf("plaus %0d", i), levels[i][0], levels[i][1], 30.0, 40);
+      if (!step_chk) intent($sformatf("plaus %0d: no chk", i));
+      else if (step_plaus != far)
+        intent($sformatf("plaus %0d: plaus_fault %b with the plant at %0.0f uF, %0.0f programmed",
+                         i, step_plaus, plant_c_uf, programmed_c_uf));
+    end
+  endtask
+
+  // DIRECT CASES
+  // Beats written by the bench, 8 clocks apart, around the rules' limits: a
+  // pair on the low threshold with its first deviation exactly at LOW, the
+  // same at HIGH with a flat slope, a rise whose slope reaches MIN only on the
+  // second sample, and the release seen in the closed loop (codes of a capture
+  // of tdet_tob_plaus_true, seed 47).
+  task automatic direct_beat(input int code, input bit ok, input int amps);
+    @(posedge clk);
+    #1;
+    vout_direct = '0;
+    vout_direct.beat = 1'b1;
+    vout_direct.ok = ok;
+    vout_direct.why.outlier = !ok;
+    vout_direct.code = vcode_t'(code);
+    vout_direct.ts = now;
+    isum_direct.beat = 1'b1;
+    isum_direct.ok = 1'b1;
+    isum_direct.amps = isum_val_t'(amps);
+    isum_direct.ts = now;
+    @(posedge clk);
+    #1;
+    vout_direct.beat = 1'b0;
+    isum_direct.beat = 1'b0;
+    repeat (SamplePeriod - 2) @(posedge clk);
+  endtask
+
+  task automatic direct_run(input string label, input int codes[$], input bit oks[$]);
+    int trips_before;
+    trips_before = trips;
+    for (int i = 0; i < 24; i++) direct_beat(2000 + (i % 3) - 1, 1'b1, 1050);
+    foreach (codes[i]) direct_beat(codes[i], oks[i], 1050);
+    for (int i = 0; i < 40; i++) direct_beat(2000 + (i % 3) - 1, 1'b1, 1050);
+    $display("direct %s: %0d trips", label, trips - trips_before);
+  endtask
+
+  task automatic run_direct();
+    int low, high;
+    vref = vcode_t'(2000);
+    vout_direct = '0;
+    isum_direct = '0;
+    // Switch right after a beat of the sense front end, so that beats stay at
+    // least 8 clocks apart across the switch, as the front end guarantees.
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b1;
+    repeat (6) @(posedge clk);
+    low = int'(cfg.th_low);
+    high = int'(cfg.th_high);
+    direct_run("low tie", '{2000 + low, 2012 + low, 2020 + low}, '{1, 1, 1});
+    direct_run("low tie down", '{2000 - low, 1988 - low, 1980 - low}, '{1, 1, 1});
+    direct_run("high tie flat", '{2000 - high, 2000 - high, 2000 - high}, '{1, 1, 1});
+    direct_run("low both at LOW", '{2000 + low, 2000 + low, 2002 + low, 2001 + low},
+               '{1, 1, 1, 1});
+    direct_run("slope late", '{2003, 2006, 2010, 2014, 2018}, '{1, 1, 1, 1, 1});
+    direct_run("release capture", '{1997, 1998, 1998, 2010, 2016, 2024, 2038, 2044, 2052, 2048},
+               '{1, 1, 1, 1, 1, 0, 1, 1, 1, 1});
+    repeat (SamplePeriod) @(posedge clk);
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b0;
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "tdet_steps";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("PLANT_C=%f", plant_c_uf)) plant_c_uf = 1000.0;
+    programmed_c_uf = 1000.0;
+    model_only = $test$plusargs("MODEL_ONLY");
+    void'($value$plusargs("MAX_REPORTS=%d", MaxReports));
+    trace = $test$plusargs("TRACE");
+    if (test_name == "tdet_plaus_far") plant_c_uf = 3000.0;
+    if (test_name == "tdet_plaus_small") plant_c_uf = 400.0;
+    $display("test %s seed %0d, plant C %0.0f uF, programmed %0.0f uF", test_name, seed,
+             plant_c_uf, programmed_c_uf);
+
+    if (tm_selftest() != 0) report("the model fails its closed-form cases", "model");
+    tr_init(seed);
+    tr_plant(plant_c_uf, ProgrammedEsr, ProgrammedL);
+    tm_init();
+    tm_plant(programmed_c_uf, ProgrammedEsr);
+    sense_defaults();
+    tdet_defaults();
+    cfg_plant.l_nh = 16'($rtoi(ProgrammedL));
+    cfg_plant.c_uf = 16'($rtoi(programmed_c_uf));
+    cfg_plant.esr_uohm = 16'($rtoi(ProgrammedEsr));
+    cfg_plant.vin_mv = 16'd12000;
+    eff.l_nh = eff_t'($rtoi(ProgrammedL) << EffFracW);
+    eff.c_uf = eff_t'($rtoi(programmed_c_uf) << EffFracW);
+    vref = vcode_t'(2000);
+    run = 1'b1;
+    event_open = 1'b0;
+    i_work = '0;
+
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    settle(100.0);
+    wait_samples(200);
+    check_terms();
+
+    case (test_name)
+      "tdet_steps": run_steps();
+      "tdet_ramps": run_ramps();
+      "tdet_windows": run_windows();
+      "tdet_thresholds": run_thresholds();
+      "tdet_outliers": run_outliers();
+      "tdet_stuck_missing": run_stuck_missing();
+      "tdet_suspect": run_suspect();
+      "tdet_second": run_second();
+      "tdet_direct": run_direct();
+      "tdet_plaus", "tdet_plaus_far", "tdet_plaus_small": run_plaus();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    wait_samples(4);
+
+    $display("%s: %0d beats compared (%0d valid), %0d trips (%0d up, %0d on the low threshold), %0d chk, %0d plaus_fault, %0d second",
+             test_name, beats_checked, valid_checked, trips, trips_up, low_rule_trips, chks,
+             plaus_faults, seconds);
+    $display("  %0d chk held back from a fault by a running second-step count; worst trip beat %0d clocks after the pair's first strobe",
+             plaus_held, worst_pipe);
+    foreach (mismatch[kind]) $display("  mismatches in %s: %0d", kind, mismatch[kind]);
+    if (beats_checked < 100) report("fewer than 100 beats compared");
+    if (!terms_checked) report("terms not checked");
+    if (errors == 0 && intent_errors == 0) $display("PASS %s", test_name);
+    else $error("%s failed: %0d mismatches, %0d intent errors", test_name, errors, intent_errors);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (3_000_000) @(posedge clk);
+    $fatal(1, "watchdog: %s still running", test_name);
+  end
+
+endmodule
