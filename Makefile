@@ -20,7 +20,7 @@ all: lint test elab
 
 lint: lint-verilator lint-slang
 
-# The RAM wrapper ships in the common folder but is not in the top yet
+# The RAM wrapper alone, with the macro model behind it
 RAM_LIST := -f $(AG_ROOT)/rtl/common/common.f -f $(AG_ROOT)/rtl/common/macro_models.f
 
 lint-verilator:
@@ -31,9 +31,32 @@ lint-slang:
 	slang --top ag_top -Wextra -Wpedantic -f $(RTL_LIST)
 	slang --top ag_ram_sp -Wextra -Wpedantic $(RAM_LIST)
 
+TEST_BUILD ?= $(BUILD)/tests
+
 test:
-	python3 $(AG_ROOT)/dv/scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) \
+	python3 $(AG_ROOT)/dv/scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --build $(TEST_BUILD) \
 	  $(if $(TEST),--test '$(TEST)') $(if $(SEED),--seed $(SEED))
+
+# FALSE TRIGGERS
+# Steady state with converter impairments in shards of half a million voltage
+# samples. The shards report their counts, and the total over all of them is
+# printed and held to the limit of fewer than one trip per million samples.
+FALSE_TRIGGER_BUILD ?= $(BUILD)/false_triggers
+
+.PHONY: false-triggers
+
+false-triggers:
+	python3 $(AG_ROOT)/dv/scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) \
+	  --build $(FALSE_TRIGGER_BUILD) --list $(AG_ROOT)/dv/tests/false_triggers.list \
+	  --known /dev/null --timeout 7200; status=$$?; \
+	for shard in $$(awk '!/^[[:space:]]*(#|$$)/ {print $$1}' $(AG_ROOT)/dv/tests/false_triggers.list); do \
+	  cat $(FALSE_TRIGGER_BUILD)/logs/$$shard.log; done | awk '/^false-trigger count:/ \
+	  { trips += $$4; events += $$6; samples += $$8; shards++ } \
+	  END { if (shards == 0 || samples == 0) { print "false triggers: no shard reported"; exit 1 } \
+	        printf "false triggers: %d trips, %d events in %d samples over %d shards, %.3g per million (limit 1)\n", \
+	          trips, events, samples, shards, 1e6 * trips / samples; \
+	        exit (trips * 1e6 < samples && events * 1e6 < samples) ? 0 : 1 }' \
+	  && exit $$status
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -56,6 +79,10 @@ ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_, \
   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 ASAP7_FAST_LIBS := $(subst _SS_,_FF_,$(ASAP7_SLOW_LIBS))
 
+# The capture buffer's SRAM macro, timed from its own Liberty at both corners
+RAM_MACRO := fakeram_256x64
+RAM_MACRO_LIB := $(ASAP7_DIR)/lib/NLDM/$(RAM_MACRO).lib
+
 SYNTH_DIR ?= $(BUILD)/synth
 PNR_DIR ?= $(BUILD)/pnr
 PNR_RESULTS := $(PNR_DIR)/results/asap7/ag_top/base
@@ -66,7 +93,8 @@ NUM_CORES ?= $(shell nproc)
 synth: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
 synth: export AG_SYNTH_SDC = $(AG_ROOT)/syn/ag_top.sdc
 synth: export AG_SYNTH_OUT = $(SYNTH_DIR)
-synth: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS)
+synth: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
+synth: export AG_SYNTH_BLACKBOXES = $(RAM_MACRO)
 synth: export AG_SYNTH_TECH_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef
 synth: export AG_SYNTH_CELL_LEF = $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 synth: export AG_SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -79,8 +107,8 @@ synth: export AG_STA_TOP = ag_top
 synth: export AG_STA_SDC = $(AG_ROOT)/syn/ag_top.sdc
 synth: export AG_STA_RESET_CELLS = u_reset_sync*
 synth: export AG_STA_SPEF =
-synth: export AG_STA_SLOW_LIBS = $(ASAP7_SLOW_LIBS)
-synth: export AG_STA_FAST_LIBS = $(ASAP7_FAST_LIBS)
+synth: export AG_STA_SLOW_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
+synth: export AG_STA_FAST_LIBS = $(ASAP7_FAST_LIBS) $(RAM_MACRO_LIB)
 synth:
 	mkdir -p $(SYNTH_DIR)
 	cd $(SYNTH_DIR) && rm -f ag_top.v ag_top_ref.v synth_summary.txt sta_summary.txt report.txt
@@ -96,8 +124,8 @@ pnr: export AG_STA_NETLIST = $(PNR_RESULTS)/6_final.v
 pnr: export AG_STA_SPEF = $(PNR_RESULTS)/6_final.spef
 pnr: export AG_STA_TOP = ag_top
 pnr: export AG_STA_SDC = $(PNR_RESULTS)/6_final.sdc
-pnr: export AG_STA_SLOW_LIBS = $(ASAP7_SLOW_LIBS)
-pnr: export AG_STA_FAST_LIBS = $(ASAP7_FAST_LIBS)
+pnr: export AG_STA_SLOW_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
+pnr: export AG_STA_FAST_LIBS = $(ASAP7_FAST_LIBS) $(RAM_MACRO_LIB)
 pnr: synth
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)/equivalence/in/lib
@@ -181,7 +209,8 @@ EQUIV_UNITS := ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_comp ag_phase_mg
 .PHONY: equiv
 
 equiv: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
-equiv: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS)
+equiv: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
+equiv: export AG_SYNTH_BLACKBOXES = $(RAM_MACRO)
 equiv: export AG_SYNTH_TECH_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef
 equiv: export AG_SYNTH_CELL_LEF = $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 equiv: export AG_SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
