@@ -212,9 +212,9 @@ bind ag_top ag_comp_check u_comp_check (
   .run_i         (run),
   .vout_i        (vout),
   .vref_i        (vref),
-  .freeze_i      (event_open),
-  .preset_i      (seq_preset),
-  .preset_duty_i (seq_preset_duty),
+  .freeze_i      (comp_freeze),
+  .preset_i      (comp_preset),
+  .preset_duty_i (comp_preset_duty),
   .duty_o        (duty),
   .update_o      (duty_update),
   .bank_o        (comp_bank)

@@ -89,11 +89,18 @@ module ag_pin_checker
   // Nothing is checked before the first reset, since the gates start in any state.
   bit reset_seen = 1'b0;
 
+  // A reset that starts after one falling edge and ends at the next is never
+  // seen low here, yet it has dropped the gates, so its edge is kept.
+  bit reset_hit = 1'b0;
+
+  always @(negedge rst_ni) reset_hit = 1'b1;
+
   always @(negedge clk_i) begin
     if (rst_ni === 1'b0) reset_seen = 1'b1;
     if (reset_seen) begin
-      if (!rst_ni) begin
-        if ((pwmh_i | pwml_i) !== '0) flag(RuleReset, 0, "gate on in reset", 0, 0);
+      if (!rst_ni || reset_hit) begin
+        if (!rst_ni && (pwmh_i | pwml_i) !== '0) flag(RuleReset, 0, "gate on in reset", 0, 0);
+        reset_hit = rst_ni === 1'b0;
         for (int k = 0; k < NumPhases; k++) begin
           high_run[k] = 0;
           high_gap[k] = CountMax;

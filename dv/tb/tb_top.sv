@@ -302,6 +302,18 @@ module tb_top;
   `include "tests/kill_bounds.svh"
   `include "tests/corner_steps.svh"
   `include "tests/reset_load.svh"
+  `include "tests/false_trigger.svh"
+  `include "tests/tdet_cases.svh"
+  `include "tests/tob_lib.svh"
+  `include "tests/tob_sequence.svh"
+  `include "tests/tob_targets.svh"
+  `include "tests/tob_fallback.svh"
+  `include "tests/tob_corners.svh"
+  `include "tests/tob_modes.svh"
+  `include "tests/tob_smoke.svh"
+  `include "tests/evcap_log.svh"
+  `include "tests/evcap_capture.svh"
+  `include "tests/pest_adapt.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -325,6 +337,16 @@ module tb_top;
   `TB_TEST("steady_4ph_2mhz_0v5", test_steady(tb_op(4, 2000, 5000, 500, 0.4)))
   `TB_TEST("steady_8ph_500k_1v5", test_steady(tb_op(8, 500, 12000, 1500, 0.4)))
   `TB_TEST("steady_8ph_5v_1v5", test_steady(tb_op(8, 1000, 5000, 1500, 0.4)))
+  `TB_TEST("steady_1ph_500k_5v_0v5", test_steady(tb_op(1, 500, 5000, 500, 0.4)))
+  `TB_TEST("steady_1ph_500k_5v_1v0", test_steady(tb_op(1, 500, 5000, 1000, 0.4)))
+  `TB_TEST("steady_1ph_500k_5v_1v5", test_steady(tb_op(1, 500, 5000, 1500, 0.4)))
+  `TB_TEST("steady_1ph_500k_1v0", test_steady(tb_op(1, 500, 12000, 1000, 0.4)))
+  `TB_TEST("steady_1ph_500k_1v5", test_steady(tb_op(1, 500, 12000, 1500, 0.4)))
+  `TB_TEST("steady_1ph_5v_1v0", test_steady(tb_op(1, 1000, 5000, 1000, 0.4)))
+  `TB_TEST("steady_1ph_5v_1v5", test_steady(tb_op(1, 1000, 5000, 1500, 0.4)))
+  `TB_TEST("steady_4ph_500k_5v_1v0", test_steady(tb_op(4, 500, 5000, 1000, 0.4)))
+  `TB_TEST("steady_4ph_500k_5v_1v5", test_steady(tb_op(4, 500, 5000, 1500, 0.4)))
+  `TB_TEST("steady_8ph_500k_5v_1v0", test_steady(tb_op(8, 500, 5000, 1000, 0.4)))
   `TB_TEST("load_step_linear", test_load_step_linear())
   `TB_TEST("vref_ramp", test_vref_ramp())
   `TB_TEST("current_balance", test_current_balance())
@@ -353,6 +375,8 @@ module tb_top;
   `TB_TEST("shed_ramp", test_shed_ramp())
   `TB_TEST("rotate_load", test_rotate_load())
   `TB_TEST("rotate_500k", test_rotate_500k())
+  `TB_TEST("rotate_500k_1ph", test_rotate_slow(1, 1500))
+  `TB_TEST("rotate_500k_4ph_1v0", test_rotate_slow(4, 1000))
   `TB_TEST("commit_shed_load", test_commit_shed_load())
   `TB_TEST("sensor_noise_loop", test_sensor_noise_loop())
   `TB_TEST("sensor_stuck_kill", test_sensor_stuck_kill())
@@ -364,6 +388,59 @@ module tb_top;
   `TB_TEST("step_in_ramp", test_step_in_ramp())
   `TB_TEST("step_low_vin", test_step_low_vin())
   `TB_TEST("reset_under_load", test_reset_under_load())
+  `TB_TEST("tdet_linear", test_tdet_linear())
+  `TB_TEST("tdet_shed", test_tdet_shed())
+  `TB_TEST("tdet_tob_plaus_far", test_tdet_tob_plaus(5000.0))
+  `TB_TEST("tdet_tob_plaus_true", test_tdet_tob_plaus(1000.0))
+  `TB_TEST("false_trig_short", test_false_triggers(TOB, 125_000))
+  `TB_TEST("false_trig_tob_1", test_false_triggers(TOB, 500_000, 1'b0))
+  `TB_TEST("false_trig_tob_2", test_false_triggers(TOB, 500_000, 1'b0))
+  `TB_TEST("false_trig_tob_3", test_false_triggers(TOB, 500_000, 1'b0))
+  `TB_TEST("false_trig_tob_4", test_false_triggers(TOB, 500_000, 1'b0))
+  `TB_TEST("false_trig_tob_5", test_false_triggers(TOB, 500_000, 1'b0))
+  `TB_TEST("false_trig_tob_6", test_false_triggers(TOB, 500_000, 1'b0))
+  `TB_TEST("false_trig_linear_1", test_false_triggers(LINEAR, 500_000, 1'b0))
+  `TB_TEST("false_trig_linear_2", test_false_triggers(LINEAR, 500_000, 1'b0))
+  `TB_TEST("tob_sequence", test_tob_sequence())
+  `TB_TEST("tob_latency", test_tob_latency())
+  `TB_TEST("tob_perf_0", test_tob_perf(0))
+  `TB_TEST("tob_perf_1", test_tob_perf(1))
+  `TB_TEST("tob_perf_2", test_tob_perf(2))
+  `TB_TEST("tob_perf_3", test_tob_perf(3))
+  `TB_TEST("tob_perf_4", test_tob_perf(4))
+  `TB_TEST("tob_perf_5", test_tob_perf(5))
+  `TB_TEST("tob_perf_6", test_tob_perf(6))
+  `TB_TEST("tob_perf_7", test_tob_perf(7))
+  `TB_TEST("tob_dr01_release_1v0", test_tob_dr01_release_1v0())
+  `TB_TEST("tob_dr01_release_0v5", test_tob_dr01_release_0v5())
+  `TB_TEST("tob_dr01_step_5v", test_tob_dr01_step_5v())
+  `TB_TEST("tob_dr02_cut", test_tob_dr02_cut())
+  `TB_TEST("tob_fb_volt_invalid", test_tob_fb_volt_invalid())
+  `TB_TEST("tob_fb_sum_invalid", test_tob_fb_sum_invalid())
+  `TB_TEST("tob_fb_headroom", test_tob_fb_headroom())
+  `TB_TEST("tob_fb_plausibility", test_tob_fb_plausibility())
+  `TB_TEST("tob_fb_oc_cut", test_tob_fb_oc_cut())
+  `TB_TEST("tob_fb_protection", test_tob_fb_protection())
+  `TB_TEST("tob_fb_not_settled", test_tob_fb_not_settled())
+  `TB_TEST("tob_step_in_ramp", test_tob_step_in_ramp())
+  `TB_TEST("tob_release_5v", test_tob_release_5v())
+  `TB_TEST("tob_second_step", test_tob_second_step())
+  `TB_TEST("tob_rotate_detect", test_tob_rotate_detect())
+  `TB_TEST("tob_commit_in_event", test_tob_commit_in_event())
+  `TB_TEST("tob_sat_stuck_event", test_tob_sat_stuck_event())
+  `TB_TEST("tob_mode_pairs", test_tob_mode_pairs())
+  `TB_TEST("tob_smoke", test_tob_smoke())
+  `TB_TEST("evcap_log_wrap", test_evcap_log_wrap())
+  `TB_TEST("evcap_log_latch", test_evcap_log_latch())
+  `TB_TEST("evcap_cap_limits", test_evcap_cap_limits())
+  `TB_TEST("evcap_cap_access", test_evcap_cap_access())
+  `TB_TEST("evcap_cap_transient", test_evcap_cap_transient())
+  `TB_TEST("evcap_cap_reset", test_evcap_cap_reset())
+  `TB_TEST("pest_converge_hi_lo", test_pest_converge_hi_lo())
+  `TB_TEST("pest_converge_lo_hi", test_pest_converge_lo_hi())
+  `TB_TEST("pest_bounds", test_pest_bounds())
+  `TB_TEST("pest_ignored", test_pest_ignored())
+  `TB_TEST("pest_reload", test_pest_reload())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its

@@ -179,3 +179,78 @@ task automatic test_rotate_500k();
            $sformatf("%0d phases switching with a count of 4", watch_count_live()));
   tb_expect_no_fault("rotation at 0.5 MHz");
 endtask
+
+// The rotate_500k case at another phase count or output voltage, started at
+// the testbench's soft-start slew. Each joining phase is followed for three
+// periods from its first gate and must stay above -4 A, and the output must
+// stay within 1% of the reference.
+task automatic test_rotate_slow(input int phases, input int vout_mv);
+  localparam int RotateCycles = 40;
+  localparam real WatchUs = 1100.0;
+  localparam int JoinPeriods = 3;
+  localparam real JoinFloorAmps = -4.0;
+  tb_op_t op;
+  longint pgood_clocks;
+  longint start;
+  longint joined[NumPhases];
+  real join_min[NumPhases];
+  phase_mask_t previous;
+  string where;
+  int stops_from;
+  int joins;
+
+  tb_watchdog(900_000);
+  op = tb_op(phases, 500, 12000, vout_mv, 0.6);
+  where = $sformatf("rotation of %0d at 0.5 MHz", phases);
+  watch_period = tb_period_ticks(op.fsw_khz);
+  tb_start(op, tb_soft_slew(op), pgood_clocks);
+  // the one-phase designs at 0.5 MHz take up to 240 us to settle
+  tb_wait_us(240.0);
+
+  stops_from = watch_stop_phase.size();
+  tb_stats_clear();
+  ag_reg_write(ag_reg("PM_ROTATE"), RotateCycles);
+  ag_commit();
+  $display("%s: every %0d cycles at %0.1f A, %0.3f V out", where, RotateCycles, tb_iload(),
+           op.vout_mv / 1000.0);
+  for (int k = 0; k < NumPhases; k++) joined[k] = -1;
+  joins = 0;
+  previous = watch_live;
+  start = watch_now;
+
+  while (watch_now - start < longint'(WatchUs * ClockMhz)) begin
+    tb_wait_clocks(watch_period / 16);
+    for (int k = 0; k < NumPhases; k++) begin
+      if (watch_live[k] && !previous[k]) begin
+        joined[k] = watch_now;
+        join_min[k] = tb_iph(k);
+        joins++;
+      end
+      if (joined[k] >= 0) begin
+        if (tb_iph(k) < join_min[k]) join_min[k] = tb_iph(k);
+        if (watch_now - joined[k] > JoinPeriods * watch_period) begin
+          $display("  %8.2f us: phase %0d joined, lowest current %0.2f A", tb_us(), k,
+                   join_min[k]);
+          tb_check(join_min[k] > JoinFloorAmps,
+                   $sformatf("phase %0d fell to %0.2f A after it joined", k, join_min[k]));
+          joined[k] = -1;
+        end
+      end
+    end
+    if (watch_live != previous) begin
+      $display("  %8.2f us: switching set 0x%02h -> 0x%02h, output %0.4f V", tb_us(), previous,
+               watch_live, tb_vout());
+      previous = watch_live;
+    end
+    if (watch_live == '0) break;
+  end
+
+  handover_judge(where, stops_from, op.vout_mv / 1000.0, 0.01 * op.vout_mv / 1000.0);
+  $display("%s: %0d phases joined", where, joins);
+  tb_check(watch_stop_phase.size() - stops_from >= 2,
+           $sformatf("%0d rotations completed in %0.0f us at a %0d-cycle interval",
+                     watch_stop_phase.size() - stops_from, WatchUs, RotateCycles));
+  tb_check(watch_count_live() == phases || watch_count_live() == phases + 1,
+           $sformatf("%0d phases switching with a count of %0d", watch_count_live(), phases));
+  tb_expect_no_fault(where);
+endtask

@@ -12,10 +12,12 @@ typedef struct {
 function automatic int unsigned mdl_unmapped_addr();
   case ($urandom_range(4, 0))
     0: return 12'h03C;
-    1: return 12'h0C0 + 4 * $urandom_range(15, 0);
+    1: return 12'h0F8 + 4 * $urandom_range(1, 0);
     2: return 12'h11C;
     3: return 12'h13C + 4 * $urandom_range(49, 0);
-    default: return 12'h200 + 4 * $urandom_range(895, 0);
+    default:
+    if ($urandom_range(1, 0)) return 12'h224 + 4 * $urandom_range(2, 0);
+    else return 12'h25C + 4 * $urandom_range(871, 0);
   endcase
 endfunction
 
@@ -80,7 +82,7 @@ task automatic test_random_traffic();
 
   tb_watchdog(1_200_000);
   plain = new[9];
-  plain[0] = '{"IRQ_ENABLE", 32'h0000_000f, 32'h0, 1'b0};
+  plain[0] = '{"IRQ_ENABLE", 32'h0000_003f, 32'h0, 1'b0};
   plain[1] = '{"VREF_SLEW", 32'h0000_ffff, 32'd1000, 1'b0};
   for (int i = 0; i < 7; i++) begin
     string names[7] = '{"COEF1_B0", "COEF1_B1", "COEF1_B2", "COEF1_B3", "COEF1_A1", "COEF1_A2",
