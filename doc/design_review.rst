@@ -4,13 +4,11 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it with the default plant and reported only
 faults they could show. A second reading of the plan added five cases (R2),
-and a review of the finished main-path RTL added four more (CR). The table
-keeps each failing case, its severity, the fix or the reason for none, and the
-test or run that covers it.
-
-The transient detector, the solver, the estimator and the event and capture
-unit are not built yet. Their rules are fixed in the transient path note, and
-a case that needs them is marked "not yet covered".
+a review of the finished main-path RTL added the CR cases, and a review of the
+transient path's specification, by a reviewer who read only the requirements
+and that specification, added eight more (R3). The table keeps each failing
+case, its severity, the fix or the reason for none, and the test or run that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -28,21 +26,26 @@ a case that needs them is marked "not yet covered".
      - serious
      - Phase current range of -40 A to +56 A (code minus 427, 93.75 mA per
        LSB). The solver keeps the phase currents inside a programmed window.
-     - Range: ``sense_saturated``. The window and the full-load releases need
-       the solver: not yet covered.
+     - Range: ``sense_saturated``. Window: ``cbs_solve_limited`` (unit).
+       Full-load releases: ``tob_dr01_release_1v0`` and
+       ``tob_dr01_release_0v5`` (the second is a known issue), 0 to 100% at 5 V:
+       ``tob_dr01_step_5v`` (a known issue).
    * - DR-02
      - A cut t_off followed by the solved t_on leaves about 195 A flowing into
        a 0 A load.
      - serious
      - The solver re-solves at the end of a cut interval. Tick fields hold
        8,191.
-     - Not yet covered (solver not built).
+     - ``cbs_solve_saturate`` (unit), ``tob_dr02_cut`` (logged as saturated,
+       no OV)
    * - DR-03
      - C dv/dt over 6 to 8 samples sees the override's own ramp, so the
        plausibility check ends ordinary overrides.
      - serious
      - The slope is fitted to v minus ESR i_L minus the integral of i_L over C.
-     - Not yet covered (detector not built).
+     - ``tdet_steps``, ``tdet_plaus_small`` (unit), ``tdet_tob_plaus_far``,
+       the ``tob_perf_*`` shards (plausibility fallbacks printed), and
+       ``tob_fb_plausibility`` (a known issue)
    * - DR-04
      - An output short in soft start saturates the current sensor. Suspect
        samples are invisible to OC and the loop drives full duty.
@@ -57,10 +60,8 @@ a case that needs them is marked "not yet covered".
      - serious
      - OC in an active phase, or a detector trip, adds every enabled phase at
        its next carrier start.
-     - ``pm_shed_add`` (unit), ``dpwm_late_add``, ``dpwm_join``. The
-       closed-loop steps ``shed_step_100`` and ``shed_step_150`` fail: UV
-       trips before an added phase starts, and only the detector trip (not
-       built) adds every phase in time. Listed as a known issue.
+     - ``pm_shed_add`` (unit), ``dpwm_late_add``, ``dpwm_join``,
+       ``shed_step_100``, ``shed_step_150``, ``tdet_shed``, ``tdet_linear``
    * - DR-06
      - A cold start reads code 0, which was suspect, so soft start waits and
        the sensor fault loops to a latch.
@@ -74,22 +75,25 @@ a case that needs them is marked "not yet covered".
      - serious
      - The end point of a release is the first forced high-side fall, or the
        logged takeover time.
-     - Not yet covered (override source not built).
+     - ``tob_latency`` and every ``tob_perf_*`` shard measure releases too;
+       the release override now starts provisionally at the trip (R3-3).
    * - DR-08
      - Two outliers in a row confirm each other, and the observer reads a
        50 LSB outlier as an 83 A step.
      - serious
      - Sample n+1 confirms n only within a programmed tolerance, and detection
        needs two valid deviating samples.
-     - ``sense_pairs``, ``sense_outliers``. The million-sample runs need the
-       detector: not yet covered.
+     - ``sense_pairs``, ``sense_outliers``, ``tdet_outliers`` (unit),
+       ``false_trig_short`` and ``make false-triggers`` (outliers single and
+       in pairs)
    * - DR-09
      - Projecting the state only over the solver's latency leaves a 200 A step
        about 11 mV short.
      - serious
      - Samples carry strobe timestamps, and the state is projected to the
        planned takeover.
-     - Timestamps: ``sense_align``. Projection: not yet covered.
+     - Timestamps: ``sense_align``. Projection: ``cbs_solve_projection``
+       (unit). Settling of 150 to 200 A steps: ``tob_perf_*``.
    * - DR-10
      - A rotation or a commit from 8 to 6 phases at 150 A gates off a phase
        carrying 25 A, a 25 A internal step.
@@ -111,26 +115,28 @@ a case that needs them is marked "not yet covered".
        entry twice.
      - minor
      - Each entry carries a sequence number.
-     - Not yet covered (event log not built).
+     - ``evcap_log`` (unit), ``evcap_log_latch`` (a known issue)
    * - DR-13
      - The false-trigger target needs about 24 million clocks.
      - risk
      - A make target of its own if it cannot fit in CI.
-     - Not yet covered (detector not built).
+     - ``make false-triggers`` (eight shards of 500,000 samples, 81 s, in CI),
+       and ``false_trig_short``
    * - R2-1
      - A 200 A release with m2 taken at the reference ends 0.25 V low, because
        the output rises during t_off and the current falls faster.
      - serious
      - During the first interval the solver re-solves from every valid
        voltage sample. The ideal solution integrates the actual voltage.
-     - Not yet covered (solver not built).
+     - ``tob_dr01_release_1v0``, ``tob_perf_*``, and the ideal model's own
+       check in ``model_selftest``
    * - R2-2
      - An event that never settles holds every commit and ramp pending until
        reset.
      - serious
      - The settle phase has a programmed timeout, logged as not settled, and
        a protection kill closes the event.
-     - Not yet covered (event sequencer not built).
+     - ``tob_fb_not_settled``, ``tob_fb_protection``
    * - R2-3
      - One rejected phase-current sample clears the sum's valid bit and ends a
        running override.
@@ -144,7 +150,7 @@ a case that needs them is marked "not yet covered".
      - serious
      - The solver keeps the running sequence or rounds t_on to zero or the
        minimum and recomputes t_off.
-     - Not yet covered (solver not built).
+     - ``cbs_solve_second_half`` (unit)
    * - R2-5
      - OC on single raw samples: outliers end pulses and add phases every
        0.2 ms, and in TOB they abort events.
@@ -177,3 +183,104 @@ a case that needs them is marked "not yet covered".
      - minor
      - The new fault joins the latch.
      - ``props_relatch``, ``prot_relatch``, formal job prot
+   * - CR-5
+     - A rotation at 0.5 MHz (4 of 8 phases, 12 V to 1.5 V, 60 A) took the
+       output to -16.5 / +24.7 mV. The incoming phase stepped to half its
+       ripple current (about 11 A) on joining, and the two phases sharing a
+       slot put a ripple at fsw into the duty that the other slots latched
+       about 2,000 LSB apart.
+     - serious
+     - The window stays evenly spaced through a rotation. The leaving phase
+       gives up half a ripple current over its next two pulses as the incoming
+       phase joins, the two follow ramps that add up to the leaving phase's
+       current, every carrier move corrects the moved phase's next pulse by D
+       times the move, and the leaving phase drops out just ahead of a wrap.
+     - ``rotate_500k`` (-8.4 to -10.4 / +12.2 to +13.3 mV over four seeds),
+       ``rotate_500k_4ph_1v0``, ``rotate_load``, ``pm_rotate``.
+       ``rotate_500k_1ph`` fails at -16.2 / +16.8 mV and is a known issue.
+   * - CR-6
+     - The coverage script merged, filtered and rewrote the coverage
+       databases itself, with exclusions kept in a list away from the RTL.
+     - minor
+     - Merge, annotation and summary by ``verilator_coverage``, exclusions as
+       coverage pragmas with their reasons in the RTL, and the testbench and
+       the SRAM model left out by a Verilator configuration file.
+     - ``make coverage``. The tool counts each instance of every bench on its
+       own, which gives 69.1% of lines and 88.2% of branches, where the old
+       merge by source line gave 98.6% and 98.0% on the same run, so the
+       target is not met by the tool's figures.
+   * - CR-7
+     - The compensator design script found no design at 12 of its 54
+       operating points.
+     - risk
+     - Four-phase and eight-phase points from 5 V at 0.5 MHz were held back by
+       the script's own 50-degree target and 80 us window, and one-phase
+       points by the ripple at fsw, which R = 16 does not average out. A
+       second tier takes designs that meet only the limits of the closed-loop
+       tests after 240 us. Ten points get a design, and one phase at 0.5 MHz
+       from 12 V to 0.5 V and eight phases at 0.5 MHz from 5 V to 1.5 V have
+       none.
+     - ``steady_1ph_500k_*``, ``steady_1ph_5v_*``, ``steady_4ph_500k_*``,
+       ``steady_8ph_500k_5v_1v0``, of which four fail (see Known issues)
+   * - R3-1
+     - A second step after the last usable re-solve was never solved. A
+       +100 A step 20 clocks after a 100 A event's override ended met the
+       detector disarmed and the event open, and the second-step flag only
+       updated the working current.
+     - serious
+     - A second step, or a re-solve trigger that finds the override ended,
+       re-enters the run with a new solve as at a trip.
+     - ``tob_second_step``
+   * - R3-2
+     - A second step inside the fit window made the two estimates disagree,
+       and the plausibility fault aborted the event and dropped the pending
+       re-solve.
+     - serious
+     - A second step drops a pending check, a fit that overlaps a second-step
+       count raises no fault, and a second step wins a shared beat.
+     - Not covered by a registered test. A scratch run of five cases passed.
+   * - R3-3
+     - A release's first forced high-side fall came up to the minimum on-time
+       after the takeover, at 49 to 53 clocks for about 12% of releases.
+     - serious
+     - An accepted release trip loads a provisional low-side override at once,
+       so the fall comes by clock 34.
+     - ``tob_latency`` (worst 44 clocks), ``tob_perf_*``
+   * - R3-4
+     - The window bounds the average phase current and ignores the ripple. At
+       1.5 V and 0.5 MHz a 200 A step reaches 48 A in one phase against the
+       45 A OC limit, and after an override each phase keeps an offset from
+       its carrier.
+     - risk
+     - Software sets the window below the OC limit by half the ripple
+       (transient path note, Programming the window). The offsets after the
+       override are not corrected.
+     - ``tob_dr01_step_5v``, which still reaches 46.8 A with the window so
+       set, and is a known issue
+   * - R3-5
+     - The held duty could already contain the compensator's answer to the
+       trip pair, so the handback preset was not the pre-event duty.
+     - risk
+     - The handback presets the duty of the update before the trip pair's
+       first sample.
+     - The compensator checker (every update bit-exact) in every ``tob_*``
+       test
+   * - R3-6
+     - Sums on raw 16-bit timestamps break at the wrap, about 56 in 65,536
+       events.
+     - minor
+     - Every sum is formed on timestamp differences modulo 2^16.
+     - A scratch run of 42 steps with shifted timestamps gave no difference.
+       The unit bench's model forms its sums the same way.
+   * - R3-7
+     - A commit in the trip-beat clock, or an estimator reset during an event,
+       changed the plant terms under an override.
+     - minor
+     - Commits wait from the trip beat, and the estimator applies a reload
+       only after the close.
+     - ``tob_commit_in_event``, ``pest_reload``
+   * - R3-8
+     - After reset ``CAP_DATA_LO`` returned whatever the RAM held.
+     - minor
+     - An index at or beyond the entries held reads as zero.
+     - ``apb_cap_wait``

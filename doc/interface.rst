@@ -51,8 +51,8 @@ Ports
    * - ``apb_pready_o``
      - out
      - 1
-     - Low only while the internal reset is held, high otherwise (no wait
-       states).
+     - Low while the internal reset is held, and for the one wait state of a
+       ``CAP_DATA_LO`` read (see Capture). High otherwise.
    * - ``apb_pslverr_o``
      - out
      - 1
@@ -148,8 +148,8 @@ The following rules settle the cases that the formula leaves open:
 Register access
 ---------------
 
-The register file is an APB4 slave with 32-bit data and no wait states. Every
-transfer takes a setup cycle and one access cycle, and the next transfer can
+The register file is an APB4 slave with 32-bit data. Every transfer but a read
+of ``CAP_DATA_LO`` takes a setup cycle and one access cycle with no wait state, and the next transfer can
 start in the clock after the access cycle with no idle cycle between them.
 We number clock edges from the rising edge that ends the access cycle, edge 0.
 
@@ -164,7 +164,12 @@ We number clock edges from the rising edge that ends the access cycle, edge 0.
   shadow, coefficient and W1C register. A write with ``PSTRB`` = 0 changes
   nothing and answers without error. A command bit (``COMMIT``,
   ``FAULT_CLEAR``) acts only when its byte strobe is set.
-- The write-only register ``FAULT_CLEAR`` reads as zero without an error.
+- The write-only registers ``FAULT_CLEAR``, ``PEST_CTRL`` and ``CAP_CMD``
+  read as zero without an error.
+- A read of ``CAP_DATA_LO`` is judged like every other read, on the state in
+  its setup cycle. If a capture is armed and not done in that clock, the read
+  is refused. Otherwise the RAM is read in the first access cycle, ``PREADY``
+  is low for that one clock, and the word is returned in the second.
 
 A transfer answers with ``PSLVERR`` high in its access cycle in the cases
 below. The transfer has no effect and ``PRDATA`` is zero.
@@ -177,8 +182,12 @@ below. The transfer has no effect and ``PRDATA`` is zero.
    * - Address not in the map, or in a reserved range
      - read and write
    * - Read-only register (``ID``, ``STATUS``, ``FAULT_STATUS``,
-       ``FAULT_FIRST``, ``VREF_NOW``, ``TELEM_*``), with any strobes
+       ``FAULT_FIRST``, ``VREF_NOW``, ``TELEM_*``, ``EVT_INFO`` to
+       ``EVT_COUNT``, ``PEST_L``, ``PEST_C``, ``PEST_COUNT``, ``CAP_STATUS``,
+       ``CAP_DATA_LO``, ``CAP_DATA_HI``), with any strobes
      - write
+   * - ``CAP_DATA_LO`` while a capture is armed and not done
+     - read
    * - Coefficient of a bank in use while ``CTRL.ENABLE`` is 1, with any
        strobes (see Coefficient banks)
      - write
@@ -224,18 +233,20 @@ The access types are:
      - RO
      - 0x00FF0800
      - [0] RUN, [1] PGOOD, [2] COMMIT_PENDING, [3] SOFT_START, [4] RAMP_BUSY,
-       [5] KILL, [6] LATCHED, [7] EVENT_OPEN, [11:8] N_ACTIVE, [23:16] ACTIVE
-       mask, [25:24] MODE (committed), [26] BANK used by the compensator
+       [5] KILL, [6] LATCHED, [7] EVENT_OPEN (also high in the clock of an
+       accepted trip beat), [11:8] N_ACTIVE, [23:16] ACTIVE mask, [25:24] MODE
+       (committed), [26] BANK used by the compensator
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0x00000000
-     - [0] FAULT, [1] PGOOD rose, [2] COMMIT applied, [3] RAMP done
+     - [0] FAULT, [1] PGOOD rose, [2] COMMIT applied, [3] RAMP done,
+       [4] EVENT logged, [5] CAPTURE done
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0x00000000
-     - [3:0] one enable per ``IRQ_STATUS`` bit (0)
+     - [5:0] one enable per ``IRQ_STATUS`` bit (0)
    * - 0x018
      - ``FAULT_STATUS``
      - RO
@@ -292,9 +303,7 @@ The access types are:
      - ``MODE``
      - RW, shadow
      - 0x00000000
-     - [1:0] 0 LINEAR, 1 LINEAR_SHED, 2 TOB, 3 TOB_ADAPTIVE (0). The
-       transient path is not built, so TOB and TOB_ADAPTIVE are accepted,
-       read back, and run exactly as LINEAR.
+     - [1:0] 0 LINEAR, 1 LINEAR_SHED, 2 TOB, 3 TOB_ADAPTIVE (0)
    * - 0x044
      - ``PHASES``
      - RW, shadow
@@ -428,8 +437,8 @@ The access types are:
    * - 0x0AC
      - ``SENSE_HAMPEL_V``
      - RW, shadow
-     - 0x00080430
-     - [7:0] k in Q4.4 (48), [15:8] MAD floor (4), [23:16] confirm tolerance (8)
+     - 0x00180430
+     - [7:0] k in Q4.4 (48), [15:8] MAD floor (4), [23:16] confirm tolerance (24)
    * - 0x0B0
      - ``SENSE_HAMPEL_I``
      - RW, shadow
@@ -450,11 +459,83 @@ The access types are:
      - RW, shadow
      - 0x00000018
      - [7:0] maximum age of a phase sample in the sum, clocks (24)
-   * - 0x0C0 to 0x0FC
+   * - 0x0C0
+     - ``TDET_THRESH``
+     - RW, shadow
+     - 0x000C0030
+     - [11:0] HIGH (48), [27:16] LOW (12), deviation in voltage LSB
+   * - 0x0C4
+     - ``TDET_RELEASE``
+     - RW, shadow
+     - 0x08100008
+     - [11:0] BAND (8), [23:16] COUNT in samples (16), [27:24] WINDOW W, 4..8 (8)
+   * - 0x0C8
+     - ``TDET_SLOPE``
+     - RW, shadow
+     - 0x00000100
+     - [15:0] MIN, slope magnitude for the low threshold, voltage LSB per tick,
+       Q5.10 (256, two LSB a sample)
+   * - 0x0CC
+     - ``TDET_PLAUS``
+     - RW, shadow
+     - 0x006B0030
+     - [7:0] REL in 1/256 (48), [30:16] ABS in current LSB (107, 10 A)
+   * - 0x0D0
+     - ``TDET_SECOND``
+     - RW, shadow
+     - 0x00040140
+     - [14:0] STEP in current LSB (320, 30 A), [23:16] COUNT in samples (4)
+   * - 0x0D4
+     - ``CBS_WINDOW``
+     - RW, shadow
+     - 0x06AB01AB
+     - [10:0] I_MAX (427, 40.0 A), [26:16] I_MIN (-341, -32.0 A), signed
+       per-phase current LSB
+   * - 0x0D8
+     - ``CBS_TMAX``
+     - RW, shadow
+     - 0x1F401F40
+     - [12:0] T_ON_MAX (8000), [28:16] T_OFF_MAX (8000), ticks
+   * - 0x0DC
+     - ``CBS_THOLD``
+     - RW, shadow
+     - 0x00001F40
+     - [12:0] T_HOLD_MAX in ticks (8000)
+   * - 0x0E0
+     - ``CBS_HEADROOM``
+     - RW, shadow
+     - 0x000003E8
+     - [15:0] minimum Vin - Vo in mV (1000)
+   * - 0x0E4
+     - ``CBS_SETTLE``
+     - RW, shadow
+     - 0x00200014
+     - [11:0] BAND in voltage LSB (20, 1% of 1.0 V), [23:16] COUNT in samples (32)
+   * - 0x0E8
+     - ``CBS_TIMEOUT``
+     - RW, shadow
+     - 0x00002000
+     - [15:0] settle timeout in voltage-sample periods of 8 clocks (8192)
+   * - 0x0EC
+     - ``PEST_GAIN``
+     - RW, shadow
+     - 0x00000002
+     - [3:0] SHIFT, each update moves by the error >> SHIFT (2)
+   * - 0x0F0
+     - ``PEST_L_BOUNDS``
+     - RW, shadow
+     - 0x00F0003C
+     - [15:0] MIN (60), [31:16] MAX (240), nH
+   * - 0x0F4
+     - ``PEST_C_BOUNDS``
+     - RW, shadow
+     - 0x07D001F4
+     - [15:0] MIN (500), [31:16] MAX (2000), uF
+   * - 0x0F8 to 0x0FC
      - reserved
      -
      -
-     - Transient detector, solver and estimator
+     -
    * - 0x100 to 0x118
      - ``COEF0_B0`` .. ``COEF0_A3``
      - RW
@@ -475,11 +556,121 @@ The access types are:
      -
      -
      -
-   * - 0x200 to 0xFFC
+   * - 0x200
+     - ``EVT_INDEX``
+     - RW
+     - 0x00000000
+     - [3:0] AGE, 0 is the newest entry (0). A write latches the snapshot read
+       through ``EVT_INFO`` to ``EVT_TAKEOVER`` (see Event log).
+   * - 0x204
+     - ``EVT_INFO``
+     - RO
+     - 0x00000000
+     - [0] VALID, [1] DIR (1 step up, 0 release), [7:4] FALLBACK, [31:16] SEQ
+   * - 0x208
+     - ``EVT_PEAK``
+     - RO
+     - 0x00000000
+     - [31:0] peak deviation v - vref in voltage LSB, sign-extended from 14 bits
+   * - 0x20C
+     - ``EVT_DI``
+     - RO
+     - 0x00000000
+     - [31:0] step estimate used in current LSB, sign-extended from 15 bits
+   * - 0x210
+     - ``EVT_TIMES``
+     - RO
+     - 0x00000000
+     - [12:0] T_ON, [28:16] T_OFF, ticks
+   * - 0x214
+     - ``EVT_HOLD``
+     - RO
+     - 0x00000000
+     - [12:0] T_HOLD, ticks
+   * - 0x218
+     - ``EVT_SETTLE``
+     - RO
+     - 0x00000000
+     - [23:0] settling time in clocks
+   * - 0x21C
+     - ``EVT_TAKEOVER``
+     - RO
+     - 0x00000000
+     - [15:0] TAKEOVER in clocks, [31:16] TRIP_TS
+   * - 0x220
+     - ``EVT_COUNT``
+     - RO
+     - 0x00000000
+     - [15:0] TOTAL events logged, [31:16] LOST entries overwritten
+   * - 0x224 to 0x22C
      - reserved
      -
      -
-     - Event log and capture
+     -
+   * - 0x230
+     - ``PEST_L``
+     - RO
+     - 0x00000780
+     - [19:0] effective L per phase in nH, Q16.4 (120)
+   * - 0x234
+     - ``PEST_C``
+     - RO
+     - 0x00003E80
+     - [19:0] effective C in uF, Q16.4 (1000)
+   * - 0x238
+     - ``PEST_COUNT``
+     - RO
+     - 0x00000000
+     - [15:0] USED events, [31:16] IGNORED events
+   * - 0x23C
+     - ``PEST_CTRL``
+     - WO
+     - 0x00000000
+     - [0] write 1 loads the effective L and C from the committed
+       ``PLANT_L`` and ``PLANT_C``
+   * - 0x240
+     - ``CAP_CTRL``
+     - RW
+     - 0x00000000
+     - [1:0] TRIGGER: 0 transient (a detector trip), 1 fault, 2 software (0);
+       3 acts as software
+   * - 0x244
+     - ``CAP_COUNT``
+     - RW
+     - 0x03000100
+     - [10:0] PRE (256), [26:16] POST (768), entries
+   * - 0x248
+     - ``CAP_CMD``
+     - WO
+     - 0x00000000
+     - [0] ARM, [1] TRIGGER (software trigger)
+   * - 0x24C
+     - ``CAP_STATUS``
+     - RO
+     - 0x00000000
+     - [0] ARMED, [1] TRIGGERED, [2] DONE, [14:4] COUNT of entries held,
+       [25:16] START, RAM address of the oldest entry
+   * - 0x250
+     - ``CAP_INDEX``
+     - RW
+     - 0x00000000
+     - [9:0] entry to read, counted from the oldest (0)
+   * - 0x254
+     - ``CAP_DATA_LO``
+     - RO
+     - 0x00000000
+     - [31:0] bits 31:0 of entry ``CAP_INDEX``, one wait state
+   * - 0x258
+     - ``CAP_DATA_HI``
+     - RO
+     - 0x00000000
+     - [31:0] bits 63:32 of the entry of the last ``CAP_DATA_LO`` read. The read
+       advances ``CAP_INDEX`` by one, modulo 1024.
+   * - 0x25C to 0xFFC
+     - reserved
+     -
+     -
+     -
 
 The reset values of ``STATUS``, ``FAULT_*``, ``VREF_NOW`` and ``TELEM_*`` are
 what the block reports after a reset while it is disabled and sees no sample.
@@ -520,7 +711,7 @@ and reset values, and a test reads every register against it.
 Shadow registers and commit
 ---------------------------
 
-Software writes the shadow registers (``MODE`` to ``SENSE_ISUM_AGE``) and then
+Software writes the shadow registers (``MODE`` to ``PEST_C_BOUNDS``) and then
 writes 1 to ``COMMIT`` bit 0. The units keep working from the configuration of
 the last commit until the commit is applied. The apply copies every shadow
 register into the configuration in use at one clock edge, so the units never
@@ -584,6 +775,18 @@ Requests that meet
        the reference stands (Reference sequencer, Ramps).
    * - A read of a register that changes at the edge ending the setup cycle
      - The read returns the value before the change.
+   * - A read of ``EVT_INFO`` to ``EVT_TAKEOVER`` straight behind an
+       ``EVT_INDEX`` write (setup cycle in the latch clock)
+     - Returns the new snapshot, as for any back-to-back read.
+   * - ``CAP_CMD`` written with ``ARM`` and ``TRIGGER`` together
+     - The capture is armed and the software trigger is ignored, since a
+       trigger counts only in a clock after the arm.
+   * - ``CAP_CMD.ARM`` written while the next transfer is a ``CAP_DATA_LO``
+       read
+     - The read's setup cycle is the arm clock, in which the capture is not yet
+       armed, so the read is served with its wait state and returns the word
+       from before the arm. No entry of the new capture is written before the
+       clock after that RAM read.
 
 Coefficient banks
 -----------------
@@ -606,6 +809,10 @@ Commands
 
 - ``FAULT_CLEAR``: a write with bit 0 set and ``PSTRB[0]`` high gives a
   one-clock ``fault_clear_o`` pulse in the clock after the write edge.
+- ``PEST_CTRL``, ``CAP_CMD``: likewise a one-clock pulse per bit written 1 with
+  its byte strobe, in the clock after the write edge. ``EVT_INDEX``: a write
+  with ``PSTRB[0]`` gives ``log_latch_o`` in the clock after the write edge,
+  with the new ``AGE``.
 - ``VREF_TARGET``: the value is kept in every case. A write while
   ``STATUS.RUN`` or ``STATUS.SOFT_START`` is 1 that sets ``PSTRB[0]`` or
   ``PSTRB[1]`` (a byte of the field) also gives a one-clock ``vref_go_o`` pulse
@@ -624,7 +831,9 @@ edge that ends the clock of the event:
 - FAULT on every ``fault_new_i`` pulse from the protection supervisor,
 - PGOOD when power good rises,
 - COMMIT at every apply,
-- RAMP on every ``ramp_done_i`` pulse from the reference sequencer.
+- RAMP on every ``ramp_done_i`` pulse from the reference sequencer,
+- EVENT on every entry written to the event log,
+- CAPTURE when a capture completes (``CAP_STATUS.DONE`` rises).
 
 Writing 1 clears a bit, and a set in the same clock wins. ``irq_o`` is high
 while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, with no delay
@@ -656,10 +865,27 @@ and ``IRQ_ENABLE`` flops.
      - One clock, the clock after the write edge.
    * - ``wrap_i``, ``event_open_i``
      - Sampled at every edge for the apply.
+   * - ``cfg_cap_o``
+     - ``CAP_CTRL`` and ``CAP_COUNT``, from the write edge. They are not
+       shadowed.
+   * - ``log_latch_o``, ``log_age_o``
+     - ``log_latch_o`` is high for one clock, the clock after an
+       ``EVT_INDEX`` write with ``PSTRB[0]``. ``log_age_o`` is ``EVT_INDEX.AGE``
+       from the write edge.
+   * - ``pest_reset_o``, ``cap_arm_o``, ``cap_sw_trigger_o``
+     - One clock, the clock after the write edge.
+   * - ``cap_rd_req_o``, ``cap_rd_addr_o``
+     - High for the first access cycle of a ``CAP_DATA_LO`` read that is not
+       refused, with ``CAP_STATUS.START + CAP_INDEX`` (modulo 1024) as it stood in
+       the setup cycle. The data is taken from ``cap_rd_data_i`` in the clock
+       after the request.
    * - Status inputs
      - Read through ``STATUS``, ``FAULT_*``, ``VREF_NOW`` and ``TELEM_DUTY``
        as they stand. ``TELEM_V`` keeps the last sample with ``ok`` high, and
        ``TELEM_I`` keeps the last summed-current beat with its ``ok`` bit.
+       ``EVT_*`` show ``log_entry_i`` and ``log_status_i``, ``PEST_*`` show
+       ``pest_status_i`` and ``CAP_STATUS`` shows ``cap_status_i``, as they
+       stand.
 
 Reset
 -----
@@ -682,6 +908,138 @@ then.
   use equals the shadow reset values, so no commit is needed before the first
   enable.
 
+Event log
+---------
+
+The event log holds the records of the last 16 events, fallbacks included. The
+event sequencer hands each record over when the event closes (Transient path,
+Record). The log unit adds two figures that it measures itself from the valid
+voltage samples between the trip beat and the close, both included:
+
+- ``dv_peak``: ``v - vref`` of the sample with the largest magnitude, the
+  earliest one on a tie,
+- ``settle``: clocks from ``trip_ts`` to the strobe of the last sample with
+  ``|v - vref| > CBS_SETTLE.BAND``, and 0 when no sample left the band. It
+  saturates at 2^24 - 1.
+
+The log unit delays every voltage beat of the sense front end by three clocks,
+so that each sample lines up with the detector's beat on it. The measurement
+starts with the sample of a trip beat that meets no open event
+(``event_open_i`` low), which is the trip that opens an event. It takes every
+later sample up to the one whose delayed beat falls in the clock of the
+record's ``valid``. A trip while an event is open does not restart it. ``vref``
+is the reference code in the clock of the sample's beat. Clocks are counted
+from the strobe timestamps of the samples, so a settling time beyond the 16-bit
+timestamp range is still measured.
+
+The entry is written in the clock after the record's ``valid``, with the next
+sequence number (1 for the first event after reset, wrapping after 65535 to 0),
+and ``IRQ_STATUS.EVENT`` is set at the same edge. When 16 entries are held, the
+new one replaces the oldest and ``EVT_COUNT.LOST`` counts one more, up to 65535.
+``EVT_COUNT.TOTAL`` is the sequence number of the newest entry. The record's
+``second`` and ``interrupted`` bits are not logged.
+
+Software reads an entry by writing its age to ``EVT_INDEX`` and then reading
+``EVT_INFO`` to ``EVT_TAKEOVER``. The write latches a copy of the whole entry in
+the clock after the write edge, so the reads that follow are consistent with
+each other whatever the log does meanwhile. In that latch clock the registers
+already show the entry being latched, so a back-to-back read returns it. An age
+at or beyond the number of entries held gives ``VALID`` 0 and all fields 0. The
+snapshot after reset is all zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A new entry is written in the clock in which the snapshot is latched
+     - The snapshot is taken from the log before the new entry, so age 0 is the
+       entry that was newest until then. ``SEQ`` shows which entry was read, and
+       a second read at the same age afterwards returns the new one.
+   * - Reads of the snapshot registers while new events are logged
+     - They keep returning the latched copy until the next ``EVT_INDEX`` write.
+
+Capture
+-------
+
+The capture buffer holds up to 1024 entries of 64 bits, one per voltage beat of
+the sense front end, valid or suspect, written in the clock after the beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [11:0]
+     - voltage code
+   * - [12]
+     - voltage sample valid
+   * - [27:13]
+     - aligned summed current, signed current LSB
+   * - [28]
+     - summed current valid
+   * - [36:29]
+     - high-side gates of phases 7 to 0 in the clock of the beat
+   * - [37]
+     - event open
+   * - [38]
+     - override running
+   * - [39]
+     - kill
+   * - [47:40]
+     - compensator duty, bits 15:8
+   * - [63:48]
+     - strobe timestamp of the sample
+
+Every field is taken in the clock of the beat. The summed current is valid when
+its beat came in the same clock with ``ok`` high.
+
+A one written to ``CAP_CMD.ARM`` starts a capture from empty. In the clock after
+the write edge (the arm clock) the command reaches the capture unit, and at the
+edge that ends it ``ARMED`` rises, ``TRIGGERED`` and ``DONE`` clear, ``COUNT``
+is 0 and the RAM address restarts at 0. Every beat from the next clock on is
+recorded. The trigger is the source chosen by ``CAP_CTRL.TRIGGER`` (a detector
+trip, a new fault, or a one written to ``CAP_CMD.TRIGGER``) in any clock after
+the arm clock. Other sources, and a trigger while not armed, are ignored.
+``CAP_CTRL.TRIGGER`` is read in every clock, so a change while armed takes
+effect at once.
+
+At the trigger ``TRIGGERED`` rises and the last ``min(PRE, recorded)`` entries
+are kept as the pre-trigger part, where a beat in the trigger clock counts as
+recorded. The first beat after the trigger clock is the first post-trigger
+entry. Once ``POST`` post-trigger entries are written, ``ARMED`` drops,
+``DONE`` rises and ``IRQ_STATUS.CAPTURE`` is set, all at the edge that ends the
+clock in which the last entry is written (one clock after its beat). With
+``POST`` 0 this happens at the edge that ends the clock after the trigger.
+``PRE`` and ``POST`` are taken at the arm. A ``PRE`` above 1024 acts as 1024,
+and when ``PRE + POST`` is above 1024 the post-trigger part is ``1024 - PRE``.
+A new arm while armed restarts the capture, and a beat in its arm clock is not
+recorded.
+
+While armed, ``COUNT`` and ``START`` describe the entries kept so far: before
+the trigger the latest ``min(recorded, 1024)`` beats, and after it the
+pre-trigger part and the post-trigger beats recorded so far. A beat is counted
+at the edge that ends its clock, one clock before its entry is written. When
+the capture is
+done, ``COUNT`` entries are held, from the oldest at RAM address ``START`` on.
+``CAP_DATA_LO`` returns the low word of entry ``CAP_INDEX`` (counted from the
+oldest, at RAM address ``START + CAP_INDEX`` modulo 1024) and keeps the high
+word for ``CAP_DATA_HI``, whose read advances ``CAP_INDEX``. ``CAP_DATA_HI``
+reads 0 until the first ``CAP_DATA_LO`` read after reset. A read of
+``CAP_DATA_LO`` has one wait state, because the RAM is read in its access
+cycle. While a capture is armed and not done the RAM port is kept for writes,
+so a read of ``CAP_DATA_LO`` answers ``PSLVERR`` with zero data and no wait, and
+``CAP_DATA_HI`` keeps its word. Reads of the other capture registers are never
+refused. A ``CAP_INDEX`` at or beyond ``COUNT`` reads as zero in both words, so
+after a reset, when ``COUNT`` is 0, the RAM's content (which reset does not
+clear) is never returned.
+
+The RAM is written at most once per beat and so at most once every 8 clocks, and
+it is read only while no capture is armed, so a read and a write never meet.
+
+A reset ends a capture at once. ``CAP_STATUS`` returns to zero, ``CAP_CTRL``,
+``CAP_COUNT`` and ``CAP_INDEX`` to their reset values.
+
 Register file tests
 -------------------
 
@@ -699,13 +1057,15 @@ header and from this section, never from the RTL.
    * - Test
      - Checks
    * - ``apb_reset_values``
-     - Every register against its header reset value, and the committed records
+     - Every register against its header reset value except the capture RAM
+       words, and the committed records with ``cfg_cap_o``
    * - ``apb_rw_masks``
      - Walking ones, all ones and zeros, and all 16 strobe patterns on every
        read-write register
    * - ``apb_ro_writes``
-     - ``PSLVERR`` and no effect for writes to read-only registers, zero reads
-       of ``FAULT_CLEAR``
+     - ``PSLVERR`` and no effect for writes to read-only registers and the
+       capture RAM words, zero reads of ``FAULT_CLEAR``, ``PEST_CTRL`` and
+       ``CAP_CMD``
    * - ``apb_unmapped``
      - Every unmapped word, read and write, and the ignored ``PADDR[1:0]``
    * - ``apb_back_to_back``
@@ -722,14 +1082,23 @@ header and from this section, never from the RTL.
    * - ``apb_coef_lock``
      - The bank lock through a bank swap, sign extension of coefficients
    * - ``apb_commands``
-     - ``fault_clear_o`` and ``vref_go_o`` timing and strobes, direct registers
+     - ``fault_clear_o``, ``vref_go_o``, ``pest_reset_o``, ``cap_arm_o``,
+       ``cap_sw_trigger_o`` and ``log_latch_o`` timing and strobes, direct
+       registers
    * - ``apb_status_fields``
-     - Field positions of every read-only register, telemetry capture
+     - Field positions of every read-only register, with the event log,
+       estimator and capture inputs forced, telemetry capture
    * - ``apb_irq``
-     - Every source, W1C with strobes, enables, an event against its own clear
+     - Every source, W1C with strobes, enables, an event against its own clear,
+       for the six bits
    * - ``apb_reset_mid``
      - Reset in a setup cycle and in an access cycle, transfers held through
        the reset
    * - ``apb_first_access``
      - An access whose setup is the clock in which ``rst_ni`` rises, and one a
        clock later
+   * - ``apb_cap_wait``
+     - The one wait state and the RAM address of ``CAP_DATA_LO`` reads with the
+       RAM and ``cap_status_i`` forced, ``CAP_DATA_HI`` and the advance of
+       ``CAP_INDEX`` with its wrap, ``PSLVERR`` without a wait or a RAM request
+       while a capture is armed and not done

@@ -10,11 +10,12 @@ base up by one. Without rotation the active set is therefore always phases
 0 to n-1.
 
 Every change of the window is made at a switching-cycle boundary (the clock
-after ``wrap_i``), except a fast add, which is made in the clock after the
-``oc_i`` or ``trip_i`` pulse, and a commit, which is acted on in the clock after
-``commit_i``. A phase is never cut while it carries current. A phase that
-leaves is handed over: it keeps switching while the balance loop takes its
-current to zero, and it is gated off only near zero.
+after ``wrap_i``), with three exceptions. A fast add is made in the clock after
+the ``oc_i`` or ``trip_i`` pulse, a commit is acted on in the clock after
+``commit_i``, and the end of a rotation is timed against the next wrap (see
+Rotation). A phase is never cut while it carries current. A phase that leaves
+is handed over: it keeps switching while the balance loop takes its current to
+zero, and it is gated off only near zero.
 
 The unit is split into five modules.
 
@@ -26,13 +27,16 @@ The unit is split into five modules.
    * - ``ag_phase_mgr``
      - Top, wiring and the cross-unit assertions
    * - ``ag_pm_set``
-     - Window, slots, add and shed dwell, rotation interval, handover start and end
+     - Window, slots, add and shed dwell, rotation interval, handover start and
+       end, wrap prediction for the end of a rotation
    * - ``ag_pm_cycle_avg``
      - Per-phase accumulators, one shared divide-by-count pipeline
    * - ``ag_pm_balance``
-     - Latest averages, the two means, trim integrators and proportional path, trimmed duties
+     - Latest averages, the two means, trim integrators and proportional path,
+       join cut and carrier-move corrections, trimmed duties
    * - ``ag_pm_handover``
-     - Ramp of the leaving phase's target, its gate-off condition and timeout
+     - Ramps of the leaving and incoming phases' targets, the gate-off condition
+       and timeout
    * - ``ag_pm_recip``
      - Constant table round(2^16/n) for n = 1..255
 
@@ -68,10 +72,12 @@ Ports
      - Phase current verdicts. Only beats with ``ok`` high are used.
    * - ``cstart_i[p]``
      - in
-     - Carrier start of phase p
+     - Carrier start of phase p. Also times the join cut and the carrier-move
+       corrections.
    * - ``wrap_i``
      - in
-     - Master carrier wrap, the switching-cycle boundary
+     - Master carrier wrap, the switching-cycle boundary. The count between two
+       wraps is taken as the master period.
    * - ``oc_i[p]``
      - in
      - OC cut started on phase p
@@ -135,17 +141,19 @@ a leaving and an incoming phase while a handover runs. Phase p is active when
 (p - b) mod 8 < n. After reset, and while ``run_i`` is low, b = 0 and n is the
 committed count.
 
-Whenever the count changes the window is re-spaced: the phase at window
-position j, that is phase (b + j) mod 8, takes slot j, and ``n_slots_o`` = n.
-A rotation does not re-space. Its incoming phase takes the slot of the leaving
-phase, so after some rotations the slots are a rotated copy of the canonical
-assignment. Idle phases show slot 0.
+Whenever the window changes it is re-spaced: the phase at window position j,
+that is phase (b + j) mod 8, takes slot j, and ``n_slots_o`` = n. The base
+phase therefore always has slot 0, and idle phases show slot 0. A shed keeps
+the spacing of n phases until the leaving phase is gated off, and the
+remaining phases are re-spaced in the same clock.
 
-While a rotation's handover runs, the incoming and the leaving phase share a
-slot and ``n_slots_o`` = n - 1. Outside a rotation's handover every active phase
-has its own slot and ``n_slots_o`` = n. A shed keeps the spacing of n phases
-until the leaving phase is gated off, and the remaining phases are re-spaced in
-the same clock.
+The one exception is the drain at the end of a rotation (see Rotation). The
+staying phases then already have their final slots, n - 1 of them, and the
+leaving phase shares slot 0 with the next base phase until it drops out, so
+``n_slots_o`` = n - 1 for that short time.
+
+A phase whose slot fraction changes while it stays active gets a one-time duty
+correction (see Carrier moves).
 
 Cycle averages
 --------------
@@ -188,8 +196,8 @@ N = 1..8::
 
     mean = (sum * K[N] + 2^14) >>> 15
 
-- The balance mean M sums the active phases that have an average and are not
-  leaving, and N is their number.
+- The balance mean M sums the active phases that have an average and are
+  neither leaving nor the incoming phase of a rotation, and N is their number.
 - The load per phase P sums all active phases (a phase without an average yet
   counts as zero), and N = ``n_active_o``. P is only used when every active
   phase has an average.
@@ -201,7 +209,8 @@ When the average A of phase p arrives, its trim is updated. The integrator
 is a signed accumulator with 15 fraction bits, and the trim adds the error of
 the same average with a fixed proportional gain of 8 duty LSB per current LSB::
 
-    target = M, or the ramp target T for the leaving phase
+    target = M, the ramp target T for the leaving phase,
+             or P0 - T for the incoming phase of a rotation (see Rotation)
     e      = target - A
     acc    = clamp(acc + e * 2^(15 - s), -L * 2^15, L * 2^15)
     trim   = clamp(floor(acc / 2^15) + 8 * e, -L, L)
@@ -209,8 +218,10 @@ the same average with a fixed proportional gain of 8 duty LSB per current LSB::
 The leaving phase of a handover uses its own limit and shift in these
 formulas, L = 8191 (one eighth of the period) and s = min(s, 1), and keeps
 them for every average that arrives while it is leaving. The incoming phase of
-a rotation uses the same limit and shift until the handover ends. The reasons
-are given under Handover and Rotation.
+a rotation uses the same limit and shift until the handover ends, because it
+follows the leaving phase's ramp in mirror image. The leaving phase of a
+rotation skips its updates until the incoming phase has its first average.
+The reasons are given under Handover and Rotation.
 
 The update is skipped for the first average of a phase after it joins, which
 only seeds A[p], because the mean it would be compared with does not contain
@@ -255,9 +266,13 @@ Trimmed duty
 
 ::
 
-    phase_duty_o[p] = clamp(duty_i + trim[p], 0, 0xFFFF)
+    phase_duty_o[p] = clamp(duty_i + trim[p] - cut[p] + move[p], 0, 0xFFFF)
 
-The register follows ``duty_i`` one clock later. A trim changes 8 to 15 clocks
+The join cut ``cut`` applies only to the leaving phase of a rotation, for two
+of its carrier starts, and the move correction ``move`` only to the first
+carrier start of a phase at a new offset. Both are zero otherwise and are
+described under Rotation and Carrier moves. The register follows ``duty_i``
+one clock later. A trim changes 8 to 15 clocks
 after the carrier start of its own phase and never near the next one (the
 period is at least 167 clocks), so the DPWM latches a consistent pair at each
 carrier start. Idle phases show ``duty_i`` from the previous clock.
@@ -299,35 +314,91 @@ Rotation
 --------
 
 Rotation runs when ``PM_ROTATE`` is not 0 and fewer than eight phases remain
-after any running handover. A counter counts wraps with no event open and
-stops at ``PM_ROTATE``. A rotation starts at the first wrap at which the
-counter has reached ``PM_ROTATE``, no handover runs, and the window has the
-wanted count, and the counter then restarts from zero. Rotations are
-therefore at least ``PM_ROTATE`` cycles apart, and further apart when a
-handover lasts longer.
+after any running handover. A counter counts wraps with no event open and no
+handover running, and stops at ``PM_ROTATE``. A rotation starts at the first
+wrap at which the counter has reached ``PM_ROTATE``, no handover runs, and the
+window has the wanted count, and the counter then restarts from zero. The end
+of one handover and the start of the next rotation are therefore at least
+``PM_ROTATE`` cycles apart, which lets the voltage loop settle in between.
 
-A rotation adds the incoming phase (b + n) mod 8 in the slot of the base phase
-b and hands over phase b. When the handover ends the base moves to b + 1, so
-the set steps up by one phase and every remaining phase keeps its slot.
+A rotation adds the incoming phase (b + n) mod 8 at the top of the window and
+hands over the base phase b. The window grows to n + 1 and is re-spaced, so
+the base phase keeps slot 0, the incoming phase takes slot n, the slot just
+ahead of the base phase's carrier start, and the phases between move a little
+earlier (see Carrier moves). When the handover ends the base moves to b + 1
+and the n staying phases are re-spaced again.
 
-Sharing the slot means that the two phases latch the same compensator duty,
-and they pulse together, which puts a ripple at the switching frequency on
-the output and into the duty. At 0.5 MHz with four phases the duty latched at
-the shared slot was about 9,500 LSB against about 7,400 at the next one. With
-the balance limit the incoming phase cannot take that difference off, and in
-the closed-loop testbench it ran away to the OC limit within about 30 cycles
-of joining. The incoming phase therefore has the leaving phase's range
-(L = 8191, s = min(s, 1)) for as long as the handover runs. At the end of the
-handover its trim is clamped back to the balance limit in the same clock as
-the leaving phase is gated off.
+The incoming phase starts from zero current at its first carrier start, in
+the master cycle after the rotation starts, because it joins the DPWM's
+capture at the end of that cycle. Its first pulse lifts it to half its ripple
+current, about 11 A at 0.5 MHz (12 V to 1.5 V, 120 nH), and it stays there
+with its valley near zero. The leaving phase gives up the same current in the
+join cut: its next two pulses are shortened by D (1 - D) / 2 of duty in all,
+the amount that takes half the ripple current off a phase, with D taken as
+``duty_i``. The cut is split 1 : n between the two pulses, because the
+incoming phase's pulse falls n / (n + 1) of a period after the first of them,
+and this split balances the charge of the pair over the join. The cut comes
+from one multiplier for D squared and one for the split.
 
-We keep the shared slot rather than giving the incoming phase a slot of its
-own. Spacing five phases in five slots and back to four at gate-off moves the
-carrier start of every other phase twice per rotation, and each move shortens
-that phase's cycle. Over one rotation of four phases this takes about 0.8 of a
-period of off-time away from the set, roughly 20 A of extra inductor current
-at 0.5 MHz. In the testbench that variant kept the dip within 10 mV but peaked
-at +23 to +28 mV, and its incoming phases fell to -4.7 A after joining.
+From the incoming phase's first average on, the two phases follow ramps that
+add up to the current P0 of the leaving phase when the rotation started::
+
+    T  = ramp of the leaving phase, restarted at P0 - A1 when the
+         incoming phase's first average A1 arrives (Handover)
+    P0 - T = target of the incoming phase
+
+The incoming phase is left out of the balance mean until the handover ends,
+because its current is set by the ramp, and it has the leaving phase's range
+(L = 8191, s = min(s, 1)) for as long as the handover runs. The leaving phase
+skips its trim updates until A1 has arrived, because until then its ramp does
+not account for the cut. At the end of the handover the incoming phase's trim
+is clamped back to the balance limit.
+
+The leaving phase is not gated off at a wrap, as a shed's is. As soon as its
+handover is done, the staying phases take their final slots (n - 1 of them in
+n - 1 slots, the leaving phase sharing slot 0), and the DPWM moves them at the
+next wrap. The leaving phase drops out 3 clocks ahead of that wrap, before its
+next carrier start, so that it ends on a whole cycle and the staying phases
+close the gap in the same clock. The unit takes the master period as the count
+between the last two wraps. The drop waits for a later wrap when the drain
+started less than 15 clocks before this one, which keeps the new slots ahead
+of the DPWM's capture. An open event does not hold the drop back. If the
+period changes during the drain the leaving phase can still start a pulse at
+the wrap, and it is then cut 1 clock later, as it was before.
+
+Earlier versions kept both phases in the base phase's slot for the whole
+handover. The pair then pulses together, which puts a ripple at the switching
+frequency on the output and into the compensator's duty, and at 0.5 MHz the
+duty latched at the shared slot sat about 2,000 LSB above the next slot. The
+output left the 1% band by up to 10 mV in ``rotate_500k``. Spacing the window
+evenly throughout the rotation removes that ripple, and the join cut, the move
+corrections and the drain remove the steps that made the even spacing worse
+before.
+
+Carrier moves
+-------------
+
+The DPWM places phase p at slot x period / n_slots and moves a phase at a
+wrap. A move earlier by d shortens one cycle of that phase by d and leaves its
+current d x Vout / L higher than before, and a move later lengthens it.
+Uncorrected, the moves of one rotation of four phases add about 20 A of
+inductor current at 0.5 MHz.
+
+Each phase keeps its slot fraction f = slot x ceil(2^16 / n_slots). When f
+changes while the phase stays active, the phase's first pulse at the new
+offset is corrected by::
+
+    move = duty_i x (f_new - f_old) / 2^16      (f difference modulo 2^16, signed)
+
+that is by D times the move, which takes the current back where it would have
+been. The pulse at the new offset is the phase's first after the next wrap,
+so the correction waits for the phase's own carrier start at the old offset if
+that is still to come in the present master cycle. One multiplier serves the
+phases in turn, lowest phase first, and a correction reaches ``phase_duty_o``
+4 clocks after its phase is taken, ahead of the earliest moved carrier start
+(an eighth of the period after the wrap at the least). A second move before
+the first is applied adds to it. The corrections apply to every re-spacing with ``run_i`` high: adds, sheds,
+fast adds, commits and rotations.
 
 Handover
 --------
@@ -343,11 +414,14 @@ zero over H counted wraps::
               T_fix = T_fix - step,  k = k + 1
     T = 0 when k >= H, else (T_fix + 2^15) >>> 16
 
-With H = 0 the target is zero at once. The leaving phase is gated off at the
-first wrap, with no event open, after an average of that phase with both
-\|A\| <= Z and \|T\| <= Z. It then leaves ``active_o`` and ``carry_o`` in the same
-clock. A shed re-spaces the remaining phases in that clock, and a rotation
-moves the base. A handover under load therefore lasts at least H cycles, and
+With H = 0 the target is zero at once. In a rotation the ramp restarts once,
+at the incoming phase's first average A1, from P0 - A1 with k = 0 and the step
+taken anew (see Rotation). The handover is done after an average of the
+leaving phase with both \|A\| <= Z and \|T\| <= Z. A shed's leaving phase is
+then gated off at the next wrap with no event open, and it leaves
+``active_o`` and ``carry_o`` in that clock, when the remaining phases are
+re-spaced. A rotation's leaving phase drains and drops out just ahead of the
+next wrap, and the base moves to b + 1. A handover under load therefore lasts at least H cycles, and
 in practice as long as the loop takes to bring the phase to zero.
 
 A phase resists being taken below half its ripple current. While its valley
@@ -400,16 +474,41 @@ None ended on the timeout. At 2 MHz, commits from 8 to 6 phases at 12 V and
 from 4 to 2 phases at 5 V took 36 to 55 wraps, and at 0.5 MHz (12 V to 1.5 V)
 36 to 37 wraps.
 
-Rotation of four phases every 40 cycles at 0.5 MHz (12 V to 1.5 V, 60 A,
-seeds 1 to 8) completed 11 handovers per run with no fault. Phases were gated
-off at 0.34 to 1.65 A, and each incoming phase stayed at 0 to 4.4 A over its
-first three periods. The output moved by -16.5 to -18.3 mV and +24.7 to
-+27.9 mV, which is outside the 1% band of 15 mV.
+Rotations at 0.5 MHz every 40 cycles (12 V in, 60 A on four phases, seeds
+1 to 3 and 7) completed 7 handovers per run with no fault. Phases were gated
+off at 0.19 to 1.54 A, and each incoming phase stayed above -1.9 A over its
+first three periods.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Output
+     - Output band
+   * - ``rotate_500k`` (4 phases, 1.5 V)
+     - -8.4 to -10.4 mV, +12.2 to +13.3 mV
+     - 15 mV
+   * - ``rotate_500k_4ph_1v0`` (4 phases, 1.0 V)
+     - -6.7 to -8.7 mV, +7.0 to +8.4 mV
+     - 10 mV
+   * - ``rotate_load`` (4 phases, 1 MHz, 1.0 V, 100 A, seeds 1 to 3)
+     - -4.0 to -5.1 mV, +3.8 to +4.4 mV
+     - 10 mV
+
+Before the change ``rotate_500k`` reached -16.5 and +24.7 mV. The largest
+excursion now follows the join by 3 to 5 us, so the band is kept with a
+margin of under 2 mV at 1.5 V.
+
+One phase at 0.5 MHz (``rotate_500k_1ph``, 12 V to 1.5 V, 15 A, seed 7) left
+the band at -16.2 and +16.8 mV. Its compensator design already leaves 10 mV
+p-p of ripple and a 3 mV error in steady state (``steady_1ph_500k_1v5``), so
+the handover has only about 4 mV of the band left. This is a known issue.
 
 A handover is cancelled when more phases are wanted than remain after it: a
 commit that raises the count, a rise of v in LINEAR_SHED, or a fast add. The
 leaving phase then becomes a normal phase, and the window is re-spaced (a
-cancelled rotation keeps both phases and ends with n phases in n slots).
+cancelled rotation keeps both phases and ends with n phases in n slots). A
+rotation cancelled during its drain also keeps the leaving phase.
 
 ``carry_o`` is equal to ``active_o``, because a leaving phase switches until
 it is gated off and is not switched again afterwards. At gate-off its average
@@ -471,12 +570,15 @@ Assertions
 - ``active_o`` is the window of b and n.
 - At most one phase is leaving, it is active, and it is present exactly while a
   handover runs.
-- Every active phase's slot is below ``n_slots_o``, and slots are unique among
-  active phases outside a rotation's handover.
+- Every active phase's slot is below ``n_slots_o``, which equals n except
+  during a drain (n - 1), and slots are unique among active phases outside a
+  drain. A drain happens only in a rotation's handover.
 - Every trim is within plus or minus L, or 8191 for the leaving phase and for
   the incoming phase of a rotation, and idle phases have zero trim.
 - The incoming phase of a rotation is present exactly while a rotation's
-  handover runs, and it shares the slot of the base phase.
+  handover runs.
+- The join cut runs only in a rotation, and a pending, waiting or armed move
+  correction belongs to a carried phase.
 - A timeout always ends the handover.
 - The averaging arbiter grants one pending phase at a time.
 

@@ -172,7 +172,8 @@ of sample n, strobed in clock s(n), is
   E(n) = floor(S(s(n)) / 4096) - floor(S(s(n-1)) / 4096),
 
 taken modulo 2^14 as a signed number and clamped to -2048 .. 2047. For the first
-sample after reset, S(s(n-1)) counts as 0. The voltage channels have E = 0.
+sample after reset, S(s(n-1)) counts as 0. The voltage channels have E = 0. The
+summed current moves the phase samples by the same integral.
 
 We track the movement instead of widening the tolerance, because a tolerance that
 lets a 23 LSB ramp step through also lets most outlier pairs confirm each other.
@@ -192,7 +193,7 @@ of its newest sample. With the window sorted,
 - the MAD is the 4th smallest of the 7 absolute deviations from that median,
 - the threshold is k x max(MAD, ``hampel_floor_*``), with k = ``hampel_k_*`` in Q4.4.
 
-Sample n fails when 16 x |x(n) + B - (median + E(n))| > k x max(MAD, floor), with
+Sample n fails when ``16 |x(n) + B - (median + E(n))| > k max(MAD, floor)``, with
 B = 1024 for a current and 0 for a voltage. The comparison is made in integers,
 so no division is needed. Until 7 samples have been taken since reset the test is
 off and every sample passes it.
@@ -202,7 +203,7 @@ Confirmation
 
 A real step looks like an outlier for its first sample. Sample n+1 therefore
 confirms sample n when n+1 is in range (as defined above) and
-|x(n+1) - x(n) - E(n+1)| <= ``hampel_tol_*``. A sample that failed the Hampel
+``|x(n+1) - x(n) - E(n+1)| <= hampel_tol_*``. A sample that failed the Hampel
 test is an outlier only when n+1 does not confirm it. Two random outliers in a
 row almost never agree within the tolerance, so a pair of outliers leaves as two
 suspect samples. The sample after a step is itself tested against a window that
@@ -256,30 +257,52 @@ Summed current
 --------------
 
 ``isum_o`` beats in the same clock as every ``vout_o`` beat and carries that
-voltage sample's timestamp. For the beat in clock b:
+voltage sample's timestamp. Each phase sample is moved to the voltage strobe by
+the movement its gate implied over the clocks between the two strobes. We take
+that movement from the slope integral S_p of the expected movement, so a gate
+that changed between the strobes is followed exactly and never extrapolated
+from the present slope.
+
+S_p is latched twice. With a phase sample strobed in clock s_p, the value
+S_p(s_p) (the sum of m(u) over the clocks u < s_p) travels with the sample and
+is kept with it when its beat is valid. With the voltage sample strobed in clock
+s_v, S_p(s_v) is latched for all eight phases in the strobe clock. S_p is held in
+26 bits (Q14.12 current LSB) and wraps.
+
+For the beat in clock b:
 
 - the phase sample of phase p is the latest ``iph_o[p]`` beat with ``ok`` high
   issued in clock b - 6 or earlier,
-- ``carry_i``, ``gate_i``, the slopes of ``terms_i`` and ``isum_age`` are taken
-  in clock b - 5,
-- the age is a = ts(vout) - ts(phase sample) in clocks, signed, clamped to
-  -512 .. 511,
-- the slope is m = +``slope_up`` when ``gate_i[p].high``, otherwise -``slope_down``
-  (Q6.12 current LSB per clock),
-- the advanced value is amps + floor((a x m + 2048) / 4096), which rounds to
-  nearest with halves upward, clamped to -2048 .. 2047,
+- ``carry_i`` and ``isum_age`` are taken in clock b - 5,
+- the age is a = ts(vout) - ts(phase sample) in clocks, signed,
+- the movement is D = S_p(s_v) - S_p(s_p), taken modulo 2^26 as a signed
+  number (-2^25 .. 2^25 - 1, Q14.12),
+- the advanced value is amps + floor((D + 2048) / 4096), which rounds to nearest
+  with halves upward, clamped to -2048 .. 2047,
 - ``amps`` of the beat is the sum of the advanced values of the phases in
-  ``carry_i``.
+  ``carry_i`` that have a valid sample since reset.
+
+The movement counts only the clocks in which the phase was carried and the
+phases switched, because m(u) is 0 otherwise. A phase strobed after the voltage
+sample has a negative age and is moved back by the same rule. The wrap is never
+reached for a valid sum, because an age within ``isum_age`` (at most 255 clocks)
+at slopes below 32 LSB per clock keeps ``|D|`` below 2^25.
 
 ``ok`` is high unless a phase in ``carry_i`` has no valid sample since reset, or
-its age a (before the clamp) is above ``isum_age``. A suspect phase sample alone
-does not drop ``ok``, because the previous valid sample keeps being advanced. A
-phase with no valid sample adds 0. ``amps`` is only meaningful while ``ok`` is
-high. With an empty ``carry_i`` the sum is 0 and ``ok`` is high.
+its age a is above ``isum_age``. A suspect phase sample alone does not drop
+``ok``, because the previous valid sample keeps being advanced. A phase with no
+valid sample adds 0. ``amps`` is only meaningful while ``ok`` is high. With an
+empty ``carry_i`` the sum is 0 and ``ok`` is high.
 
 With strobes every 8 clocks the age of a phase sample is about 5 to 13 clocks, so
 the reset ``isum_age`` of 24 clocks rides through one suspect sample per phase and
 drops ``ok`` on the second in a row.
+
+The integral follows each phase sample through the channel's strobe, pending and
+verdict stages, and the voltage strobe's integral is read four clocks before the
+verdict, while the next voltage strobe cannot yet have landed. In simulation the
+same stages carry the timestamps, and their match with ``iph_o[p].ts`` and the
+voltage timestamp is asserted.
 
 Engine schedule
 ---------------

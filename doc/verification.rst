@@ -149,9 +149,32 @@ through ``tb_reg_offset``.
      - ``VREF_SLEW`` in uV/us (the slew is given in mV/us), then ``VREF_TARGET``
    * - ``ag_driver_fault(phase, on)``
      - raises or drops a driver fault bit and arms the kill bound
+   * - ``ag_event_read(age, entry)``
+     - writes ``EVT_INDEX`` and reads ``EVT_INFO`` to ``EVT_TAKEOVER`` into
+       ``tb_event_t`` (dir, dv_peak, di_est, t_on_ticks, t_off_ticks,
+       settle_cycles, fallback_reason, and seq, t_hold, takeover, trip_ts)
+   * - ``ag_event_count(total, lost)``
+     - ``EVT_COUNT``
+   * - ``ag_capture_arm(trigger, pre, post)``
+     - ``CAP_CTRL`` (``TRANSIENT``, ``FAULT`` or ``SOFTWARE``), ``CAP_COUNT``,
+       then ``CAP_CMD.ARM``
+   * - ``ag_capture_trigger()``
+     - ``CAP_CMD.TRIGGER``
+   * - ``ag_capture_dump(entries)``
+     - polls ``CAP_STATUS`` until DONE (an error after 400,000 clocks unless the test gives its own limit), then
+       reads ``COUNT`` entries from index 0 through ``CAP_DATA_LO`` and
+       ``CAP_DATA_HI`` into a queue of decoded ``tb_cap_entry_t``
+   * - ``tb_ts_calibrate()``
+     - a software capture of 12 entries matched against the strobe log, which
+       gives the rig clock at which the block's timestamp count was 0
 
-``ag_event_read``, ``ag_capture_arm`` and ``ag_capture_dump`` will join this set
-with the event and capture registers.
+A register name that ``sw/ag_regs.h`` does not carry stops the test at the
+lookup. The bench also keeps a strobe log of the last 8,192 voltage strobes
+(rig clock, code and the stage's summed current), so that a dump, a
+``trip_ts`` or a logged figure can be held against what the rig sent.
+``tb_cap_align`` finds the run of strobes that a dump belongs to and sets the
+timestamp base, and ``tb_ts_clock`` turns a 16-bit timestamp into the latest
+rig clock that carries it.
 
 Checkers
 --------
@@ -466,8 +489,6 @@ Known weak points:
   seed that fails.
 - The kill bound is armed by the driver-fault task only. OC, OV, UV and sensor
   tests must arm it with their own clock 0.
-- ``ag_event_read``, ``ag_capture_arm`` and ``ag_capture_dump`` do not exist
-  yet, since their registers are not mapped.
 
 Controller model and rule tests
 -------------------------------
@@ -496,6 +517,149 @@ The checkers and tests below look at a few nets between units, always at an
 instance boundary: the compensator's and the modulator's ports, the commit
 pulse, the master wrap, the kill, the front end's over pulse, sensor fault and
 verdict streams. They read no state inside a unit.
+
+Charge-balance model
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/c/model_cbs.c`` is the solver of the transient path note in double
+precision, from the physical values (L, C, ESR, Vin, Vo as the reference code
+over two in mV, N, the window and the time maxima). ``model_cbs_solve_ex``
+forms the state, projects it to the takeover, picks the side of the curve,
+applies the window, the minimum on-time rule of the second interval and the
+rounding to the nearest tick with the maxima. It also returns the raw
+instants and the distance of the state from each boundary, which the solver
+bench uses to accept either answer next to one.
+
+We had to settle three points that the note leaves open:
+
+- With the load alone outside the window the model gives ``T_HOLD_MAX`` with
+  ``limited`` and ``cut``, and ``t_on`` and ``t_off`` from the limited formulas
+  held at zero. Only the hold and the flags are checked there.
+- The minimum on-time rule is applied to an unlimited result. For a limited
+  result in the second interval with ``t_on`` under the minimum on-time,
+  ``t_on``, ``t_off`` and their cut are not checked.
+- ``sol.takeover`` repeats the request's takeover.
+
+No state gives a negative radicand. On the side the curve picks, the curve
+test is the sign of the radicand (high side first with ``delta' >= 0``, low
+side first with ``delta' < 0``), and in the other two cases the radicand is
+positive. A design can only reach one by rounding right on the curve, which
+the bench accepts when the vanishing interval is within a tick.
+
+``model_ideal_step`` is the performance reference. It runs the power stage
+of ``dv/c/plant.c`` in 3 ns steps with every phase switched together. Until
+the takeover the phases run open loop at the old steady duty spread over the
+ticks. The ideal controller then knows the true state and, at every tick,
+predicts the end of the second ramp on a copy of the stage, so the switching
+instant follows the actual output voltage. It keeps the phase currents inside
+the window by a hold at constant current, takes the switch at the last tick
+that leaves the charge short, and trims the rest with single ticks of the
+first ramp's gates during the second ramp. Afterwards it holds the load with
+a slow charge term (5 us). ``model_ideal_from`` runs the same sequence from a
+given state.
+
+The model's own checks run in ``model_selftest``:
+
+- The closed form matches a time-stepped integration of the deficits (steps
+  of 0.3 ns, bisection on the free interval) within 0.2% on both sides of the
+  curve, with the current above and below the load, with a projection over a
+  free, a high-side and a low-side interval and in the limited case, which
+  keeps the window.
+- On the curve, with a cut maximum, with the load outside the window and for
+  both branches of the minimum on-time rule the model gives the hand-worked
+  instants.
+- Without the window the ideal run ends within 0.2 mV of the reference (5 uV
+  seen) for 100 A and 200 A steps at 1.0 V and 0.5 V, and with the window it
+  never leaves it.
+
+Event record model
+~~~~~~~~~~~~~~~~~~
+
+``dv/c/model_event.c`` follows one event from the detector stream at the
+``ag_cbs`` boundary and predicts its log record. ``model_event_dpi.c`` holds
+its wrappers, and the comment at the end of ``model_cbs.h`` gives the order of
+calls.
+
+- ``dir``, ``fallback``, ``di_est``, ``second`` and ``interrupted`` are exact.
+  They follow the order of the reasons at the trip, the first reason recorded
+  and the estimate rules of the note. A second step that comes outside the
+  override is not judged.
+- ``t_on``, ``t_off`` and ``t_hold`` must lie in the range that the ideal
+  controller gives from the stage's true state at the takeover, over the
+  corners of the test's uncertainty of the capacitor voltage and of the load,
+  widened by 1 tick + 1% and one voltage-sample period (8 ticks).
+- ``takeover`` must be 1 to 44 clocks after an override, and 0 otherwise.
+
+Solver bench
+~~~~~~~~~~~~
+
+``dv/unit/cbs`` drives ``ag_plant_terms`` and ``ag_cbs_solver`` by their
+ports. Each configuration is applied with one valid input-voltage beat and a
+refresh of 700 clocks, and then requests come in every clock with 5% idle
+clocks. Every result is checked against ``model_cbs_solve_ex`` from the same
+codes converted to physical values:
+
+- it comes exactly ``CbsLatency`` clocks after its request, and no result
+  comes without one,
+- every instant is within 1 tick + 1% of the model,
+- the flags are equal. Next to a boundary (the vanishing interval of the curve,
+  the hold of the window or the thresholds of the minimum on-time rule within
+  1 tick + 1% of the larger instant, an instant within that of its maximum, or
+  Vin - Vo within 0.5 mV of ``CBS_HEADROOM``) the model's other answer is
+  accepted and counted,
+- ``hold_duty`` is within 1% + 2 LSB of Vo / Vin in a limited result.
+
+Configurations are drawn from 5 to 12 V in, 0.5 to 1.5 V out, 1 to 8 phases,
+60 to 240 nH, 500 to 2000 uF and 100 to 1000 uOhm. States are drawn on both
+sides of the curve (10% of them within 2 LSB of it), with steps up and
+releases and with a projection of 0 to 100 ticks over each running interval.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition beyond the checks above
+   * - ``cbs_solve_random``
+     - 100 configurations of 230 clocks, 12% of the requests in the second
+       interval, half the configurations with ``CBS_HEADROOM`` within 3 mV of
+       Vin - Vo
+     - at least 20,000 results, 100 with ``headroom_low``
+   * - ``cbs_solve_limited``
+     - windows of 3.75 to 20 A a phase, 5% of the loads outside the window
+     - 1,000 limited results, 20 with the load outside
+   * - ``cbs_solve_saturate``
+     - maxima of 5 to 600 ticks (DR-02)
+     - 1,000 cut results
+   * - ``cbs_solve_second_half``
+     - every request in the second interval, small states, minimum on-time 4
+       to 60 ticks (R2-4)
+     - 200 results with ``t_on`` dropped and 200 raised
+   * - ``cbs_solve_projection``
+     - projection of 0 to 120 ticks over each running interval (DR-09)
+     - 2,000 projected results
+   * - ``cbs_solve_throughput``
+     - bursts of back-to-back requests and gaps of 1 to 30 clocks, then a reset
+       with 20 requests in flight
+     - no result from before the reset
+
+Every test also needs a tenth of its results on each side of the curve and as
+releases, and the focused tests need their own cases: each of the three
+maxima cut, both sides rounded in the second interval, and every running
+interval under a projection.
+
+At seed 1 (``make test TEST='cbs_.*'``) all six pass in the simulator with
+48,193 results and in Verilator with 48,186 (the idle clocks are drawn
+differently). The largest errors are 1 tick for ``t_on`` and ``t_hold`` and
+4 ticks for ``t_off``, and the largest share of the allowed error is 1.00
+(``t_off``). Seeds 2 to 11 pass in the simulator as well. Over both runs the
+model's other answer was taken twice at the curve, never at the window or at a
+maximum, and 111 times at the thresholds of the minimum on-time rule. The note
+now applies the minimum on-time rule to limited results with their hold kept,
+and gives the instants with the load outside the window by the limited
+formulas, so neither is exempt any more. With that rule, at seed 1
+``cbs_solve_limited`` checks 105 rounded limited results (13 of them with the
+load outside) and passes, and all six pass in both simulators.
 
 Compensator checker
 ~~~~~~~~~~~~~~~~~~~
@@ -737,8 +901,8 @@ bound fails the test.
      - Measured
    * - ``shed_step_100``, ``shed_step_150``
      - LINEAR_SHED, one phase at 10 A, step to 100 A or 150 A (DR-05)
-     - fail: UV after 2.48 us and 1.34 us, no phase added in time (known
-       issue, the detector trip is not built)
+     - pass: the detector trip adds every phase by 1.99 us and 1.74 us, output
+       minimum 0.888 V and 0.821 V against UV at 0.800 V
    * - ``shed_ramp``
      - slow ramp up and down with the add and shed thresholds and dwell
      - all 7 adds at 20.4 to 23.2 A a phase, all 7 sheds gated off at 1.36
@@ -991,45 +1155,567 @@ and the rest are shown only by the tests that pass.
    * - each converter impairment
      - nothing
 
-Planned tests of the transient path
------------------------------------
+Transient tests
+---------------
 
-The transient detector, the solver, the estimator and the event and capture
-unit are not built, so these tests are planned and not written. Each comes
-from a case in the design review, and the rules they check are in the
-transient path note.
+The ``tob_*`` tests close the loop in TOB or TOB_ADAPTIVE, mostly on the
+default plant (8 phases, 120 nH, 1000 uF, 0.3 mOhm, 12 V to 1.0 V at 1 MHz,
+rated 25 A a phase). Every step is applied in the clock after a voltage strobe
+and in one tick, so the first sample to see it comes a whole interval later.
+The bench reads the block through registers and its pins only, and holds what
+it reads against the strobe log, the pins and the stage.
+
+OV is moved to 150% of the target, because a full-load release overshoots by
+about 280 mV even in the ideal response. The DR-01 tests put it 0.8 V above
+the target (at most code 4095), since the release at 0.5 V rises by about
+0.5 V. Before each step a capture of 6 and 6 entries is armed on the
+transient trigger, and a failed latency prints those samples with their
+verdicts. The first event after a step is the one judged. The recovery may
+trip the detector again under the rules of the note, so later events are
+printed only. A kill or a recorded fault ends a stepping test, and the steps
+that were not run count as misses.
+
+- Latency runs from the strobe of the first voltage sample after the step
+  starts. For a step up it ends at the first cycle in which the override moves
+  two phases together (a low-side fall or a high-side rise), which the
+  interleaved carriers never do. A release ends at the first high-side fall
+  from the logged takeover on, or at the takeover itself when no active phase
+  is high there. Steps of 40 A or more are judged against 48 clocks, and every
+  stepping test prints its worst figure.
+- The performance reference is ``model_ideal_step`` with the design's own
+  takeover (``trip_ts`` plus ``takeover`` from the log) as its delay, or the
+  latency limit when no override ran. Peak deviation is taken from the stage at
+  tick resolution and settling from the stage's transient tracker against
+  1% of the reference. A step meets the target when its peak is within 115% of
+  the ideal's and its settling within 1.5 times the ideal's. When the ideal
+  never leaves the band, the design must not leave it either.
+- ``dv_peak`` and ``settle`` of a clean event are recomputed exactly from the
+  codes in the strobe log, from the second sample of the trip pair to the
+  close. ``di_est`` must be within 10 A plus 10% of the step applied, and
+  ``t_on`` and ``t_off`` within 10 ticks plus 15% of the ideal's. ``t_on`` is
+  also held against the cycles in which every active phase is high at the pins
+  (within the dead time), and ``takeover`` against the 44-clock budget.
+- The solver bounds the sum of the phase currents, so a phase can pass the
+  window by its offset from the mean. The window check allows half the
+  closed-form phase ripple plus 1 A, and every current code must stay inside
+  the sense range (1 to 1022).
+- A capture dump must match a run of consecutive strobes in code and
+  timestamp, with the second sample of the trip pair as the last pre-trigger
+  entry, and the high-side gates equal to the pins in one fixed cycle
+  relative to the beat. Outside events the summed current must be within one
+  phase's ripple of the stage, since the front end advances a phase by the
+  slope of its gate state five clocks before the beat. The verdict bits are
+  the block's own and are printed only.
+
+The 200 performance steps run in eight shards of 25 with their own seeds.
+Directions alternate, the size is uniform in 20 to 200 A with every fifth step
+in 150 to 200 A (DR-09), and the start level is uniform over the levels that
+keep both ends inside 0 to 200 A. The load moves to the start level at 4 A/us
+and settles for 25 us first. The 95% target allows 10 misses in 200, which the
+shards share as 2 for shards 0 and 1 and 1 for each of the others, so a shard
+fails on its own share and no summary step is needed.
 
 .. list-table::
    :header-rows: 1
 
-   * - Planned test
-     - Case
+   * - Test
+     - Stimulus
      - Pass condition
-   * - ``release_full_load``
-     - TOB, 200 A to 0 A and 100 A to 0 A releases at 1.0 V and 0.5 V out
-       (R2-1, DR-01)
-     - no suspect current sample, the phase window held, the output back
-       inside plus or minus 1% within 1.5 times the ideal solution's settling
-       time, where the ideal solution integrates the actual output voltage
-   * - ``settle_timeout``
-     - TOB with coefficients that leave a 15 mV oscillation, then a load step
-       (R2-2)
-     - the event closes at the settle timeout with one log entry marked not
-       settled, and a commit and a reference ramp written after it proceed
-   * - ``event_kill_closes``
-     - a protection fault during an override (R2-2)
-     - the event closes with ``FallbackProtection`` logged
-   * - ``resolve_min_on``
-     - TOB, 40 A step up with 1 mV of voltage noise at the re-solve (R2-4)
-     - no high-side pulse shorter than the minimum on-time is requested, and
-       the sequence ends within 2 A of the load
-   * - ``outlier_in_override``
-     - TOB, 200 A release with current outliers at 1 per 1,000 (R2-3)
-     - the override runs to its end with no fallback
-   * - ``cut_interval``
-     - release with the time maximum below the needed t_off (DR-02)
-     - a re-solve at the end of the cut interval, no OV
-   * - ``false_trigger``
-     - 24 million clocks of noise, outliers single and paired, stuck and
-       missing strobes (DR-08, DR-13)
-     - fewer than one trigger per million samples, run time reported
+   * - ``tob_sequence``
+     - the requirements' sequence (TOB_ADAPTIVE, 6 phases, the plant, commit,
+       ramp to 0.9 V at 2 mV/us, event read, capture armed on a transient with
+       256 and 768, dump), with an 80 A step before the read and its release
+       after the arm
+     - every field of the entry as above, the dump against the strobe log
+   * - ``tob_latency``
+     - 40, 60, 100, 150 and 200 A, both ways
+     - every step within 48 clocks, clean entries
+   * - ``tob_perf_0`` to ``tob_perf_7``
+     - 25 seeded steps each
+     - misses within the shard's share, no fallback, latency
+   * - ``tob_dr01_release_1v0``, ``tob_dr01_release_0v5``, ``tob_dr01_step_5v``
+     - 200 A to 0 A at 1.0 V and 0.5 V, and 0 to 200 A at 5 V to 1.5 V and
+       0.5 MHz (DR-01)
+     - clean entry, no SumInvalid, no fault, phase window and sense range held
+   * - ``tob_dr02_cut``
+     - 160 A to 10 A with ``T_OFF_MAX`` at 200 ticks (DR-02)
+     - ``FallbackSaturated``, low-side time after the cut, no OV, recovery
+   * - ``tob_fb_volt_invalid``, ``tob_fb_sum_invalid``, ``tob_fb_headroom``
+     - 12 voltage strobes dropped at the step, 8 strobes dropped on every
+       current channel from 12 clocks before it, ``CBS_HEADROOM`` at 11.5 V
+     - the reason, no override at the pins, an empty record, recovery
+   * - ``tob_fb_plausibility``
+     - ``PLANT_ESR`` at 100 uOhm against the stage's 300 uOhm
+     - ``FallbackPlausibility`` after an override began, recovery
+   * - ``tob_fb_oc_cut``, ``tob_fb_protection``
+     - 120 A to 200 A with a 30 A phase limit, and a driver fault 8 clocks
+       into the override
+     - ``FallbackProtection``, the event closed within 64 clocks of the kill,
+       the driver bound, restart
+   * - ``tob_fb_not_settled``
+     - ``CBS_SETTLE`` of 1 LSB for 200 samples, a timeout of 3,000 samples, a
+       commit and a ramp to 1.01 V written in the event (R2-2)
+     - ``FallbackNotSettled`` at the timeout, the commit and the ramp held
+       until the close and then applied
+   * - ``tob_step_in_ramp``, ``tob_release_5v``, ``tob_second_step``
+     - 80 A step 20 us into a ramp to 1.1 V, 150 A to 20 A at 5 V in, 60 A and
+       60 A more 40 clocks into the override
+     - the ramp held in the event and done after it, clean entries, an
+       estimate of the total step
+   * - ``tob_rotate_detect``, ``tob_commit_in_event``
+     - a step while a rotation handover runs on 6 of 8 phases, and a commit
+       from 8 to 6 phases written in an event
+     - clean entry, rotation goes on, the commit waits for the close
+   * - ``tob_sat_stuck_event``
+     - phase 2 at its top code and the voltage converter stuck during an
+       event
+     - sensor kill within its bound, ``FallbackProtection``, restart
+   * - ``tob_mode_pairs``
+     - all 12 ordered mode pairs at 100 A
+     - applied within a period, duty bump no larger than the loop's largest
+       step plus 1 LSB, output mean within 2 mV, no event
+
+Two points of the note are not tested: a negative radicand, which no state
+reaches because on either side of the switching curve the radicand is a sum
+of non-negative terms, and a protection kill exactly in the trip beat, which
+the bench cannot place from outside.
+
+The event record is held against ``model_ideal_step`` and the strobe log, not
+against the event model of the controller model, because that model starts
+from the detector's own outputs at the trip (``i_base``, ``di_cur``,
+``win_ok``), which the top level does not see.
+
+Transient test results
+~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``make test TEST='tob_.*|tdet_.*|evcap_.*|pest_.*|false_trig_short|cbs_.*'``
+in the simulator at the seeds of ``dv/tests/tests.list``, with the compensator
+checker following the compensator's freeze and preset inputs. 52 tests pass
+and 19 fail. The compensator checker flags none of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured
+   * - ``tob_perf_0`` to ``tob_perf_7``
+     - 0 and 3 pass, the others fail
+     - 32 of 200 steps miss, all on settling and none on the peak, against 10
+       allowed. Six clean steps log ``FallbackPlausibility`` (shards 2, 4, 6
+       and 7). Worst latency 44 clocks (limit 48)
+   * - ``tob_dr01_step_5v``
+     - fail
+     - ``CBS_WINDOW.I_MAX`` programmed to 386 (36.19 A, the 45 A OC limit less
+       half of 17.5 A of ripple). The solution is limited (``t_on`` 400,
+       ``t_hold`` 64), but phase currents reach 46.84 A and the event ends in
+       ``FallbackProtection``
+   * - ``tob_dr01_release_0v5``
+     - fail
+     - peak 412.7 mV against 412.2 mV ideal, but the output stays at 0.5015 to
+       0.5051 V after the event, outside 1%
+   * - ``tob_fb_plausibility``, ``pest_ignored``
+     - fail
+     - ESR programmed at 100 uOhm against 300 uOhm no longer faults the
+       plausibility (``FallbackNone``)
+   * - ``tdet_tob_plaus_true``
+     - fail
+     - the model on the captured beats faults both 60 A steps with the true
+       capacitance (``di_cap`` 89.7 A against ``di_cur`` 38.6 A up), and an OV
+       fault is raised during the steps
+   * - ``evcap_log_latch``
+     - fail
+     - no log entry within 20,000 clocks of the second step
+   * - ``pest_converge_hi_lo``
+     - fail
+     - peak error 0.116 in TOB_ADAPTIVE against 0.099 in TOB with the wrong
+       values
+   * - ``tdet_*`` unit tests
+     - 6 of 12 pass
+     - see Detector model and false triggers
+   * - every other test of the list
+     - pass
+     - ``false_trig_short`` saw no trip in 125,000 samples
+
+Event log, capture and estimator tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests read the event log, the capture and the estimator through the
+registers only. A bus watch in the bench keeps the setup clock, the wait states
+and the completing edge of every transfer, and the first edge that samples
+``irq_o`` high. Clocks are numbered as in the strobe log. The front end issues
+the beat of a sample strobed in clock s in clock s + 10 (Sense front end,
+Timing), which gives every expected capture entry from the strobe log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``evcap_log_wrap``
+     - TOB, 20 steps of 40 A up and down, fallbacks at the trip (a headroom
+       above Vin - Vo) and clean events in turn, ``CBS_SETTLE`` taking every
+       sample
+     - the snapshot after reset and every age without an entry read zero,
+       ``EVT_COUNT.TOTAL`` equals the entries counted on ``irq_o`` and
+       ``LOST`` the excess over 16, every age returns the words read when its
+       entry was new, the first entry after a step has its direction and
+       reason, ``dv_peak`` of every entry equals the strobe log's from the
+       trip sample to the sample whose delayed beat meets the record (16
+       clocks before ``irq_o`` is first seen), ``settle`` is 0
+   * - ``evcap_log_latch``
+     - fallback events that close a fixed number of clocks after the step,
+       and an ``EVT_INDEX`` write timed from the offset seen on the first
+       one
+     - the latch clock meets the entry clock when ``irq_o`` is first seen
+       two edges after the write completes, and the snapshot is then the
+       entry that was newest before. A latch one clock later returns the new
+       entry, and so does a new index write
+   * - ``evcap_cap_limits``
+     - software triggers with PRE and POST of 0 and 0, 0 and 1024, 1 and 1,
+       1024 and 0, 1024 and 1024, 2000 and 5, 333 and 777, 301 and 9, 7 and
+       1017, after 10 to 1100 strobes
+     - ``COUNT`` and ``START`` while armed, the entry count and every entry's
+       code, timestamp and verdict against the strobes from the arm and the
+       trigger clocks
+   * - ``evcap_cap_access``
+     - ``CAP_DATA_LO`` reads after, during and after a capture, a re-arm
+       while armed, ARM with TRIGGER, other sources, ``CAP_CTRL`` 3
+     - one wait state when done, ``PSLVERR`` with zero data and no wait while
+       armed, ``CAP_DATA_HI`` kept, the re-armed capture holds only beats
+       after its own arm
+   * - ``evcap_cap_transient``
+     - TOB, 80 A steps with PRE 17 and POST 1023, PRE 513 and POST 511
+     - the trip's second sample is the last pre-trigger entry, every entry
+       matches its strobe (the verdict bits are printed only)
+   * - ``evcap_cap_reset``
+     - a driver fault with PRE 5 and POST 1024, a reset halfway through a
+       software capture, accesses whose setup is the clock in which
+       ``rst_ni`` rises and one clock later
+     - 1024 entries around the fault, ``CAP_STATUS``, ``CAP_CTRL``,
+       ``CAP_COUNT``, ``CAP_INDEX``, ``CAP_DATA_HI`` and ``IRQ_STATUS`` at
+       reset values, one wait state and then zero
+   * - ``pest_converge_hi_lo``, ``pest_converge_lo_hi``
+     - stage at 150 nH and 780 uF, or 94 nH and 1280 uF, against
+       ``PLANT_L`` 120 and ``PLANT_C`` 1000, two step pairs of 80 A in TOB,
+       12 events in TOB_ADAPTIVE, the two pairs again
+     - ``PEST_L`` and ``PEST_C`` within 10% of the stage after the 12 events,
+       the summed ``t_on`` and ``t_off`` error against ``model_ideal_step``
+       of the real stage at most 0.9 times the TOB figure, and the summed
+       relative peak error too unless it is within 0.15 a step (both
+       printed, settling printed only)
+   * - ``pest_bounds``
+     - plausibility opened wide, a third of L and C given with bounds below
+       the stage, then one and a half times them with bounds above it
+     - the estimates never pass a bound and move toward the stage
+   * - ``pest_ignored``
+     - a clean event, then a headroom fallback, a plausibility fault and a
+       second step inside an override
+     - each leaves ``PEST_L``, ``PEST_C`` and ``USED`` alone and adds one to
+       ``IGNORED``
+   * - ``pest_reload``
+     - 4 events, ``PEST_CTRL.RESET``, 2 events, commits without and with
+       ``PLANT_L`` and ``PLANT_C`` changes
+     - the reset values, the committed values after the reset command and
+       after each changing commit, no change otherwise
+
+With three times L and C given to the block, and with three times C and one
+and a half times L, an event ended in an overvoltage kill in our runs, so the
+lower bounds are taken at one and a half times.
+
+First runs in the simulator (``make test`` at the seeds of the list). Every
+test that opens an event also fails in the runner on the compensator checker,
+as the other transient tests do. The verdicts below are the tests' own checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Own checks
+     - Measured
+   * - ``evcap_log_wrap``
+     - pass
+     - TOTAL 20, LOST 4, 16 ages and 20 ``dv_peak`` figures matched
+   * - ``evcap_log_latch``
+     - pass
+     - met on tries 1 and 3, one clock late on try 2
+   * - ``evcap_cap_limits``, ``evcap_cap_access``, ``evcap_cap_reset``
+     - pass
+     - no entry off its strobe, one wait state after reset
+   * - ``evcap_cap_transient``
+     - pass
+     - 3 and 4 entries of the step judged suspect by the front end
+   * - ``pest_converge_lo_hi``
+     - pass
+     - L within 3.0% and C within 1.9% after 12 events, peak error 0.111 in
+       TOB and 0.131 after, interval error 2.211 and 1.038
+   * - ``pest_converge_hi_lo``
+     - fail
+     - no event used of 12, both estimates at the committed values. The
+       errors still fell from 0.364 to 0.089 (peak) and 2.947 to 1.026
+       (intervals), so one event's response varies more than the comparison
+       can tell apart
+   * - ``pest_bounds``
+     - fail
+     - one event used in 16. That update moved L from 40 to 60.6 nH inside
+       its bound and left C at 333 uF. The second case never moves.
+   * - ``pest_ignored``, ``pest_reload``
+     - pass
+     - one ignored event per case, reloads exact
+
+Detector model and false triggers
+---------------------------------
+
+The detector is checked against its own reference model, ``dv/c/model_tdet.c``,
+written from the Detector section of the transient path note. It follows the
+note's fixed-point rules to the bit: the integer sums of the window and of the
+fit on timestamps taken modulo 2^16, the division-free slope test of the trip,
+the observer's ``v_c`` in Q12.8 with its two rounded products, the rounded
+means, the rounded fit quotient and the saturations. It takes exactly what the
+detector's input sees on each voltage beat (``ok``, code, timestamp, ``vref``,
+the aligned sum and its valid bit, ``run_i``, ``event_open_i`` and
+``i_work_i``). The detector registers the plant terms, so the model takes
+``inv_esr``, ``c_gain``, ``esr_gain`` and ``inv_tau`` as they stood one clock
+before the beat. It issues ``slope`` two valid samples late and
+``chk`` three valid samples after the fit's last sample, as the note's table
+of beats says, and drops a pending ``chk`` on a trip or a ``second``.
+
+Every unit run first checks the model on closed-form cases: a ramp of a
+quarter LSB a tick with a strobe missing inside the window, once clear of the
+timestamp's wrap and once across it, must give a slope of 256, and a 1000 LSB
+load step on an ideal capacitor with ESR must trip on the second sample, give
+``chk`` ten samples after the step and ``di_cap`` within 50 LSB of the step.
+The settings come from the reset values of ``sw/ag_regs.h`` (``tm_reset``).
+
+Where the note leaves a choice open, the model takes the following one:
+
+- The slope window of a sample is formed with ``TDET_RELEASE.WINDOW`` as it
+  stands in the clock of that sample's beat. The fit registers its W, so the
+  closing step of the fit (whether W samples are in, and ``N`` and ``D`` over
+  them) takes the setting of the clock before the beat. The fit's end rule
+  keeps the W of the beat's clock.
+- Every product of one sample (``i_load``, the ``v_c`` update and ``z``)
+  uses the same set of terms, those of the clock before the beat. A refresh
+  published in the clock of a beat therefore first acts on the next beat.
+- The window, the pair and the observer keep running while ``run_i`` is low. A
+  rise of ``run_i`` re-arms the detector and re-seeds ``v_c`` only.
+- The end rule of the fit (``t - trip_ts`` above 16 W) is applied to samples
+  that would enter the fit, those with a valid sum.
+- A second-step count holds a sample of the fit when it started at or before
+  the fit's last sample. The count is also cleared on suspect beats with
+  ``event_open_i`` low.
+- ``i_load`` is compared from the first valid beat after reset, with whatever
+  terms the detector sees then.
+
+Unit testbench
+~~~~~~~~~~~~~~
+
+``dv/unit/tdet`` puts ``ag_sense_fe``, ``ag_plant_terms`` and ``ag_tdet``
+together behind the C plant and converters. An open-loop bench modulator holds
+every phase at 28 of 333 ticks, and the load carries a dither of 1.5 A every
+sample. Before each case the stage runs alone in C for 1.2 ms at the start
+load, so that the ring of the output filter has died out, and the reference is
+set to the mean output. Every beat that leaves the detector is held against
+the model fed with the beat that entered it three clocks earlier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Rule
+   * - ``ok``, ``code``, ``ts``, ``isum``, ``dev``, ``win_ok``, latency
+     - exact
+   * - every other field of a valid beat
+     - exact, with ``dir_up``, ``trip_ts``, ``i_base`` and ``di_cur`` held on
+       every valid beat and ``di_cap`` zero without ``chk``
+
+Each step prints its detection delay from the strobe of the first voltage
+sample after the step to the trip beat, split into the samples waited until
+the pair deviates and the clocks from the strobe of the pair's first sample to
+the trip beat. The second part is held to 21 clocks whenever the two samples
+of the pair are 8 clocks apart. ``+MODEL_ONLY`` runs a case against the model
+alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``tdet_steps``
+     - 12 steps between 20, 40, 60, 100, 120, 150, 180 and 200 A, both ways,
+       30 ns edges
+   * - ``tdet_ramps``
+     - ramps of 1 to 20 us
+   * - ``tdet_windows``
+     - W of 4, 6, 8 and 3, 0, 9, 15 (clamped), small and large steps
+   * - ``tdet_thresholds``
+     - 24 random settings of every threshold, band, count and window, each
+       with a step and a step back before the release count runs out
+   * - ``tdet_outliers``
+     - 1,500 placed outliers of 10 to 100 mV, single and paired, no step
+   * - ``tdet_stuck_missing``
+     - held codes, missing strobes, a gap inside the pair, invalid sums at and
+       after the trip, a gap longer than the fit may wait
+   * - ``tdet_suspect``
+     - outliers inside the window as the step arrives
+   * - ``tdet_second``
+     - an event held open by the bench with ``i_work`` as the sequencer sets
+       it, and a second step of 40 to 80 A
+   * - ``tdet_plaus``, ``tdet_plaus_far``, ``tdet_plaus_small``
+     - the stage at 1000, 3000 and 400 uF against 1000 uF programmed
+   * - ``tdet_direct``
+     - beats written by the bench straight into the detector: a deviation
+       exactly at LOW or HIGH, a slope that reaches MIN on the second sample,
+       and the codes of a closed-loop release
+
+Top-level detector tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These read the block only through registers and pins. A trip is seen through a
+capture armed on the transient trigger (``CAP_CTRL`` 0).
+
+- ``tdet_linear``: 50 A steps in LINEAR trip the detector, and no event opens
+  or is logged.
+- ``tdet_shed``: two phases at 10 A in LINEAR_SHED step to 60 A, and all eight
+  enabled phases switch within two periods of the step, long before the add
+  dwell would add one. No trip may come while the phases shed at light load.
+- ``tdet_tob_plaus_far``, ``tdet_tob_plaus_true``: 60 A steps both ways in TOB
+  with the stage at 5000 and 1000 uF. A capture of 64 beats either side of the
+  trip is run through the model, which must trip on the last pre-trigger entry.
+  Its plausibility verdict then decides whether ``FallbackPlausibility`` must
+  be logged. With the capacitance far off at least one step must log it.
+
+False triggers
+~~~~~~~~~~~~~~
+
+The false-trigger run holds the default plant at 40 A in steady state with the
+voltage converter at 2 LSB rms of noise, one outlier of 20 mV per 1,000
+samples (half of them in pairs), one missing strobe per 2,000 and a code held
+for 2 to 6 samples about every 5,000. The capture is armed on the transient
+trigger with no pre- or post-trigger entries, polled every 64 clocks and
+re-armed after each trigger. Re-arming the detector takes 16 samples, so every
+trip is counted. In TOB ``EVT_COUNT.TOTAL`` is held to the same limit, and in
+LINEAR it must stay at zero. The limit is fewer than one trip per million
+voltage periods of 8 clocks.
+
+``make false-triggers`` runs ``dv/tests/false_triggers.list``, six shards in
+TOB and two in LINEAR of 500,000 samples each. The shards report their counts,
+and the total over all of them is held to the limit. CI runs the whole target,
+and ``false_trig_short`` (125,000 samples in TOB, judged alone) from
+``dv/tests/tests.list``.
+
+Results
+~~~~~~~
+
+The twelve unit tests ran with ``make test`` at the seeds of
+``dv/tests/tests.list`` against the bit-exact model, in the simulator and in
+Verilator, with the terms one clock late as above. Every trip beat came 21
+clocks after the strobe of the pair's first sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Simulator
+     - Verilator
+   * - ``tdet_plaus``, ``tdet_suspect``
+     - pass
+     - pass
+   * - ``tdet_plaus_far``, ``tdet_stuck_missing``
+     - fail, ``i_load`` after reset (24 to 26 beats)
+     - pass
+   * - ``tdet_thresholds``
+     - fail, ``i_load`` after reset (31 beats) and ``slope`` (21 beats)
+     - pass
+   * - ``tdet_windows``
+     - fail, ``i_load`` after reset (29 beats) and ``slope`` (4 beats)
+     - fail, ``i_load`` -16384 on one beat
+   * - ``tdet_steps``, ``tdet_ramps``, ``tdet_outliers``, ``tdet_second``,
+       ``tdet_plaus_small``, ``tdet_direct``
+     - fail, ``i_load`` after reset (25 to 38 beats)
+     - fail, the same beats
+
+The failures come from three points:
+
+- The plant terms are first published in clock 249 of the bench, which is
+  the clock of the beat at timestamp 234. That beat's ``i_load`` agrees with
+  the old terms, but its ``v_c`` update already uses the new ``inv_tau``. The
+  error in ``v_c`` then shows in ``i_load`` for 24 to 38 beats, 2 to 6 LSB
+  at first. A model fed the new ``inv_tau`` for that update agrees on every
+  beat. The note has every product of a sample use the terms of the clock
+  before it, so the design is at fault. Runs in which the first publish falls
+  between beats pass.
+- In Verilator only, ``tdet_windows`` sees ``i_load`` at -16384 on the beat
+  at timestamp 235, the first one after the terms are published, where the
+  model gives 1029. The first-sample rule sets ``v_c`` from the first valid
+  code, so this points to a ``v_c`` that was not seeded.
+- In the simulator only, ``slope`` differs on the first window formed after a
+  change of ``TDET_RELEASE.WINDOW``. In ``tdet_windows`` the change from 8 to
+  4 came four clocks before the beat at timestamp 1978, and that window's
+  slope (issued at timestamp 1994) is -6 where the model gives 38. Verilator
+  agrees with the model on the same stimulus. The simulator's random initial
+  values do not change the result.
+
+The top-level detector tests were not rerun with the model's one-clock terms,
+which they do not use. Their last results were these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``tdet_linear``, ``tdet_shed``
+     - pass (all eight phases 576 clocks after the step, bound 730)
+   * - ``shed_step_100``, ``shed_step_150``
+     - pass unchanged
+   * - ``tdet_tob_plaus_far``
+     - the detector checks pass; the compensator checker flags the
+       compensator during the events
+   * - ``tdet_tob_plaus_true``
+     - fails: on the 60 A release the design trips on a high-threshold pair
+       three samples after the low-threshold pair on which the model trips
+       from the captured beats. The same codes written straight into the unit
+       agree with the model.
+
+With the true capacitance both 60 A steps in TOB fault the plausibility in the
+model as well (``di_cap`` 96 A against ``di_cur`` 49 A on the step up), so the
+capacitor estimate of the note disagrees with the current estimate under a
+running override.
+
+On the design as released, ``make false-triggers`` counted 1 trip in 4,000,000
+samples, 0.25 per million, in 81 s with the eight shards in parallel. On an
+earlier state of the detector it had counted 3 trips in 4,000,000. Each trip
+seen came from a run of three or four outliers of the same sign, two
+independent outlier events back to back, of which the sense front end passes
+two as valid. Such runs arise at about 0.4 per million samples with this
+converter model, so they take a large share of the limit, and a count of one
+to three trips in 4 million samples does not show the rate below one per
+million with high confidence.
+``false_trig_short`` saw no trip in 125,000 samples.
+
+Review cases of the transient path
+----------------------------------
+
+The plan's review cases for the transient path are covered as follows. Tests
+marked as known issues in ``dv/tests/known_issues.list`` run but fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - Full-load releases at 1.0 V and 0.5 V out (R2-1, DR-01)
+     - ``tob_dr01_release_1v0``, ``tob_dr01_release_0v5`` (known issue)
+   * - Settle timeout (R2-2)
+     - ``tob_fb_not_settled``
+   * - A protection kill during an override (R2-2)
+     - ``tob_fb_protection``
+   * - Minimum on-time in a second-interval re-solve (R2-4)
+     - ``cbs_solve_second_half`` (solver unit bench only; no top-level test)
+   * - Current outliers during an override (R2-3)
+     - not written
+   * - Interval cut at its maximum (DR-02)
+     - ``cbs_solve_saturate``, ``tob_dr02_cut``
+   * - False triggers (DR-08, DR-13)
+     - ``make false-triggers``, and ``false_trig_short`` in CI
