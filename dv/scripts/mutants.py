@@ -119,6 +119,8 @@ def write_table(rows):
 
 def draw(options):
     units = read_units()
+    if options.unit:
+        units = {name: units[name] for name in options.unit}
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     pool = [c for c in candidates({u: v["files"] for u, v in units.items()})
@@ -138,7 +140,8 @@ def draw(options):
                 if count > 0 and by_unit[unit]:
                     picked.append(by_unit[unit].pop(0))
                     count -= 1
-    next_id = len(rows) + 1
+    # Rows that left the table keep their ids unused
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for unit, path, number, kind, operator, old, new in picked:
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path,
                      "line": str(number), "kind": kind, "operator": operator,
@@ -278,6 +281,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--unit", action="append",
+                             help="draw only from this unit (repeatable)")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
