@@ -230,7 +230,9 @@ covers it.
      - serious
      - A second step, or a re-solve trigger that finds the override ended,
        re-enters the run with a new solve as at a trip.
-     - ``tob_second_step``
+     - ``tob_second_step`` (a second step while the first event runs). The
+       case of a second step after the override ended ran in a scratch bench
+       only.
    * - R3-2
      - A second step inside the fit window made the two estimates disagree,
        and the plausibility fault aborted the event and dropped the pending
@@ -261,10 +263,10 @@ covers it.
      - The held duty could already contain the compensator's answer to the
        trip pair, so the handback preset was not the pre-event duty.
      - risk
-     - The handback presets the duty of the update before the trip pair's
-       first sample.
-     - The compensator checker (every update bit-exact) in every ``tob_*``
-       test
+     - The handback presets the mean duty of the eight samples before the
+       compensator took the trip pair's first sample.
+     - No test judges the preset value itself. The compensator checker
+       confirms every update after the preset in every ``tob_*`` test.
    * - R3-6
      - Sums on raw 16-bit timestamps break at the wrap, about 56 in 65,536
        events.
@@ -278,7 +280,9 @@ covers it.
      - minor
      - Commits wait from the trip beat, and the estimator applies a reload
        only after the close.
-     - ``tob_commit_in_event``, ``pest_reload``
+     - ``tob_commit_in_event`` (a commit during an event) and ``pest_reload``.
+       No test places a commit exactly in the trip-beat clock, and a
+       ``PEST_CTRL.RESET`` in that clock is not held (a known issue).
    * - R3-8
      - After reset ``CAP_DATA_LO`` returned whatever the RAM held.
      - minor
