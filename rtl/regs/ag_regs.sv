@@ -366,7 +366,7 @@ module ag_regs
   assign wbits             = pwdata_i & wmask;
 
   function automatic reg_word_t merge(reg_word_t old_word);
-    return (old_word & ~wmask) | wbits;
+    return merge_bytes(old_word, wmask, pwdata_i);
   endfunction
 
   // CONTROL AND REFERENCE

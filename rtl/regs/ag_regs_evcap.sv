@@ -38,33 +38,29 @@ module ag_regs_evcap
   `include "ag_assert.svh"
 
   // STATE
-  logic      [    LogIdxW-1:0] evt_age_q;
-  logic                        log_latch_q;
-  logic                        pest_reset_q;
-  logic      [CapTriggerW-1:0] cap_trigger_q;
-  logic      [  CapCountW-1:0] cap_pre_q;
-  logic      [  CapCountW-1:0] cap_post_q;
-  logic                        cap_arm_q;
-  logic                        cap_sw_trigger_q;
-  logic      [   CapAddrW-1:0] cap_index_q;
-  logic      [   CapAddrW-1:0] cap_rd_addr_q;
-  logic                        cap_in_range_q;  // CAP_INDEX below COUNT
-  reg_word_t                   cap_high_q;
-
-  function automatic reg_word_t merge(reg_word_t old_word, reg_word_t mask, reg_word_t data);
-    return (old_word & ~mask) | (data & mask);
-  endfunction
+  logic              [    LogIdxW-1:0] evt_age_q;
+  logic                                log_latch_q;
+  logic                                pest_reset_q;
+  logic              [CapTriggerW-1:0] cap_trigger_q;
+  logic              [  CapCountW-1:0] cap_pre_q;
+  logic              [  CapCountW-1:0] cap_post_q;
+  logic                                cap_arm_q;
+  logic                                cap_sw_trigger_q;
+  logic              [   CapAddrW-1:0] cap_index_q;
+  logic              [   CapAddrW-1:0] cap_rd_addr_q;
+  logic                                cap_in_range_q;  // CAP_INDEX below COUNT
+  reg_word_t                           cap_high_q;
 
   // READ WORDS
-  evt_info_reg_t     evt_info_word;
-  tick_pair_reg_t    evt_times_word;
-  tick_reg_t         evt_hold_word;
-  evt_settle_reg_t   evt_settle_word;
-  evt_takeover_reg_t evt_takeover_word;
-  pair16_reg_t       evt_count_word;
-  pair16_reg_t       pest_count_word;
-  cap_count_reg_t    cap_count_word;
-  cap_status_reg_t   cap_status_word;
+  evt_info_reg_t                       evt_info_word;
+  tick_pair_reg_t                      evt_times_word;
+  tick_reg_t                           evt_hold_word;
+  evt_settle_reg_t                     evt_settle_word;
+  evt_takeover_reg_t                   evt_takeover_word;
+  pair16_reg_t                         evt_count_word;
+  pair16_reg_t                         pest_count_word;
+  cap_count_reg_t                      cap_count_word;
+  cap_status_reg_t                     cap_status_word;
 
   always_comb begin
     evt_info_word          = '0;
@@ -176,7 +172,7 @@ module ag_regs_evcap
   assign write_cap_index  = write_i && (addr_i == OffsetCapIndex);
   assign read_cap_high    = read_i && (addr_i == OffsetCapDataHi);
   assign wbits            = wdata_i & wmask_i;
-  assign cap_count_merged = cap_count_reg_t'(merge(cap_count_word, wmask_i, wdata_i));
+  assign cap_count_merged = cap_count_reg_t'(merge_bytes(cap_count_word, wmask_i, wdata_i));
 
   // EVENT LOG AND ESTIMATOR
   // An EVT_INDEX write latches the snapshot in the next clock with the new
@@ -188,7 +184,7 @@ module ag_regs_evcap
       pest_reset_q <= 1'b0;
     end else begin
       if (write_evt_index) begin
-        evt_age_q <= LogIdxW'(merge(RegW'(evt_age_q), wmask_i, wdata_i));
+        evt_age_q <= LogIdxW'(merge_bytes(RegW'(evt_age_q), wmask_i, wdata_i));
       end
       log_latch_q  <= write_evt_index && wmask_i[0];
       pest_reset_q <= write_pest_ctrl && wbits[PestResetBit];
@@ -205,7 +201,7 @@ module ag_regs_evcap
       cap_sw_trigger_q <= 1'b0;
     end else begin
       if (write_cap_ctrl) begin
-        cap_trigger_q <= CapTriggerW'(merge(RegW'(cap_trigger_q), wmask_i, wdata_i));
+        cap_trigger_q <= CapTriggerW'(merge_bytes(RegW'(cap_trigger_q), wmask_i, wdata_i));
       end
       if (write_cap_count) begin
         cap_pre_q  <= cap_count_merged.pre;
@@ -227,7 +223,7 @@ module ag_regs_evcap
       cap_high_q     <= '0;
     end else begin
       if (write_cap_index) begin
-        cap_index_q <= CapAddrW'(merge(RegW'(cap_index_q), wmask_i, wdata_i));
+        cap_index_q <= CapAddrW'(merge_bytes(RegW'(cap_index_q), wmask_i, wdata_i));
       end else if (read_cap_high) begin
         cap_index_q <= cap_index_q + 1'b1;
       end

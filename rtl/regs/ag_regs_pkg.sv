@@ -9,6 +9,11 @@ package ag_regs_pkg;
   typedef logic [ApbAddrW-1:0] reg_addr_t;
   typedef logic [RegW-1:0] reg_word_t;
 
+  // A write's bytes over the old word, mask being the byte strobes expanded to bits
+  function automatic reg_word_t merge_bytes(reg_word_t old_word, reg_word_t mask, reg_word_t data);
+    return (old_word & ~mask) | (data & mask);
+  endfunction
+
   // DIRECT REGISTERS
   localparam reg_addr_t OffsetId = 12'h000;
   localparam reg_addr_t OffsetCtrl = 12'h004;
