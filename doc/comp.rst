@@ -381,32 +381,81 @@ below a comment line of its own. The designs of the first tier are unchanged.
      - 0.08 mV (1.30 mV of ripple over the stage's own)
 
 In the closed-loop testbench (``make test TEST='steady_.*'``, 240 us of
-settling) six of the ten pass. Four fail and are known issues:
+settling) nine of the ten pass. Four of them used to fail, and the cause was in
+the soft start, not in the designs. These designs have a velocity gain (the loop
+gain times s at low frequency) of only 3 x 10^4 to 1.2 x 10^5 per second, so
+the output lags the soft-start ramp by the slew over that gain, 150 to 300 mV
+at the testbench slews. Power good rose at the end of the reference ramp and
+armed the UV check with the output still below the UV threshold (80% of the
+target in the testbench):
 
-- ``steady_1ph_500k_5v_0v5`` and ``steady_4ph_500k_5v_1v0`` never reach power
-  good during the soft start (0.37 V and 0.78 V at the limit), so these slow
-  designs do not follow the ramp that the testbench uses,
-- ``steady_1ph_500k_1v5`` regulates with an error of 3.02 mV against 3 mV and
-  10.0 mV p-p of ripple,
-- ``steady_8ph_500k_5v_1v0`` ends in a fault during the soft start.
+- ``steady_4ph_500k_5v_1v0`` and ``steady_1ph_500k_5v_0v5`` tripped UV as the
+  ramp ended, at 0.78 V and 0.37 V, and showed no power good,
+- ``steady_8ph_500k_5v_1v0`` reached 0.797 V, just above the threshold, and
+  tripped UV on the 80 A load step that the testbench applies at power good,
+- ``steady_1ph_500k_1v5`` took the load about 100 mV below the target and was
+  still creeping up 240 us later, with an error of 3.02 mV.
 
-The script's switching check passed all four, so it does not follow the
-testbench's soft start closely enough for designs this slow. The cause was not
-traced further. Two points still have no design, and they
-are known issues as well:
+Power good now waits for the output average to come within a window of the
+target (Reference sequencer, Soft start). The four tests measure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Error
+     - Ripple
+   * - ``steady_1ph_500k_5v_0v5``
+     - -0.19 mV
+     - 4.43 mV p-p
+   * - ``steady_1ph_500k_1v5``
+     - +0.31 mV
+     - 10.52 mV p-p (15 mV allowed)
+   * - ``steady_4ph_500k_5v_1v0``
+     - +0.38 mV
+     - 2.14 mV p-p
+   * - ``steady_8ph_500k_5v_1v0``
+     - -0.10 mV
+     - 1.88 mV p-p
+
+The switching check of the script still applies the load at the end of the
+ramp, without the wait, and its figures above are those of that check.
+
+``steady_1ph_500k_1v0`` has no margin on ripple. Its output carries a wander of
+about 4 mV p-p with a period of tens of microseconds, because the duty that
+each carrier start latches samples the duty ripple at a phase that moves from
+cycle to cycle. Over seeds 1 to 4 the test measured 7.7 to 9.9 mV p-p before
+the wait for power good and 8.4 to 10.3 mV after it, against 10 mV, and
+seed 1 now fails at 10.29 mV. It is a known issue until this point has a
+design with less duty ripple.
+
+Two points still have no design, and they are known issues:
 
 - one phase at 0.5 MHz from 12 V to 0.5 V, where the best candidate (R = 16,
   31.6 kHz, 51.7 degrees) leaves 5.13 mV p-p of output ripple against the
   5.0 mV of 1% and a mean error of 1.95 mV. The stage alone gives 2.43 mV p-p,
   and the rest is duty ripple at fsw that R = 16 does not average out,
 - eight phases at 0.5 MHz from 5 V to 1.5 V, where no candidate has 45 degrees
-  of phase margin and 10 dB of gain margin, because of the 600 ns modulator
-  delay.
+  of phase margin and 10 dB of gain margin.
+
+At the second point the modulator delay D / fsw is 600 ns, against 87 ns of
+pipeline and 36 ns of average. It comes from the rule that each phase latches
+its on-time at its own carrier start (DPWM and gate guard, Modulator),
+because a trailing edge then acts D / fsw after the duty was taken, whatever
+the number of phases. Interleaving only shortens the wait for the next carrier
+start, to an eighth of the period at most, and the script does not count that
+wait. The multiply by the period takes one clock. A shorter delay needs a
+modulator that moves the trailing edge of a pulse already under way, which the
+on-time rule and the testbench's on-time check do not allow, so we left the
+rule as it is.
 
 The figures of this table were taken from the switching check of the first six
 candidates of each point. A full run of ``--table`` with the second tier was
 not repeated for lack of machine time, so the ten rows were written from the
-script's own candidate order and check.
+script's own candidate order and check. The script run alone for one phase
+at 0.5 MHz from 12 V to 1.0 V gives the registers of that row exactly::
+
+    python3 dv/scripts/comp_design.py --phases 1 --fsw 5e5 --vin 12 --vout 1.0
 
 The steady-state tests of the second-tier points wait 240 us instead of 80 us
 before they measure (``+SETTLE_US=240``). The script still exits 1 while any

@@ -184,8 +184,9 @@ when:
 
 Carrier starts of idle phases are ignored, and their accumulators are held
 clear. The closed windows wait for one shared pipeline (lowest phase first),
-so an average is ready 4 clocks after its carrier start when no other phase
-waits, and at most 11 clocks after it.
+so an average is ready 5 clocks after its carrier start when no other phase
+waits, and at most 12 clocks after it. The divide by the count multiplies by
+two halves of the reciprocal in one clock and adds them in the next.
 
 Balance loop
 ------------
@@ -272,7 +273,7 @@ The join cut ``cut`` applies only to the leaving phase of a rotation, for two
 of its carrier starts, and the move correction ``move`` only to the first
 carrier start of a phase at a new offset. Both are zero otherwise and are
 described under Rotation and Carrier moves. The register follows ``duty_i``
-one clock later. A trim changes 8 to 15 clocks
+one clock later. A trim changes 9 to 16 clocks
 after the carrier start of its own phase and never near the next one (the
 period is at least 167 clocks), so the DPWM latches a consistent pair at each
 carrier start. Idle phases show ``duty_i`` from the previous clock.
@@ -338,7 +339,9 @@ the amount that takes half the ripple current off a phase, with D taken as
 ``duty_i``. The cut is split 1 : n between the two pulses, because the
 incoming phase's pulse falls n / (n + 1) of a period after the first of them,
 and this split balances the charge of the pair over the join. The cut comes
-from one multiplier for D squared and one for the split.
+from one multiplier for D squared and one for the split, which multiplies the
+two halves of the cut by 1/N from the constant table in one clock and adds
+them in the next. The cut therefore follows ``duty_i`` by three clocks.
 
 From the incoming phase's first average on, the two phases follow ramps that
 add up to the current P0 of the leaving phase when the rotation started::
@@ -394,8 +397,9 @@ that is by D times the move, which takes the current back where it would have
 been. The pulse at the new offset is the phase's first after the next wrap,
 so the correction waits for the phase's own carrier start at the old offset if
 that is still to come in the present master cycle. One multiplier serves the
-phases in turn, lowest phase first, and a correction reaches ``phase_duty_o``
-4 clocks after its phase is taken, ahead of the earliest moved carrier start
+phases in turn, lowest phase first. A move is seen one clock after the new
+slot is shown, and its correction reaches ``phase_duty_o`` 5 clocks after its
+phase is taken, ahead of the earliest moved carrier start
 (an eighth of the period after the wrap at the least). A second move before
 the first is applied adds to it. The corrections apply to every re-spacing with ``run_i`` high: adds, sheds,
 fast adds, commits and rotations.
@@ -499,10 +503,20 @@ Before the change ``rotate_500k`` reached -16.5 and +24.7 mV. The largest
 excursion now follows the join by 3 to 5 us, so the band is kept with a
 margin of under 2 mV at 1.5 V.
 
-One phase at 0.5 MHz (``rotate_500k_1ph``, 12 V to 1.5 V, 15 A, seed 7) left
-the band at -16.2 and +16.8 mV. Its compensator design already leaves 10 mV
-p-p of ripple and a 3 mV error in steady state (``steady_1ph_500k_1v5``), so
-the handover has only about 4 mV of the band left. This is a known issue.
+One phase at 0.5 MHz (``rotate_500k_1ph``, 12 V to 1.5 V, 15 A, seed 7) leaves
+the band at -16.7 and +17.0 mV. Its compensator design leaves about 10 mV p-p
+of ripple in steady state, so the handover has about 5 mV of the band left.
+The mean of the output samples rises by about 13 mV within 10 us of each join
+and returns over about 50 us, and it falls by about 6 mV when the leaving
+phase drops out. The join itself is balanced: the two cuts (1,877 and 1,833
+LSB) take 11.3 A off the leaving phase one period apart, with the incoming
+phase's first pulse half a period after the first cut. After the join both
+phases run with their valley current below zero, where each low-to-high dead
+time adds about 4 / 667 of duty (393 LSB), and the compensator has to take
+300 to 400 LSB off the duty. With a crossover of 31.6 kHz it takes tens of
+microseconds to do so, and it has to put the duty back when the leaving phase
+drops out. This is a known issue. Compensating the dead time of a phase whose
+valley current is negative would remove the step.
 
 A handover is cancelled when more phases are wanted than remain after it: a
 commit that raises the count, a rise of v in LINEAR_SHED, or a fast add. The

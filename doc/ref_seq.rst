@@ -4,7 +4,8 @@ Reference sequencer
 ``ag_ref_seq`` owns the voltage reference and decides when the converter may
 switch. It starts the output from whatever voltage is already on it (the
 pre-bias), presets the compensator to the duty that holds that voltage, ramps
-the reference to the target at the soft-start slew and then reports power good.
+the reference to the target at the soft-start slew and reports power good once
+the output has followed it there.
 Later target changes move the reference at a programmed slew.
 
 The reference is held as an unsigned Q12.24 code (``vref_fine_o``), so a slow
@@ -50,7 +51,8 @@ Ports
      - The converter may switch.
    * - ``pgood_o``
      - out
-     - Power good, from the end of soft start until kill, restart or disable.
+     - Power good, from the end of soft start (the output at the target) until
+       kill, restart or disable.
    * - ``ss_active_o``
      - out
      - Soft start in progress, from the clock after the start until power good.
@@ -88,8 +90,12 @@ clock S. The steps, with the clock in which each is seen at the outputs:
        ``terms_i.valid`` in clock B + 1. If it is low, the sequencer waits,
        and these outputs appear 2 clocks after the first clock with it high.
    * - B + 3 + N
-     - ``vref_o`` reaches the target, ``pgood_o`` rises and ``ss_active_o``
-       falls. N is the number of ramp steps (see Ramp arithmetic).
+     - ``vref_o`` reaches the target. N is the number of ramp steps (see Ramp
+       arithmetic).
+   * - G + 1
+     - ``pgood_o`` rises and ``ss_active_o`` falls. G is the clock of the 16th
+       valid beat of the first group of 16, counted from clock B + 3 + N, whose
+       average lies within the output window below.
 
 The preset duty is
 
@@ -106,13 +112,29 @@ zero.
 
 ``low_disable_o`` keeps the low sides off until the reference is past the
 pre-bias, so that a pre-biased output is never pulled down. It falls in the
-clock after ``vref_o`` is first at or above v_pre + 20 codes (10 mV), or with
-``pgood_o`` if that comes first. The second case covers a pre-bias above the
+clock after ``vref_o`` is first at or above v_pre + 20 codes (10 mV), or when
+the reference reaches the target if that comes first. The second case covers a pre-bias above the
 target, which is ramped down with the low sides off all the way.
 
-The averaging has no timeout. If no valid voltage sample arrives, the
-sequencer waits in soft start and the sensor fault of the protection
-supervisor ends the attempt.
+Power good waits for the output because the linear loop lags a soft-start
+ramp by the slew over its velocity gain. With the slower compensator designs
+at 0.5 MHz this lag is 170 to 220 mV at 20 mV/us, and the UV check, which is
+armed by power good, would otherwise trip as soon as the ramp ends. The
+sequencer sums valid beats in groups of 16 from the clock after the
+reference reaches the target, and a group whose average a (floor of the sum
+over 16) satisfies
+
+    |a - target| <= (target >> 5) + 8
+
+raises power good. Otherwise the next group is tried. The window is 3.1% of
+the target plus 4 mV, 35 mV at 1.0 V. A ``go_i`` while the sequencer waits
+changes the target and takes the soft start back to its ramp.
+
+The averaging has no timeout, neither for the pre-bias nor for power good.
+If no valid voltage sample arrives, the sequencer waits in soft start and the
+sensor fault of the protection supervisor ends the attempt. An output that
+never reaches the window leaves power good low, and the OV check, which does
+not wait for power good, still applies.
 
 Ramps
 -----
@@ -218,7 +240,9 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/seq``) feeds voltage samples every 8 clocks and
-follows every ramp clock by clock against the arithmetic above.
+follows every ramp clock by clock against the arithmetic above. Where a test
+needs power good, the samples follow the reference after the launch, and power
+good must then come within two groups of 16 beats.
 
 .. list-table::
    :header-rows: 1
@@ -226,10 +250,13 @@ follows every ramp clock by clock against the arithmetic above.
    * - Test
      - Covers
    * - ``seq_cold``
-     - start from 0 V, launch at B + 3, low-side point, soft-start length
+     - start from 0 V, launch at B + 3, low-side point, soft-start length, no
+       power good with the output at 0 V or one code below the window, power
+       good at its lower edge
    * - ``seq_prebias``
      - noisy pre-bias with suspect beats skipped, preset duty, pre-bias above
-       the target ramped down with the low sides off
+       the target ramped down with the low sides off, no power good one code
+       above the window, power good at its upper edge
    * - ``seq_ramp``
      - ramp up and down, a 100-clock event pause, retarget mid-ramp, zero
        distance, zero slew

@@ -9,7 +9,7 @@ module ag_dpwm_carrier
     input  phase_cnt_t                  n_slots_i,
     input  phase_mask_t                 active_i,
     output period_t                     period_o,        // in force this cycle
-    output period_t                     period_ahead_o,  // in force two cycles later
+    output period_t                     period_ahead_o,  // in force three cycles later
     output logic                        wrap_o,
     output phase_mask_t                 cstart_o,
     output phase_mask_t                 cstart_next_o
@@ -20,7 +20,7 @@ module ag_dpwm_carrier
   localparam period_t PeriodMin = period_t'(167);
   localparam period_t PeriodMax = period_t'(667);
   localparam period_t CaptureLead = period_t'(4);  // capture this many cycles before the wrap
-  localparam period_t AheadLead = period_t'(2);
+  localparam period_t AheadLead = period_t'(3);  // must stay below CaptureLead
   localparam int unsigned RecipShift = 16;
   localparam int unsigned RecipW = RecipShift + 1;
   localparam int unsigned StepW = PeriodW + RecipW;
@@ -84,19 +84,31 @@ module ag_dpwm_carrier
   assign master_d   = at_end ? '0 : master_q + period_t'(1);
 
   // CAPTURE STAGE
+  // The slot step is multiplied from the captured values in the clock after
+  // the capture, to keep the slot count from the phase manager off the
+  // multiplier. The offsets are still staged one clock ahead of the wrap.
   period_t                    capture_period_q;
+  recip_t                     capture_recip_q;
   step_t                      capture_step_q;
   phase_idx_t [NumPhases-1:0] capture_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_period_q <= PeriodMin;
-      capture_step_q   <= '0;
+      capture_recip_q  <= '0;
       capture_slot_q   <= '0;
     end else if (at_capture) begin
       capture_period_q <= period_clamped;
-      capture_step_q   <= step_t'(period_clamped) * step_t'(slot_recip(slots_clamped));
+      capture_recip_q  <= slot_recip(slots_clamped);
       capture_slot_q   <= slot_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_step_q <= '0;
+    end else begin
+      capture_step_q <= step_t'(capture_period_q) * step_t'(capture_recip_q);
     end
   end
 

@@ -5,7 +5,7 @@ module ag_dpwm_modulator
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  duty_t                  duty_i,
-    input  period_t                period_ahead_i,
+    input  period_t                period_ahead_i,  // in force three cycles later
     input  logic                   cstart_next_i,
     input  logic                   dither_en_i,
     input  logic                   enable_i,
@@ -22,6 +22,7 @@ module ag_dpwm_modulator
   localparam int unsigned ProductW = DutyW + PeriodW;
   localparam int unsigned OnTimeShift = DutyW - OnTimeFracW;
   localparam int unsigned RemainW = CarrierW + 1;
+  localparam period_t PeriodReset = period_t'(167);  // the carrier's period after reset
 
   typedef logic [CarrierW-1:0] carrier_t;
   typedef logic [ProductW-1:0] product_t;
@@ -29,15 +30,21 @@ module ag_dpwm_modulator
   typedef logic [OnTimeFracW:0] dither_sum_t;
 
   // ON-TIME PRODUCT
+  // Every phase keeps its own copy of the period, because one register feeding
+  // all eight multipliers missed the clock on its fanout. The keep attribute
+  // stops synthesis from joining the equal copies again.
+  (* keep *)period_t  period_q;
   ontime_t  on_time_q;
   product_t on_product;
 
-  assign on_product = product_t'(duty_i) * product_t'(period_ahead_i);
+  assign on_product = product_t'(duty_i) * product_t'(period_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      period_q  <= PeriodReset;
       on_time_q <= '0;
     end else begin
+      period_q  <= period_ahead_i;
       on_time_q <= ontime_t'(on_product >> OnTimeShift);
     end
   end

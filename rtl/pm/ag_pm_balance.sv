@@ -228,6 +228,9 @@ module ag_pm_balance
   err_t                       err;
   acc_t                       acc_sum;
   acc_t                       acc_next;
+  acc_t                       acc_next_q;  // written to acc_q in the trim clock
+  logic                       trim_valid_q;
+  phase_idx_t                 trim_phase_q;
   ival_t                      target;
   logic                       usable;
   logic                       join_pending;
@@ -259,9 +262,10 @@ module ag_pm_balance
   assign err = err_t'(target) - err_t'(avg_i);
   assign shift = ShiftTop - ((wide_range && bal_shift_i > LeaveShift) ? LeaveShift : bal_shift_i);
 
-  // The integrator is picked in the clock of the average, one clock before its
-  // update, to keep the phase select off the adder. A phase never has averages
-  // in two clocks in a row, so the pick never misses a write of its own.
+  // The integrator is picked in the clock of the average, and the clamped sum is
+  // registered and written back in the trim clock, to keep the phase select and
+  // the write off the adder. A phase's averages are a switching period apart,
+  // so the pick never misses a write of its own.
   assign acc_sum = acc_sel_q + increment_q;
 
   always_comb begin
@@ -283,6 +287,7 @@ module ag_pm_balance
       update_err_q   <= '0;
       acc_q          <= '0;
       acc_sel_q      <= '0;
+      acc_next_q     <= '0;
     end else begin
       update_valid_q <= avg_valid_i && usable && !clear_i;
       update_phase_q <= avg_phase_i;
@@ -290,12 +295,13 @@ module ag_pm_balance
       increment_q    <= acc_t'(err) <<< shift;
       update_err_q   <= err;
       acc_sel_q      <= acc_q[avg_phase_i];
+      acc_next_q     <= acc_next;
 
       for (int p = 0; p < NumPhases; p++) begin
         if (clear_i || !carry_i[p]) begin
           acc_q[p] <= '0;
-        end else if (update_valid_q && update_phase_q == phase_idx_t'(p)) begin
-          acc_q[p] <= acc_next;
+        end else if (trim_valid_q && trim_phase_q == phase_idx_t'(p)) begin
+          acc_q[p] <= acc_next_q;
         end
       end
     end
@@ -304,8 +310,6 @@ module ag_pm_balance
   // PROPORTIONAL PATH
   // The plant integrates a duty offset, so the integrator alone would leave a
   // double integration that only the winding resistance damps.
-  logic                       trim_valid_q;
-  phase_idx_t                 trim_phase_q;
   err_t                       trim_err_q;
   wide_trim_t                 trim_limit_q;
   trim_sum_t                  integral;
@@ -315,7 +319,7 @@ module ag_pm_balance
   wide_trim_t                 trim_next;
   wide_trim_t [NumPhases-1:0] trim_q;
 
-  assign integral = trim_sum_t'(acc_q[trim_phase_q] >>> TrimFracW);
+  assign integral = trim_sum_t'(acc_next_q >>> TrimFracW);
   assign proportional = trim_sum_t'(trim_err_q) <<< ProportionalShift;
   assign trim_sum = integral + proportional;
   assign trim_limit = trim_sum_t'(trim_limit_q);
@@ -367,32 +371,39 @@ module ag_pm_balance
     CutSecond
   } cut_state_t;
 
-  duty_t      duty_square;  // D^2, high half
-  duty_t      cut_share                      [NumPhases+1];
-  duty_t      cut_total_q;
-  duty_t      cut_first_q;
-  cut_state_t cut_state_q;
-  duty_t      cut;
+  localparam int unsigned DutyHalfW = DutyW / 2;
+
+  duty_t                       duty_square;  // D^2, high half
+  logic       [MeanRecipW-1:0] cut_recip_q;  // 1/N of the slot count, 0 above eight
+  cut_prod_t                   cut_low_q;
+  cut_prod_t                   cut_high_q;
+  duty_t                       cut_total_q;
+  duty_t                       cut_total_late_q;  // in step with cut_first_q
+  duty_t                       cut_first_q;
+  cut_state_t                  cut_state_q;
+  duty_t                       cut;
 
   assign duty_square = duty_t'((square_t'(duty_i) * square_t'(duty_i)) >> DutyW);
 
-  // Every phase count has its own constant product, so that the count only
-  // selects one and stays off the multiplier.
-  always_comb begin
-    for (int n = 0; n <= NumPhases; n++) begin
-      cut_share[n] = duty_t
-          '((cut_prod_t'(cut_total_q) * cut_prod_t'(mean_recip(phase_cnt_t'(n)))) >> MeanFracW);
-    end
-  end
-
+  // The share of the first pulse is cut_total / N. The two halves of
+  // cut_total are multiplied in one clock and added in the next, because one
+  // full product missed the clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cut_total_q <= '0;
-      cut_first_q <= '0;
-      cut_state_q <= CutIdle;
+      cut_recip_q      <= '0;
+      cut_low_q        <= '0;
+      cut_high_q       <= '0;
+      cut_total_q      <= '0;
+      cut_total_late_q <= '0;
+      cut_first_q      <= '0;
+      cut_state_q      <= CutIdle;
     end else begin
-      cut_total_q <= duty_t'(({1'b0, duty_i} - {1'b0, duty_square}) >> 1);
-      cut_first_q <= (n_slots_i > phase_cnt_t'(NumPhases)) ? '0 : cut_share[n_slots_i];
+      cut_recip_q      <= mean_recip(n_slots_i);
+      cut_total_q      <= duty_t'(({1'b0, duty_i} - {1'b0, duty_square}) >> 1);
+      cut_total_late_q <= cut_total_q;
+      cut_low_q        <= cut_prod_t'(cut_total_q[DutyHalfW-1:0]) * cut_prod_t'(cut_recip_q);
+      cut_high_q       <= cut_prod_t'(cut_total_q[DutyW-1:DutyHalfW]) * cut_prod_t'(cut_recip_q);
+      cut_first_q      <= duty_t'(((cut_high_q << DutyHalfW) + cut_low_q) >> MeanFracW);
 
       if (clear_i || joining_i == '0) begin
         cut_state_q <= CutIdle;
@@ -407,7 +418,7 @@ module ag_pm_balance
   always_comb begin
     case (cut_state_q)
       CutFirst:  cut = cut_first_q;
-      CutSecond: cut = cut_total_q - cut_first_q;
+      CutSecond: cut = cut_total_late_q - cut_first_q;
       default:   cut = '0;
     endcase
   end
@@ -441,10 +452,12 @@ module ag_pm_balance
   endfunction
 
   frac_t       [NumPhases-1:0] frac;
+  frac_t       [NumPhases-1:0] frac_now_q;
   frac_t       [NumPhases-1:0] frac_q;
   move_t       [NumPhases-1:0] move_q;
   correct_t    [NumPhases-1:0] correct_q;
   phase_mask_t                 carry_last_q;
+  phase_mask_t                 carry_before_q;
   phase_mask_t                 seen_q;  // carrier start passed in this master cycle
   phase_mask_t                 armed_q;  // a correction is to be applied
   phase_mask_t                 pending_q;  // waiting for the multiplier
@@ -456,15 +469,24 @@ module ag_pm_balance
   logic                        mult_valid_q;
   phase_idx_t                  mult_phase_q;
   move_t                       mult_move_q;
+  logic                        part_valid_q;
+  phase_idx_t                  part_phase_q;
+  move_prod_t                  part_low_q;
+  move_prod_t                  part_high_q;
   move_prod_t                  move_product;
 
+  // The slot fractions are registered before they are compared, and the
+  // product is formed from the two halves of the duty in one clock and added
+  // in the next. Both keep the move path inside the clock, and a correction
+  // reaches the duty two clocks later than the move.
   always_comb begin
     pick       = '0;
     pick_valid = 1'b0;
     for (int p = NumPhases - 1; p >= 0; p--) begin
-      frac[p]  = frac_t'(slot_i[p] * slot_recip(n_slots_i));
-      moved[p] = carry_i[p] && carry_last_q[p] && frac[p] != frac_q[p];
-      ready[p] = armed_q[p] && !pending_q[p] && !(mult_valid_q && mult_phase_q == phase_idx_t'(p));
+      frac[p] = frac_t'(slot_i[p] * slot_recip(n_slots_i));
+      moved[p] = carry_last_q[p] && carry_before_q[p] && frac_now_q[p] != frac_q[p];
+      ready[p] = armed_q[p] && !pending_q[p] && !(mult_valid_q && mult_phase_q == phase_idx_t'(p))
+          && !(part_valid_q && part_phase_q == phase_idx_t'(p));
       if (pending_q[p] && !moved[p]) begin
         pick       = phase_idx_t'(p);
         pick_valid = 1'b1;
@@ -472,23 +494,39 @@ module ag_pm_balance
     end
   end
 
-  assign move_product = move_prod_t'($signed({1'b0, duty_i})) * move_prod_t'(mult_move_q);
+  assign move_product = (part_high_q <<< DutyHalfW) + part_low_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frac_q       <= '0;
-      carry_last_q <= '0;
-      seen_q       <= '0;
-      mult_valid_q <= 1'b0;
-      mult_phase_q <= '0;
-      mult_move_q  <= '0;
+      frac_now_q     <= '0;
+      frac_q         <= '0;
+      carry_last_q   <= '0;
+      carry_before_q <= '0;
+      seen_q         <= '0;
+      mult_valid_q   <= 1'b0;
+      mult_phase_q   <= '0;
+      mult_move_q    <= '0;
+      part_valid_q   <= 1'b0;
+      part_phase_q   <= '0;
+      part_low_q     <= '0;
+      part_high_q    <= '0;
     end else begin
-      frac_q       <= frac;
+      frac_now_q <= frac;
+      frac_q <= frac_now_q;
       carry_last_q <= carry_i;
-      seen_q       <= cstart_i | (wrap_i ? '0 : seen_q);
+      carry_before_q <= carry_last_q;
+      seen_q <= cstart_i | (wrap_i ? '0 : seen_q);
       mult_valid_q <= pick_valid;
       mult_phase_q <= pick;
-      mult_move_q  <= move_q[pick];
+      mult_move_q <= move_q[pick];
+      part_valid_q <= mult_valid_q;
+      part_phase_q <= mult_phase_q;
+      part_low_q <= move_prod_t'($signed(
+          {1'b0, duty_i[DutyHalfW-1:0]}
+      )) * move_prod_t'(mult_move_q);
+      part_high_q <= move_prod_t'($signed(
+          {1'b0, duty_i[DutyW-1:DutyHalfW]}
+      )) * move_prod_t'(mult_move_q);
     end
   end
 
@@ -507,7 +545,7 @@ module ag_pm_balance
         waiting_q[p] <= 1'b0;
       end else if (moved[p]) begin
         // a second move before the first is applied adds to it
-        move_q[p]    <= (armed_q[p] ? move_q[p] : '0) + move_t'(frac[p] - frac_q[p]);
+        move_q[p]    <= (armed_q[p] ? move_q[p] : '0) + move_t'(frac_now_q[p] - frac_q[p]);
         armed_q[p]   <= 1'b1;
         pending_q[p] <= 1'b1;
         waiting_q[p] <= !seen_q[p];
@@ -515,7 +553,7 @@ module ag_pm_balance
         if (pick_valid && pick == phase_idx_t'(p)) begin
           pending_q[p] <= 1'b0;
         end
-        if (mult_valid_q && mult_phase_q == phase_idx_t'(p)) begin
+        if (part_valid_q && part_phase_q == phase_idx_t'(p)) begin
           correct_q[p] <= correct_t'(move_product >>> DutyW);
         end
         if (cstart_i[p] && waiting_q[p]) begin

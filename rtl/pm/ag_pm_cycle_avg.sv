@@ -118,17 +118,32 @@ module ag_pm_cycle_avg
   );
 
   // DIVIDE BY COUNT
-  logic                    lookup_valid_q;
-  phase_idx_t              lookup_phase_q;
-  sum_t                    lookup_sum_q;
-  logic       [RecipW-1:0] lookup_recip_q;
-  logic                    product_valid_q;
-  phase_idx_t              product_phase_q;
-  prod_t                   product_q;
-  prod_t                   rounded;
+  // The product is formed from two registered halves of the reciprocal and
+  // added with the rounding in the next clock, to keep the multiplier inside
+  // the clock.
+  localparam int unsigned RecipLowW = RecipW / 2;
+  localparam int unsigned RecipHighW = RecipW - RecipLowW;
+
+  logic                       lookup_valid_q;
+  phase_idx_t                 lookup_phase_q;
+  sum_t                       lookup_sum_q;
+  logic        [  RecipW-1:0] lookup_recip_q;
+  logic                       part_valid_q;
+  phase_idx_t                 part_phase_q;
+  prod_t                      part_low_q;
+  prod_t                      part_high_q;
+  logic                       product_valid_q;
+  phase_idx_t                 product_phase_q;
+  prod_t                      product_q;
+  prod_t                      rounded;
+
+  logic signed [ RecipLowW:0] recip_low;
+  logic signed [RecipHighW:0] recip_high;
 
   assign recip_signed = {1'b0, lookup_recip_q};
-  assign rounded = (product_q + RoundHalf) >>> RecipFracW;
+  assign recip_low    = {1'b0, lookup_recip_q[RecipLowW-1:0]};
+  assign recip_high   = {1'b0, lookup_recip_q[RecipW-1:RecipLowW]};
+  assign rounded      = product_q >>> RecipFracW;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,6 +151,10 @@ module ag_pm_cycle_avg
       lookup_phase_q  <= '0;
       lookup_sum_q    <= '0;
       lookup_recip_q  <= '0;
+      part_valid_q    <= 1'b0;
+      part_phase_q    <= '0;
+      part_low_q      <= '0;
+      part_high_q     <= '0;
       product_valid_q <= 1'b0;
       product_phase_q <= '0;
       product_q       <= '0;
@@ -148,9 +167,14 @@ module ag_pm_cycle_avg
       lookup_sum_q    <= held_sum_q[grant_phase];
       lookup_recip_q  <= recip;
 
-      product_valid_q <= lookup_valid_q && !clear_i;
-      product_phase_q <= lookup_phase_q;
-      product_q       <= lookup_sum_q * recip_signed;
+      part_valid_q    <= lookup_valid_q && !clear_i;
+      part_phase_q    <= lookup_phase_q;
+      part_low_q      <= prod_t'(lookup_sum_q) * prod_t'(recip_low);
+      part_high_q     <= prod_t'(lookup_sum_q) * prod_t'(recip_high);
+
+      product_valid_q <= part_valid_q && !clear_i;
+      product_phase_q <= part_phase_q;
+      product_q       <= (part_high_q <<< RecipLowW) + part_low_q + RoundHalf;
 
       avg_valid_o     <= product_valid_q && !clear_i;
       avg_phase_o     <= product_phase_q;
@@ -168,5 +192,7 @@ module ag_pm_cycle_avg
   `AG_ASSERT(GrantOneHot, $onehot0(grant))
   `AG_ASSERT(GrantPending, (grant & ~pending_q) == '0)
   `AG_ASSERT_KNOWN(AvgValidKnown, avg_valid_o)
+  `AG_ASSERT(ProductSplit, part_valid_q |=> product_q == $past
+                           (prod_t'(lookup_sum_q) * prod_t'(recip_signed), 2) + RoundHalf)
 
 endmodule

@@ -61,6 +61,13 @@ module ag_pm_set
     return slots;
   endfunction
 
+  function automatic phase_mask_t phase_bit(phase_idx_t index);
+    phase_mask_t mask;
+    mask        = '0;
+    mask[index] = 1'b1;
+    return mask;
+  endfunction
+
   function automatic phase_cnt_t popcount(phase_mask_t mask);
     phase_cnt_t n;
     n = '0;
@@ -112,7 +119,9 @@ module ag_pm_set
   phase_mask_t joining_q;
   phase_cnt_t  n_slots_q;
   logic        start_q;
-  phase_mask_t retime_q;
+  slots_t      slot_last_q;
+  phase_mask_t active_last_q;
+  phase_cnt_t  n_slots_last_q;
 
   phase_idx_t  base_d;
   phase_cnt_t  len_d;
@@ -167,6 +176,15 @@ module ag_pm_set
       end
     end
   end
+
+  // WINDOW ENDS
+  phase_mask_t first_mask;
+  phase_mask_t last_mask;
+  phase_mask_t next_mask;
+
+  assign first_mask = phase_bit(base_q);
+  assign last_mask  = phase_bit(base_q + phase_idx_t'(len_q - 1'b1));
+  assign next_mask  = phase_bit(base_q + phase_idx_t'(len_q));
 
   // DECISIONS
   phase_cnt_t stay;
@@ -337,13 +355,17 @@ module ag_pm_set
 
     active_d  = window(base_d, len_d);
     n_slots_d = len_d - phase_cnt_t'(drain_d);
+
+    // A handover that is kept or started leaves the window where it stands,
+    // but for the one more phase of a starting rotation. The masks are
+    // therefore decoded from the registered window, off the decision path.
     leaving_d = '0;
     joining_d = '0;  // incoming phase of a rotation
     if (handover_d && rotation_d) begin
-      joining_d[base_d+phase_idx_t'(len_d-1'b1)] = 1'b1;
-    end
-    if (handover_d) begin
-      leaving_d[rotation_d?base_d : base_d+phase_idx_t'(len_d-1'b1)] = 1'b1;
+      leaving_d = first_mask;
+      joining_d = start_d ? next_mask : last_mask;
+    end else if (handover_d) begin
+      leaving_d = last_mask;
     end
   end
 
@@ -365,7 +387,9 @@ module ag_pm_set
       joining_q      <= '0;
       n_slots_q      <= AllPhases;
       start_q        <= 1'b0;
-      retime_q       <= '0;
+      slot_last_q    <= spread('0, AllPhases);
+      active_last_q  <= '1;
+      n_slots_last_q <= AllPhases;
     end else begin
       base_q         <= base_d;
       len_q          <= len_d;
@@ -383,10 +407,21 @@ module ag_pm_set
       joining_q      <= joining_d;
       n_slots_q      <= n_slots_d;
       start_q        <= start_d;
-      for (int p = 0; p < NumPhases; p++) begin
-        retime_q[p] <= slot_d[p] != slot_q[p] || active_d[p] != active_q[p]
-            || n_slots_d != n_slots_q;
-      end
+      slot_last_q    <= slot_q;
+      active_last_q  <= active_q;
+      n_slots_last_q <= n_slots_q;
+    end
+  end
+
+  // A retime marks the clock in which a phase's slot, its membership or the
+  // slot count is first shown. It compares the outputs with their values of
+  // the clock before, to keep the decisions off this path.
+  phase_mask_t retime;
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      retime[p] = slot_q[p] != slot_last_q[p] || active_q[p] != active_last_q[p]
+          || n_slots_q != n_slots_last_q;
     end
   end
 
@@ -397,13 +432,17 @@ module ag_pm_set
   assign n_slots_o  = n_slots_q;
   assign n_active_o = len_q;
   assign start_o    = start_q;
-  assign retime_o   = retime_q;
+  assign retime_o   = retime;
 
   // CHECKS
   `AG_ASSERT(ActiveIsWindow, active_q == window(base_q, len_q))
   `AG_ASSERT(ActiveCount, popcount(active_q) == len_q)
   `AG_ASSERT(CountRange, len_q >= phase_cnt_t'(1) && len_q <= AllPhases)
   `AG_ASSERT(LeavingOneHot, $onehot0(leaving_q))
+  `AG_ASSERT(LeavingAtWindowEnd, leaving_q == (!handover_q ? '0 : phase_bit(
+             rotation_q ? base_q : base_q + phase_idx_t'(len_q - 1'b1))))
+  `AG_ASSERT(JoiningAtWindowEnd, joining_q == (!(handover_q && rotation_q) ? '0 : phase_bit(
+             base_q + phase_idx_t'(len_q - 1'b1))))
   `AG_ASSERT(LeavingActive, (leaving_q & ~active_q) == '0)
   `AG_ASSERT(LeavingMeansHandover, (leaving_q != '0) == handover_q)
   `AG_ASSERT(RotationInHandover, !rotation_q || handover_q)

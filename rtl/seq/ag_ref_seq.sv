@@ -38,6 +38,7 @@ module ag_ref_seq
   localparam int unsigned SlewProductW = SlewW + SlewScaleW;
   localparam int unsigned IncW = SlewProductW - SlewShift;
   localparam int unsigned ProductW = VCodeW + InvVinW;
+  localparam int unsigned InvHalfW = InvVinW / 2;
   localparam int unsigned PresetShift = DutyW + VoutMvPerLsbShift;
   localparam int unsigned PointW = VCodeW + 1;
   localparam int unsigned StepW = VrefFineW + 1;  // one carry bit for the ramp step
@@ -49,6 +50,10 @@ module ag_ref_seq
   // The low sides stay off until the reference is 10 mV above the pre-bias.
   localparam logic [PointW-1:0] LowSideMargin = PointW'(20);
 
+  // Power good needs the output average within target / 32 + 4 mV.
+  localparam int unsigned GoodShift = 5;
+  localparam logic [PointW-1:0] GoodFloor = PointW'(8);
+
   typedef enum logic [2:0] {
     SeqIdle     = 3'd0,
     SeqPrebias  = 3'd1,
@@ -56,7 +61,8 @@ module ag_ref_seq
     SeqLaunch   = 3'd3,
     SeqSoft     = 3'd4,
     SeqRegulate = 3'd5,
-    SeqHalt     = 3'd6
+    SeqHalt     = 3'd6,
+    SeqSettle   = 3'd7
   } seq_state_e;
 
   // STATE
@@ -70,8 +76,10 @@ module ag_ref_seq
   vcode_t                        v_pre_q;
   vcode_t                        v_pre_d;
   logic       [      PointW-1:0] point_q;
-  logic       [    ProductW-1:0] product_q;
-  logic       [    ProductW-1:0] product_d;
+  logic       [    ProductW-1:0] product_low_q;  // v_pre by the two halves of 1/Vin
+  logic       [    ProductW-1:0] product_low_d;
+  logic       [    ProductW-1:0] product_high_q;
+  logic       [    ProductW-1:0] product_high_d;
   vref_fine_t                    vref_q;
   vref_fine_t                    vref_d;
   vcode_t                        target_q;
@@ -143,31 +151,47 @@ module ag_ref_seq
     end
   end
 
+  // OUTPUT WINDOW
+  logic [PointW-1:0] settle_average;
+  logic [PointW-1:0] settle_error;
+  logic [PointW-1:0] good_window;
+  logic              settled;
+
+  assign settle_average = PointW'(sum_next[SumW-1:PreBiasLog2]);
+  assign settle_error   = (settle_average > PointW'(target_q)) ?
+      settle_average - PointW'(target_q) : PointW'(target_q) - settle_average;
+  assign good_window = PointW'(target_q >> GoodShift) + GoodFloor;
+  assign settled = settle_error <= good_window;
+
   // PRESET DUTY
+  // The product is formed in two halves at the multiply step and added at
+  // launch, to keep one full multiply out of a single clock.
   logic  [ProductW-PresetShift-1:0] preset_wide;
   duty_t                            preset_sat;
 
-  assign preset_wide = product_q[ProductW-1:PresetShift];
-  assign preset_sat  = (|preset_wide[ProductW-PresetShift-1:DutyW]) ? '1 : preset_wide[DutyW-1:0];
+  assign preset_wide = (ProductW-PresetShift)'(((product_high_q << InvHalfW) + product_low_q)
+                                               >> PresetShift);
+  assign preset_sat = (|preset_wide[ProductW-PresetShift-1:DutyW]) ? '1 : preset_wide[DutyW-1:0];
 
   // SEQUENCE
   always_comb begin
-    state_d       = state_q;
-    count_d       = count_q;
-    sum_d         = sum_q;
-    v_pre_d       = v_pre_q;
-    product_d     = product_q;
-    vref_d        = vref_q;
-    target_d      = target_q;
-    up_d          = up_q;
-    inc_d         = inc_q;
-    run_d         = run_q;
-    pgood_d       = pgood_q;
-    ramp_busy_d   = ramp_busy_q;
-    ramp_done_d   = 1'b0;
-    low_disable_d = low_disable_q;
-    preset_d      = 1'b0;
-    preset_duty_d = preset_duty_q;
+    state_d        = state_q;
+    count_d        = count_q;
+    sum_d          = sum_q;
+    v_pre_d        = v_pre_q;
+    product_low_d  = product_low_q;
+    product_high_d = product_high_q;
+    vref_d         = vref_q;
+    target_d       = target_q;
+    up_d           = up_q;
+    inc_d          = inc_q;
+    run_d          = run_q;
+    pgood_d        = pgood_q;
+    ramp_busy_d    = ramp_busy_q;
+    ramp_done_d    = 1'b0;
+    low_disable_d  = low_disable_q;
+    preset_d       = 1'b0;
+    preset_duty_d  = preset_duty_q;
 
     if (!enable_i) begin
       state_d       = SeqIdle;
@@ -206,8 +230,9 @@ module ag_ref_seq
 
         SeqMultiply: begin
           if (terms_i.valid) begin
-            product_d = ProductW'(v_pre_q) * ProductW'(terms_i.inv_vin);
-            state_d   = SeqLaunch;
+            product_low_d = ProductW'(v_pre_q) * ProductW'(terms_i.inv_vin[InvHalfW-1:0]);
+            product_high_d = ProductW'(v_pre_q) * ProductW'(terms_i.inv_vin[InvVinW-1:InvHalfW]);
+            state_d = SeqLaunch;
           end
         end
 
@@ -225,6 +250,8 @@ module ag_ref_seq
 
         // Soft-start ramp
         SeqSoft: begin
+          count_d = '0;
+          sum_d   = '0;
           if (PointW'(vref_o) >= point_q) begin
             low_disable_d = 1'b0;
           end
@@ -234,9 +261,29 @@ module ag_ref_seq
           end else if (!event_open_i) begin
             vref_d = vref_next;
             if (reached) begin
-              pgood_d       = 1'b1;
               low_disable_d = 1'b0;
-              state_d       = SeqRegulate;
+              state_d       = SeqSettle;
+            end
+          end
+        end
+
+        // A slow loop lags a fast soft start by the slew over its velocity gain, so
+        // power good waits for the output to reach the target. Without the wait the
+        // UV check would arm while the output is still below its threshold.
+        SeqSettle: begin
+          if (go_i) begin
+            target_d = target_code;
+            up_d     = target_code > target_q;  // the reference stands on target_q
+            state_d  = SeqSoft;
+          end else if (vout_valid) begin
+            sum_d   = sum_next;
+            count_d = count_q + CountW'(1);
+            if (&count_q) begin
+              sum_d = '0;
+              if (settled) begin
+                pgood_d = 1'b1;
+                state_d = SeqRegulate;
+              end
             end
           end
         end
@@ -265,43 +312,45 @@ module ag_ref_seq
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= SeqIdle;
-      enable_q      <= 1'b0;
-      count_q       <= '0;
-      sum_q         <= '0;
-      v_pre_q       <= '0;
-      point_q       <= '0;
-      product_q     <= '0;
-      vref_q        <= '0;
-      target_q      <= '0;
-      up_q          <= 1'b0;
-      inc_q         <= '0;
-      run_q         <= 1'b0;
-      pgood_q       <= 1'b0;
-      ramp_busy_q   <= 1'b0;
-      ramp_done_q   <= 1'b0;
-      low_disable_q <= 1'b1;
-      preset_q      <= 1'b0;
-      preset_duty_q <= '0;
+      state_q        <= SeqIdle;
+      enable_q       <= 1'b0;
+      count_q        <= '0;
+      sum_q          <= '0;
+      v_pre_q        <= '0;
+      point_q        <= '0;
+      product_low_q  <= '0;
+      product_high_q <= '0;
+      vref_q         <= '0;
+      target_q       <= '0;
+      up_q           <= 1'b0;
+      inc_q          <= '0;
+      run_q          <= 1'b0;
+      pgood_q        <= 1'b0;
+      ramp_busy_q    <= 1'b0;
+      ramp_done_q    <= 1'b0;
+      low_disable_q  <= 1'b1;
+      preset_q       <= 1'b0;
+      preset_duty_q  <= '0;
     end else begin
-      state_q       <= state_d;
-      enable_q      <= enable_i;
-      count_q       <= count_d;
-      sum_q         <= sum_d;
-      v_pre_q       <= v_pre_d;
-      point_q       <= PointW'(v_pre_d) + LowSideMargin;
-      product_q     <= product_d;
-      vref_q        <= vref_d;
-      target_q      <= target_d;
-      up_q          <= up_d;
-      inc_q         <= inc_d;
-      run_q         <= run_d;
-      pgood_q       <= pgood_d;
-      ramp_busy_q   <= ramp_busy_d;
-      ramp_done_q   <= ramp_done_d;
-      low_disable_q <= low_disable_d;
-      preset_q      <= preset_d;
-      preset_duty_q <= preset_duty_d;
+      state_q        <= state_d;
+      enable_q       <= enable_i;
+      count_q        <= count_d;
+      sum_q          <= sum_d;
+      v_pre_q        <= v_pre_d;
+      point_q        <= PointW'(v_pre_d) + LowSideMargin;
+      product_low_q  <= product_low_d;
+      product_high_q <= product_high_d;
+      vref_q         <= vref_d;
+      target_q       <= target_d;
+      up_q           <= up_d;
+      inc_q          <= inc_d;
+      run_q          <= run_d;
+      pgood_q        <= pgood_d;
+      ramp_busy_q    <= ramp_busy_d;
+      ramp_done_q    <= ramp_done_d;
+      low_disable_q  <= low_disable_d;
+      preset_q       <= preset_d;
+      preset_duty_q  <= preset_duty_d;
     end
   end
 
@@ -321,7 +370,7 @@ module ag_ref_seq
   assign low_disable_o = low_disable_q;
   assign preset_o = preset_q;
   assign preset_duty_o = preset_duty_q;
-  assign ss_active_o = state_q inside {SeqPrebias, SeqMultiply, SeqLaunch, SeqSoft};
+  assign ss_active_o = state_q inside {SeqPrebias, SeqMultiply, SeqLaunch, SeqSoft, SeqSettle};
 
   // ASSERTIONS
   `AG_ASSERT_KNOWN(StateKnown, state_q)
@@ -343,5 +392,6 @@ module ag_ref_seq
   `AG_COVER(ColdStart, preset_o && (v_pre_q == '0))
   `AG_COVER(RampRetarget, go_i && ramp_busy_o)
   `AG_COVER(RampPaused, event_open_i && ramp_busy_o)
+  `AG_COVER(SettleMissed, state_q == SeqSettle && vout_valid && count_q == '1 && !settled)
 
 endmodule

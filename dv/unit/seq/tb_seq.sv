@@ -70,6 +70,7 @@ module tb_seq;
   int unsigned adc_level;
   int unsigned adc_noise;  // peak, codes
   int unsigned adc_suspect_every;  // 0 none
+  logic        adc_follow;  // the output follows the reference
   int unsigned adc_phase;
   int unsigned adc_count;
   int unsigned valid_count;  // valid beats since the last clear
@@ -101,7 +102,7 @@ module tb_seq;
             vout.code = 12'd4000;
           end else begin
             vout.ok   = 1'b1;
-            vout.code = vcode_t'(int'(adc_level) + noise);
+            vout.code = vcode_t'(int'(adc_follow ? vref : adc_level) + noise);
             valid_count++;
             valid_sum += vout.code;
             if (valid_count == 16) last_valid_clock = now;
@@ -135,6 +136,7 @@ module tb_seq;
     adc_level         = 0;
     adc_noise         = 0;
     adc_suspect_every = 0;
+    adc_follow        = 1'b0;
     adc_phase         = 0;
     adc_count         = 0;
   endtask
@@ -232,6 +234,18 @@ module tb_seq;
     event_open = 1'b0;
   endtask
 
+  // Waits for power good once the reference stands at the target. It must come
+  // within two averages of 16 valid beats, and no ramp_done may pulse meanwhile.
+  task automatic await_pgood();
+    int unsigned limit;
+    limit = now + 2 * 16 * SamplePeriod + 8;
+    while (!pgood && now < limit) begin
+      check(ss_active && !ramp_done, "settle flags");
+      step();
+    end
+    check(pgood && !ss_active && run, "no power good with the output at the target");
+  endtask
+
   // TESTS
   task automatic test_cold();
     int unsigned launch_clock, v_pre, steps;
@@ -244,6 +258,17 @@ module tb_seq;
     inc = increment(cfg.ss_slew);
     follow_ramp(0, longint'(2000) << FracShift, inc, 20, 1'b1, 0, 0, steps);
     check(steps == ramp_steps(0, longint'(2000) << FracShift, inc), "soft start length");
+    check(!pgood && ss_active && !low_disable && run, "end of the reference ramp");
+
+    // Power good waits for the output average within 2000 / 32 + 8 = 70 codes.
+    // The levels only rise, so no average of 16 beats falls inside early.
+    step(100 * SamplePeriod);
+    check(!pgood, "power good with the output at zero");
+    adc_level = 2000 - 71;
+    step(100 * SamplePeriod);
+    check(!pgood, "power good with the output one code below the window");
+    adc_level = 2000 - 70;
+    await_pgood();
     check(pgood && !ss_active && !low_disable && run, "end of soft start");
     check(!ramp_done, "soft start end pulses ramp_done");
     step(20);
@@ -263,7 +288,10 @@ module tb_seq;
     inc = increment(cfg.ss_slew);
     follow_ramp(longint'(v_pre) << FracShift, longint'(2000) << FracShift, inc, v_pre + 20, 1'b1, 0,
                 0, steps);
+    adc_follow = 1'b1;
+    await_pgood();
     check(pgood && !low_disable, "pgood after pre-bias start");
+    adc_follow = 1'b0;
 
     // Pre-bias above the target ramps down with the low sides off to the end
     enable = 1'b0;
@@ -274,11 +302,21 @@ module tb_seq;
     step(40);
     soft_start_launch(launch_clock, v_pre);
     check(v_pre == 2300, "high pre-bias");
-    while (!pgood) begin
+    while (vref_fine != vref_fine_t'(longint'(2000) << FracShift)) begin
       check(low_disable, "low sides enabled while ramping down from pre-bias");
       check(vref <= 2300, "reference above pre-bias");
       step();
     end
+    check(!low_disable, "low sides still disabled at the target");
+
+    // Upper edge of the window, approached from above
+    step(100 * SamplePeriod);
+    check(!pgood, "power good with the output at the pre-bias");
+    adc_level = 2000 + 71;
+    step(100 * SamplePeriod);
+    check(!pgood, "power good with the output one code above the window");
+    adc_level = 2000 + 70;
+    await_pgood();
     check(!low_disable && vref == 12'd2000, "end of downward soft start");
   endtask
 
@@ -363,6 +401,9 @@ module tb_seq;
     check(vref_fine == from_fine, "soft start moved in the go clock");
     follow_ramp(from_fine, longint'(1200) << FracShift, increment(cfg.ss_slew), -1, 1'b1, 100, 50,
                 steps);
+    check(!pgood, "power good before the output reached the new target");
+    adc_follow = 1'b1;
+    await_pgood();
     check(pgood && !ramp_done, "soft start retargeted");
   endtask
 
@@ -372,6 +413,7 @@ module tb_seq;
     adc_level = 800;
     step(3);
     soft_start_launch(launch_clock, v_pre);
+    adc_follow = 1'b1;
     while (!pgood) step();
 
     // Kill stops the converter and holds the reference
@@ -385,14 +427,17 @@ module tb_seq;
     // Restart redoes the soft start from a new pre-bias
     kill = 1'b0;
     adc_level = 600;
+    adc_follow = 1'b0;
     step(5);
     check(!run, "ran without restart");
     soft_start_launch(launch_clock, v_pre, 1'b1);
     check(v_pre == 600, "pre-bias after restart");
+    adc_follow = 1'b1;
     while (!pgood) step();
 
     // Kill in the middle of a soft start, then enable rising under kill
     enable = 1'b0;
+    adc_follow = 1'b0;
     step();
     check(vref == '0 && !run, "disable");
     enable = 1'b1;
@@ -411,8 +456,10 @@ module tb_seq;
 
     // Enable toggle restarts
     enable = 1'b0;
+    adc_follow = 1'b0;
     step(3);
     soft_start_launch(launch_clock, v_pre);
+    adc_follow = 1'b1;
     while (!pgood) step();
 
     // Samples wait for terms
