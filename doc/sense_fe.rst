@@ -201,14 +201,39 @@ off and every sample passes it.
 Confirmation
 ------------
 
-A real step looks like an outlier for its first sample. Sample n+1 therefore
-confirms sample n when n+1 is in range (as defined above) and
-``|x(n+1) - x(n) - E(n+1)| <= hampel_tol_*``. A sample that failed the Hampel
-test is an outlier only when n+1 does not confirm it. Two random outliers in a
-row almost never agree within the tolerance, so a pair of outliers leaves as two
-suspect samples. The sample after a step is itself tested against a window that
-still holds the old level, so it fails too and is confirmed by the next one,
-until the median has moved.
+A real step looks like an outlier for its first sample, so the verdict on a
+sample that failed the Hampel test waits for the next one. With ``d(n)`` the
+signed distance of sample n from its window, ``d(n) = x(n) + B - (median +
+E(n))`` as in the Hampel test, the step ``s = x(n+1) - x(n) - E(n+1)`` and
+the distance of n+1 from the same window,
+``c(n+1) = x(n+1) + B - (median + E(n) + E(n+1))``, sample n+1 confirms sample
+n when all of these hold:
+
+- n+1 is in range (as defined above),
+- c(n+1) and d(n) are both positive or both negative, and
+  ``2 |c(n+1)| >= |d(n)|``,
+- ``|s| <= hampel_tol_*``, or s and d(n) are both positive or both negative
+  and ``|s| <= hampel_tol_* + |d(n)|``.
+
+A sample that failed the Hampel test is an outlier only when n+1 does not
+confirm it. Two random outliers in a row rarely agree within that reach, so a
+pair of outliers leaves as two suspect samples. The sample after a step is
+itself tested against a window that still holds the old level, so it fails too
+and is confirmed by the next one, until the median has moved.
+
+The second condition keeps a sample that is back at the old level from
+confirming an outlier smaller than the tolerance. Without it the second
+outlier of a pair of 12 to 24 LSB was confirmed by the sample after the pair,
+and the two deviating samples tripped the detector's low threshold. A real
+step keeps n+1 out at about the distance of n, so it is confirmed as before.
+
+The reach lets a step go on growing in its own direction by up to its own
+size. A load step on the output voltage keeps moving after its first sample,
+because the load edge spans several samples and the capacitor droops behind
+it. Above about 160 A on the default plant that movement is more than
+the tolerance from one sample to the next, and with the tolerance alone the
+first samples of a large step were left suspect and the trip came several
+samples late.
 
 The movement is only as good as the slopes and the gate feed. With the default
 plant's ripple and 2 LSB rms noise, true slopes 25% above the programmed ones
@@ -342,7 +367,8 @@ default plant's slopes unless a test says otherwise.
    * - ``sense_outliers``
      - single outliers at 1 per 1,000 samples
    * - ``sense_pairs``
-     - outliers in pairs that must not confirm each other
+     - outliers in pairs that must not confirm each other (the second on the
+       other side, or beyond the first one's reach)
    * - ``sense_stuck``
      - held codes with and without switching
    * - ``sense_missing``

@@ -53,6 +53,9 @@ module ag_plant_terms
   localparam int unsigned InvTauShift = 35;
   localparam int unsigned TauW = MvW + EffW;  // ESR times C in 1/16 uF
   localparam int unsigned TauShiftW = 4;
+  localparam int unsigned TauSplit = EffW / 2;  // C bits in the low partial product
+  localparam int unsigned TauLowW = MvW + TauSplit;
+  localparam int unsigned TauHighW = TauW - TauSplit;
 
   typedef logic [NumW-1:0] num_t;
   typedef logic [DenW-1:0] den_t;
@@ -135,19 +138,22 @@ module ag_plant_terms
 
   // SNAPSHOT
   // Every refresh works on one consistent set of inputs.
-  logic       [ MvW-1:0] vin_mv_q;
-  vcode_t                vref_q;
-  logic       [ MvW-1:0] l_nh_q;
-  eff_t                  c_eff_q;  // 1/16 uF
-  logic       [ MvW-1:0] esr_q;
-  logic       [TauW-1:0] tau_q;  // ESR C
-  phase_cnt_t            phases_q;
-  half_mv_t              dv_half_q;
-  logic       [NumW-1:0] l_scaled_q;  // 1000 L
-  den_t                  l_den_q;  // 125 L
-  den_t                  esr_den_q;  // 3 ESR
-  den_t                  up_den_q;  // N (2 Vin - vref)
-  den_t                  down_den_q;  // N vref
+  logic       [     MvW-1:0] vin_mv_q;
+  vcode_t                    vref_q;
+  logic       [     MvW-1:0] l_nh_q;
+  eff_t                      c_eff_q;  // 1/16 uF
+  logic       [     MvW-1:0] esr_q;
+  logic       [    TauW-1:0] tau_q;  // ESR C
+  logic       [ TauLowW-1:0] tau_low_q;
+  logic       [TauHighW-1:0] tau_high_q;
+  logic                      tau_sum_q;
+  phase_cnt_t                phases_q;
+  half_mv_t                  dv_half_q;
+  logic       [    NumW-1:0] l_scaled_q;  // 1000 L
+  den_t                      l_den_q;  // 125 L
+  den_t                      esr_den_q;  // 3 ESR
+  den_t                      up_den_q;  // N (2 Vin - vref)
+  den_t                      down_den_q;  // N vref
 
   always_ff @(posedge clk_i) begin
     if (state_q == StSnap) begin
@@ -164,7 +170,23 @@ module ag_plant_terms
       l_den_q    <= (den_t'(l_nh_q) << 7) - (den_t'(l_nh_q) << 1) - den_t'(l_nh_q);
       esr_den_q  <= (den_t'(esr_q) << 1) + den_t'(esr_q);
       down_den_q <= den_t'(phases_q) * den_t'(vref_q);
-      tau_q      <= TauW'(esr_q) * TauW'(c_eff_q);
+      tau_low_q  <= TauLowW'(esr_q) * TauLowW'(c_eff_q[TauSplit-1:0]);
+      tau_high_q <= TauHighW'(esr_q) * TauHighW'(c_eff_q[EffW-1:TauSplit]);
+    end
+  end
+
+  // ESR C is summed in the first load, well before the last term reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tau_sum_q <= 1'b0;
+    end else begin
+      tau_sum_q <= (state_q == StDerive);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tau_sum_q) begin
+      tau_q <= TauW'(tau_low_q) + (TauW'(tau_high_q) << TauSplit);
     end
   end
 

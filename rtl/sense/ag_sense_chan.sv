@@ -113,27 +113,26 @@ module ag_sense_chan
   delta_t delta;
 
   if (Tracked) begin : gen_delta
+    // The movement is formed in the strobe clock, one clock ahead of the
+    // checks that read it, so that the wide difference stays off the verdict.
     logic        [DriftW-1:0] drift_q;
-    logic        [DriftW-1:0] last_drift_q;
     logic signed [DriftW-1:0] drift_step;
+    delta_t                   delta_q;
+
+    assign drift_step = drift_i - drift_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        drift_q      <= '0;
-        last_drift_q <= '0;
-      end else begin
-        if (stb_i) begin
-          drift_q <= drift_i;
-        end
-        if (stb_q) begin
-          last_drift_q <= drift_q;
-        end
+        drift_q <= '0;
+        delta_q <= '0;
+      end else if (stb_i) begin
+        drift_q <= drift_i;
+        delta_q <= (drift_step > DeltaHi) ? WinW'(DeltaHi) :
+                   (drift_step < DeltaLo) ? WinW'(DeltaLo) : WinW'(drift_step);
       end
     end
 
-    assign drift_step = drift_q - last_drift_q;
-    assign delta = (drift_step > DeltaHi) ? WinW'(DeltaHi) :
-                   (drift_step < DeltaLo) ? WinW'(DeltaLo) : WinW'(drift_step);
+    assign delta = delta_q;
   end else begin : gen_no_delta
     /* verilator lint_off UNUSEDSIGNAL */
     // Only channels that track a drift read it.
@@ -261,13 +260,47 @@ module ag_sense_chan
                     (pend_dev_scaled > CompareW'(slot_thresh_q[pend_slot_q]));
 
   // CONFIRMATION
+  // A step that goes on in the direction in which the pending sample left its
+  // window may grow by that sample's distance beyond the tolerance, because a
+  // load edge and the droop behind it keep moving for several samples. The
+  // next sample must also stay at least half that distance out on the same
+  // side, so that a sample back at the old level never confirms an outlier
+  // smaller than the tolerance. Both are prepared a clock ahead, where the
+  // statistics are already final.
+  logic   [ArithW-1:0] reach_q;
+  logic                reach_down_q;
+  arith_t              centre_q;
   arith_t              step;
   logic   [ArithW-1:0] step_size;
+  logic   [  ArithW:0] allowed;
+  arith_t              side_offset;
+  logic   [ArithW-1:0] side_dev;
+  logic                same_side;
   logic                confirm;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reach_q      <= '0;
+      reach_down_q <= 1'b0;
+      centre_q     <= '0;
+    end else begin
+      reach_q      <= slot_armed_q[pend_slot_q] ? pend_dev : '0;
+      reach_down_q <= pend_offset < 0;
+      centre_q     <= pend_center - arith_t'({1'b0, Bias});
+    end
+  end
 
   assign step = arith_t'({1'b0, code_q}) - arith_t'({1'b0, pend_code_q}) - arith_t'(delta);
   assign step_size = (step < 0) ? ArithW'(-step) : ArithW'(step);
-  assign confirm = stb_q && in_range && (step_size <= ArithW'(tol_i));
+  assign allowed = (ArithW + 1)'(tol_i) +
+      (((step < 0) == reach_down_q) ? (ArithW + 1)'(reach_q) : '0);
+
+  assign side_offset = arith_t'({1'b0, code_q}) - centre_q - arith_t'(delta);
+  assign side_dev = (side_offset < 0) ? ArithW'(-side_offset) : ArithW'(side_offset);
+  assign same_side = ((side_offset < 0) == reach_down_q) &&
+      ({side_dev, 1'b0} >= (ArithW + 1)'(reach_q));
+
+  assign confirm = stb_q && in_range && same_side && ((ArithW + 1)'(step_size) <= allowed);
 
   // VERDICT
   logic     verdict;
@@ -385,6 +418,9 @@ module ag_sense_chan
   `AG_ASSERT_KNOWN(chan_fault_known, fault_o)
   `AG_ASSERT(chan_ok_matches_why, beat_o |-> (ok_o == (why_o == '0)))
   `AG_ASSERT(chan_stats_in_time, verdict |-> slot_ready_q[pend_slot_q])
+  logic pend_ready;
+  assign pend_ready = slot_ready_q[pend_slot_q];
+  `AG_ASSERT(chan_reach_in_time, stb_q && pend_q |-> $past(pend_ready))
   `AG_ASSERT_NEVER(chan_stats_overrun, stb_q && stat_we_i && (stat_slot_i == !next_slot_q))
   `AG_ASSERT(chan_missing_alone, beat_o && why_o.missing |-> !$past(stb_q))
 

@@ -316,22 +316,41 @@ module ag_tdet
   end
 
   // FROZEN AT THE TRIP
+  // The trip arrives late in its clock, so the values to freeze are staged
+  // every clock and frozen one clock later by the registered trip. The next
+  // valid sample is at least eight clocks away, so no reader sees the gap.
+  logic      trip_q;
+  logic      dir_up_stage_q;
+  ts_t       trip_ts_stage_q;
+  isum_val_t i_base_stage_q;
+  isum_val_t di_cur_stage_q;
   logic      dir_up_q;
   ts_t       trip_ts_q;
   isum_val_t i_base_q;
   isum_val_t di_cur_q;
 
+  always_ff @(posedge clk_i) begin
+    dir_up_stage_q  <= droop;
+    trip_ts_stage_q <= prev_ts_q;
+    i_base_stage_q  <= load_base;
+    di_cur_stage_q  <= di_cur;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      trip_q    <= 1'b0;
       dir_up_q  <= 1'b0;
       trip_ts_q <= '0;
       i_base_q  <= '0;
       di_cur_q  <= '0;
-    end else if (trip) begin
-      dir_up_q  <= droop;
-      trip_ts_q <= prev_ts_q;
-      i_base_q  <= load_base;
-      di_cur_q  <= di_cur;
+    end else begin
+      trip_q <= trip;
+      if (trip_q) begin
+        dir_up_q  <= dir_up_stage_q;
+        trip_ts_q <= trip_ts_stage_q;
+        i_base_q  <= i_base_stage_q;
+        di_cur_q  <= di_cur_stage_q;
+      end
     end
   end
 
@@ -393,10 +412,10 @@ module ag_tdet
       .code_i       (code_s2_q),
       .isum_i       (isum_s2_q),
       .isum_ok_i    (isum_ok_s2_q),
+      .i_load_i     (i_load),
       .start_i      (trip),
-      .trip_ts_i    (prev_ts_q),
-      .i_base_i     (load_base),
-      .di_cur_i     (di_cur),
+      .trip_ts_i    (trip_ts_q),
+      .i_base_i     (i_base_q),
       .drop_i       (second),
       .join_o       (fit_join),
       .chk_o        (chk),
@@ -406,7 +425,7 @@ module ag_tdet
 
   // SECOND STEP INSIDE THE FIT
   // A fit that shares samples with a running second-step count saw two steps,
-  // so its disagreement with di_cur is no fault of the plant terms.
+  // so its disagreement is no fault of the plant terms.
   logic beyond;
   logic continues;
   logic overlap_d;
@@ -427,7 +446,7 @@ module ag_tdet
       end
     end
     if (trip) begin
-      overlap_d = counted ? (beyond && !second) : (second_count_q != '0);
+      overlap_d = 1'b0;
     end
   end
 
@@ -459,10 +478,6 @@ module ag_tdet
       tdet_d.isum_ok     = isum_ok_s2_q;
       tdet_d.i_load      = ok_s2_q ? i_load : '0;
       tdet_d.trip        = trip;
-      tdet_d.dir_up      = trip ? droop : dir_up_q;
-      tdet_d.trip_ts     = trip ? prev_ts_q : trip_ts_q;
-      tdet_d.i_base      = trip ? load_base : i_base_q;
-      tdet_d.di_cur      = trip ? di_cur : di_cur_q;
       tdet_d.chk         = chk;
       tdet_d.di_cap      = chk ? di_cap : '0;
       tdet_d.plaus_fault = chk && plaus_fault && !overlap_d;
@@ -479,7 +494,29 @@ module ag_tdet
     end
   end
 
-  assign tdet_o = tdet_q;
+  // The frozen values leave from their own registers, and in the clock of the
+  // trip beat from the staged ones, so the trip decision drives no copy. Two
+  // registered selects keep the output to one gate after the registers.
+  logic show_stage_q;
+  logic show_frozen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      show_stage_q  <= 1'b0;
+      show_frozen_q <= 1'b0;
+    end else begin
+      show_stage_q  <= beat_s2_q && trip;
+      show_frozen_q <= beat_s2_q && !trip;
+    end
+  end
+
+  always_comb begin
+    tdet_o         = tdet_q;
+    tdet_o.dir_up  = (show_stage_q && dir_up_stage_q) || (show_frozen_q && dir_up_q);
+    tdet_o.trip_ts = ({TsW{show_stage_q}} & trip_ts_stage_q) | ({TsW{show_frozen_q}} & trip_ts_q);
+    tdet_o.i_base  = ({ISumW{show_stage_q}} & i_base_stage_q) | ({ISumW{show_frozen_q}} & i_base_q);
+    tdet_o.di_cur  = ({ISumW{show_stage_q}} & di_cur_stage_q) | ({ISumW{show_frozen_q}} & di_cur_q);
+  end
 
   // Only the voltage verdict and the summed current's own bit are used.
   logic unused_inputs;
@@ -493,6 +530,7 @@ module ag_tdet
                    !tdet_o.ok && (tdet_o.trip || tdet_o.chk || tdet_o.second || tdet_o.plaus_fault))
   `AG_ASSERT_NEVER(PulseWithoutBeat_A, !tdet_o.beat && tdet_o.ok)
   `AG_ASSERT(TripNeedsPair_A, trip |-> prev_valid_q && ok_s2_q)
+  `AG_ASSERT(PairKnown_A, ok_s2_q && prev_valid_q |-> !$isunknown({prev_level_q, prev_ts_q}))
   `AG_ASSERT(SlopeReady_A, ok_s2_q |-> written_q[read_index])
   `AG_ASSERT(SumWithVoltage_A, isum_i.beat == vout_i.beat)
   `AG_ASSERT_KNOWN(OutputKnown_A, tdet_o)

@@ -13,10 +13,10 @@ module ag_tdet_capfit
     input  vcode_t             code_i,
     input  isum_val_t          isum_i,
     input  logic               isum_ok_i,
+    input  isum_val_t          i_load_i,
     input  logic               start_i,       // trip on this sample
-    input  ts_t                trip_ts_i,
-    input  isum_val_t          i_base_i,
-    input  isum_val_t          di_cur_i,
+    input  ts_t                trip_ts_i,     // frozen from the clock after the trip
+    input  isum_val_t          i_base_i,      // frozen from the clock after the trip
     input  logic               drop_i,        // second step on this sample
     output logic               join_o,        // this sample joins the fit
     output logic               chk_o,         // with valid_i, the third after the fit closed
@@ -38,9 +38,11 @@ module ag_tdet_capfit
   localparam int unsigned ZFracW = CGainFracW;
   localparam int unsigned ZW = TeW + 2;  // C_eff y, current LSB tick, Q.8
   localparam int unsigned TzW = ZW + OffW;
-  localparam int unsigned ZLowPartW = ZW / 2;
-  localparam int unsigned ZHighPartW = ZW - ZLowPartW;
+  localparam int unsigned ZParts = 4;  // z by the offset in four chunks
+  localparam int unsigned ZPartW = (ZW + ZParts - 1) / ZParts;
+  localparam int unsigned ZPartTopW = ZW - (ZParts - 1) * ZPartW;
   localparam int unsigned SumTzW = TzW + 3;
+  localparam int unsigned TzLowW = 28;  // low part of sum_tz, summed apart from the top
   localparam int unsigned SumTW = OffW + 3;
   localparam int unsigned SumTtW = 2 * OffW + 3;
   localparam int unsigned NzW = SumTzW + 5;
@@ -97,89 +99,48 @@ module ag_tdet_capfit
     tau_esr_q <= TauEW'(tau_full >> EsrGainFracW);
   end
 
-  // LAST VALID SAMPLE
-  // The first sample of a trip pair is the valid sample before the trip.
-  ts_t       last_ts_q;
-  vcode_t    last_code_q;
-  isum_val_t last_isum_q;
-  logic      last_ok_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_ok_q <= 1'b0;
-    end else if (valid_i) begin
-      last_ok_q <= isum_ok_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      last_ts_q   <= ts_i;
-      last_code_q <= code_i;
-      last_isum_q <= isum_i;
-    end
-  end
-
   // ENTRY
-  // At a trip the first sample enters at once and the trip sample one clock
-  // later. Every other usable sample enters in its own clock.
+  // The fit waits out the load edge, which is still moving on the samples
+  // right after the trip, and then takes the valid samples with a valid sum.
+  localparam int unsigned SkipSamples = 2;
+
   logic            collect_q;
-  logic            held_q;  // trip sample waiting one clock
-  ts_t             held_ts_q;
-  vcode_t          held_code_q;
-  isum_val_t       held_isum_q;
+  logic      [1:0] skip_q;
   logic            enter;
-  ts_t             enter_ts;
-  vcode_t          enter_code;
-  isum_val_t       enter_isum;
   logic            fresh;  // first usable sample of this fit
   logic            too_late;
   logic            take;
   logic            closes;
   logic      [3:0] count_q;
-  ts_t             trip_ts_q;
   ts_t             first_ts_q;
   vcode_t          first_code_q;
   ts_t             prev_ts_q;
   isum_val_t       prev_isum_q;
   logic      [1:0] due_q;
 
-  always_comb begin
-    enter      = 1'b0;
-    enter_ts   = ts_i;
-    enter_code = code_i;
-    enter_isum = isum_i;
-    if (start_i) begin
-      enter      = last_ok_q;
-      enter_ts   = last_ts_q;
-      enter_code = last_code_q;
-      enter_isum = last_isum_q;
-    end else if (held_q) begin
-      enter      = 1'b1;
-      enter_ts   = held_ts_q;
-      enter_code = held_code_q;
-      enter_isum = held_isum_q;
-    end else if (valid_i && isum_ok_i) begin
-      enter = collect_q;
-    end
-  end
-
-  assign fresh    = start_i || (count_q == '0);
-  assign too_late = (enter_ts - (start_i ? trip_ts_i : trip_ts_q)) > ts_t'({size_i, 4'b0000});
-  assign take     = enter && (start_i || held_q || !too_late);
-  assign closes   = take && ((start_i ? 4'd0 : count_q) + 1'b1 == 4'(size_i));
+  // The trip stays off the entry, because it arrives late in the clock. A fit
+  // still open at a new trip may take the trip sample, which the restart then
+  // discards with the rest of that fit.
+  assign enter    = valid_i && isum_ok_i && collect_q && skip_q == '0;
+  assign fresh    = (count_q == '0);
+  assign too_late = (ts_i - trip_ts_i) > ts_t'({size_i, 4'b0000});
+  assign take     = enter && !too_late;
+  assign closes   = take && (count_q + 1'b1 == 4'(size_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       collect_q <= 1'b0;
-      held_q    <= 1'b0;
+      skip_q    <= '0;
       count_q   <= '0;
       due_q     <= '0;
     end else begin
-      held_q <= start_i && valid_i && isum_ok_i;
+      if (valid_i && skip_q != '0) begin
+        skip_q <= skip_q - 1'b1;
+      end
       if (start_i) begin
-        collect_q <= last_ok_q || (valid_i && isum_ok_i);
-        count_q   <= take ? 4'd1 : 4'd0;
+        collect_q <= 1'b1;
+        skip_q    <= 2'(SkipSamples);
+        count_q   <= '0;
         due_q     <= '0;
       end else if (drop_i) begin
         collect_q <= 1'b0;
@@ -203,19 +164,32 @@ module ag_tdet_capfit
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      trip_ts_q   <= trip_ts_i;
-      held_ts_q   <= ts_i;
-      held_code_q <= code_i;
-      held_isum_q <= isum_i;
-    end
     if (take) begin
       if (fresh) begin
-        first_ts_q   <= enter_ts;
-        first_code_q <= enter_code;
+        first_ts_q   <= ts_i;
+        first_code_q <= code_i;
       end
-      prev_ts_q   <= enter_ts;
-      prev_isum_q <= enter_isum;
+      prev_ts_q   <= ts_i;
+      prev_isum_q <= isum_i;
+    end
+  end
+
+  // OBSERVER OVER THE FIRST TWO SAMPLES
+  logic signed [ISumW+1:0] fit_load_sum;
+  logic signed [ISumW+1:0] di_fit_raw;
+  isum_val_t               fit_load_q;
+  isum_val_t               di_fit_q;
+
+  assign fit_load_sum = (ISumW + 2)'(fit_load_q) + (ISumW + 2)'(i_load_i);
+  assign di_fit_raw   = (fit_load_sum >>> 1) - (ISumW + 2)'(i_base_i);
+
+  always_ff @(posedge clk_i) begin
+    if (take && fresh) begin
+      fit_load_q <= i_load_i;
+    end
+    if (take && count_q == 4'd1) begin
+      di_fit_q <= (di_fit_raw > (ISumW + 2)'(LoadMax)) ? LoadMax :
+          (di_fit_raw < (ISumW + 2)'(LoadMin)) ? LoadMin : isum_val_t'(di_fit_raw);
     end
   end
 
@@ -243,11 +217,11 @@ module ag_tdet_capfit
     if (take) begin
       fresh_b_q  <= fresh;
       closes_b_q <= closes;
-      tau_b_q    <= fresh ? '0 : off_t'(enter_ts - first_ts_q);
-      dv_b_q     <= fresh ? '0 : $signed({1'b0, enter_code}) - $signed({1'b0, first_code_q});
-      dt_b_q     <= fresh ? '0 : off_t'(enter_ts - prev_ts_q);
-      si_b_q     <= SiW'(enter_isum) + SiW'(prev_isum_q);
-      isum_b_q   <= enter_isum;
+      tau_b_q    <= fresh ? '0 : off_t'(ts_i - first_ts_q);
+      dv_b_q     <= fresh ? '0 : $signed({1'b0, code_i}) - $signed({1'b0, first_code_q});
+      dt_b_q     <= fresh ? '0 : off_t'(ts_i - prev_ts_q);
+      si_b_q     <= SiW'(isum_i) + SiW'(prev_isum_q);
+      isum_b_q   <= isum_i;
     end
   end
 
@@ -340,13 +314,14 @@ module ag_tdet_capfit
     end
   end
 
-  logic                             take_f_q;
-  logic                             closes_f_q;
-  off_t                             tau_f_q;
-  z_t                               z_f_q;
-  logic        [OffW+ZLowPartW-1:0] tz_low_f_q;
-  logic signed [ OffW+ZHighPartW:0] tz_high_f_q;
-  logic        [        2*OffW-1:0] tt_f_q;
+  logic                           take_f_q;
+  logic                           fresh_f_q;
+  logic                           closes_f_q;
+  off_t                           tau_f_q;
+  z_t                             z_f_q;
+  logic        [ OffW+ZPartW-1:0] tz_part_f_q[ZParts-1];
+  logic signed [OffW+ZPartTopW:0] tz_top_f_q;
+  logic        [      2*OffW-1:0] tt_f_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,12 +333,35 @@ module ag_tdet_capfit
 
   always_ff @(posedge clk_i) begin
     if (take_e_q) begin
-      closes_f_q  <= closes_e_q;
-      tau_f_q     <= tau_e_q;
-      z_f_q       <= z_e_q;
-      tz_low_f_q  <= (OffW + ZLowPartW)'(tau_e_q) * (OffW + ZLowPartW)'(z_e_q[ZLowPartW-1:0]);
-      tz_high_f_q <= $signed({1'b0, tau_e_q}) * $signed(z_e_q[ZW-1:ZLowPartW]);
-      tt_f_q      <= (2 * OffW)'(tau_e_q) * (2 * OffW)'(tau_e_q);
+      fresh_f_q  <= fresh_e_q;
+      closes_f_q <= closes_e_q;
+      tau_f_q    <= tau_e_q;
+      z_f_q      <= z_e_q;
+      for (int i = 0; i < ZParts - 1; i++) begin
+        tz_part_f_q[i] <= (OffW + ZPartW)'(tau_e_q) * (OffW + ZPartW)'(z_e_q[i*ZPartW+:ZPartW]);
+      end
+      tz_top_f_q <= $signed({1'b0, tau_e_q}) * $signed(z_e_q[ZW-1-:ZPartTopW]);
+      tt_f_q     <= (2 * OffW)'(tau_e_q) * (2 * OffW)'(tau_e_q);
+    end
+  end
+
+  // The product of z and its offset joins its sum one clock after the other
+  // terms, because the full product misses the clock.
+  logic                  take_g_q;
+  logic signed [TzW-1:0] tz_g_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_g_q <= 1'b0;
+    end else begin
+      take_g_q <= take_f_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_f_q) begin
+      tz_g_q <= TzW'({1'b0, tz_part_f_q[0]}) + (TzW'({1'b0, tz_part_f_q[1]}) <<< ZPartW) +
+          (TzW'({1'b0, tz_part_f_q[2]}) <<< (2 * ZPartW)) + (TzW'(tz_top_f_q) <<< (3 * ZPartW));
     end
   end
 
@@ -371,13 +369,14 @@ module ag_tdet_capfit
   // A fresh sample clears the sums one clock before it adds to them, which
   // keeps the wide flag off the adders. The sum of z is kept as three chunk
   // sums without carries between them, which the products below take apart.
-  logic        [ChunkSumW-1:0] sum_z_low_q;
-  logic        [ChunkSumW-1:0] sum_z_mid_q;
-  logic signed [  TopSumW-1:0] sum_z_top_q;
-  logic signed [   SumTzW-1:0] sum_tz_q;
-  logic        [    SumTW-1:0] sum_t_q;
-  logic        [   SumTtW-1:0] sum_tt_q;
-  logic                        fire_g_q;
+  logic        [    ChunkSumW-1:0] sum_z_low_q;
+  logic        [    ChunkSumW-1:0] sum_z_mid_q;
+  logic signed [      TopSumW-1:0] sum_z_top_q;
+  logic        [       TzLowW+2:0] sum_tz_low_q;  // no carry into the top part
+  logic signed [SumTzW-TzLowW-1:0] sum_tz_top_q;
+  logic        [        SumTW-1:0] sum_t_q;
+  logic        [       SumTtW-1:0] sum_tt_q;
+  logic                            fire_g_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,67 +391,103 @@ module ag_tdet_capfit
       sum_z_low_q <= sum_z_low_q + ChunkSumW'(z_f_q[ZChunkW-1:0]);
       sum_z_mid_q <= sum_z_mid_q + ChunkSumW'(z_f_q[ZChunkW+:ZChunkW]);
       sum_z_top_q <= sum_z_top_q + TopSumW'($signed(z_f_q[ZW-1-:ZTopW]));
-      sum_tz_q <= sum_tz_q + SumTzW'({1'b0, tz_low_f_q}) + (SumTzW'(tz_high_f_q) <<< ZLowPartW);
       sum_t_q <= sum_t_q + SumTW'(tau_f_q);
       sum_tt_q <= sum_tt_q + SumTtW'(tt_f_q);
     end else if (take_e_q && fresh_e_q) begin
       sum_z_low_q <= '0;
       sum_z_mid_q <= '0;
       sum_z_top_q <= '0;
-      sum_tz_q <= '0;
       sum_t_q <= '0;
       sum_tt_q <= '0;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (take_g_q) begin
+      sum_tz_low_q <= sum_tz_low_q + (TzLowW + 3)'(tz_g_q[TzLowW-1:0]);
+      sum_tz_top_q <= sum_tz_top_q + (SumTzW - TzLowW)'($signed(tz_g_q[TzW-1:TzLowW]));
+    end else if (take_f_q && fresh_f_q) begin
+      sum_tz_low_q <= '0;
+      sum_tz_top_q <= '0;
+    end
+  end
+
   // NUMERATOR AND DENOMINATOR
-  // The slope of z is -i_load, so the numerator is taken negated. It takes one
-  // clock more than the denominator, which the divider allows for. The low and
-  // top part products of sum_t sum_z do not overlap and join without an adder.
-  localparam int unsigned TzLowW = 28;  // low bits of sum_tz in W sum_tz
-  localparam int unsigned WtzLowW = TzLowW + TdetWinW;
+  // The slope of z is -i_load, so the numerator is taken negated. It takes two
+  // clocks more than the denominator, which the divider allows for. The low and
+  // top products of sum_t sum_z do not overlap and join without an adder.
+  localparam int unsigned WtzLowW = TzLowW + 3 + TdetWinW;
   localparam int unsigned WtzHighW = SumTzW - TzLowW + TdetWinW + 1;
 
-  logic        [SumTW+ChunkSumW-1:0] tz_low_h_q;
-  logic        [SumTW+ChunkSumW-1:0] tz_mid_h_q;
-  logic signed [    SumTW+TopSumW:0] tz_top_h_q;
-  logic        [        WtzLowW-1:0] wtz_low_h_q;
-  logic signed [       WtzHighW-1:0] wtz_high_h_q;
-  logic        [            DzW-1:0] wtt_h_q;
-  logic        [            DzW-1:0] t2_h_q;
-  logic                              fire_h_q;
-  logic signed [            NzW-1:0] num_low_q;
-  logic signed [            NzW-1:0] num_high_q;
-  logic        [            DzW-1:0] den_q;
-  logic                              fire_q;
-  logic signed [            NzW-1:0] num_q;
+  localparam int unsigned TLowW = SumTW / 2 + 1;  // sum_t split for sum_t sum_z
+  localparam int unsigned THighW = SumTW - TLowW;
+
+  logic        [ TLowW+ChunkSumW-1:0] tz_low_lo_h_q;
+  logic        [ TLowW+ChunkSumW-1:0] tz_mid_lo_h_q;
+  logic signed [     TLowW+TopSumW:0] tz_top_lo_h_q;
+  logic        [THighW+ChunkSumW-1:0] tz_low_hi_h_q;
+  logic        [THighW+ChunkSumW-1:0] tz_mid_hi_h_q;
+  logic signed [    THighW+TopSumW:0] tz_top_hi_h_q;
+  logic        [ SumTW+ChunkSumW-1:0] tz_low_h_q;
+  logic        [ SumTW+ChunkSumW-1:0] tz_mid_h_q;
+  logic signed [     SumTW+TopSumW:0] tz_top_h_q;
+  logic        [         WtzLowW-1:0] wtz_low_h_q;
+  logic signed [        WtzHighW-1:0] wtz_high_h_q;
+  logic        [             DzW-1:0] wtt_h_q;
+  logic        [             DzW-1:0] t2_h_q;
+  logic                               fire_h_q;
+  logic signed [             NzW-1:0] num_low_q;
+  logic signed [             NzW-1:0] num_high_q;
+  logic        [             DzW-1:0] den_q;
+  logic                               fire_q;
+  logic                               fire_j_q;
+  win_t                               size_h_q;
+  logic signed [             NzW-1:0] num_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fire_h_q <= 1'b0;
       fire_q   <= 1'b0;
+      fire_j_q <= 1'b0;
     end else begin
       fire_h_q <= fire_g_q;
       fire_q   <= fire_h_q;
+      fire_j_q <= fire_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fire_g_q) begin
-      tz_low_h_q   <= (SumTW + ChunkSumW)'(sum_t_q) * (SumTW + ChunkSumW)'(sum_z_low_q);
-      tz_mid_h_q   <= (SumTW + ChunkSumW)'(sum_t_q) * (SumTW + ChunkSumW)'(sum_z_mid_q);
-      tz_top_h_q   <= $signed({1'b0, sum_t_q}) * sum_z_top_q;
-      wtz_low_h_q  <= WtzLowW'(size_q) * WtzLowW'(sum_tz_q[TzLowW-1:0]);
-      wtz_high_h_q <= $signed({1'b0, size_q}) * $signed(sum_tz_q[SumTzW-1:TzLowW]);
-      wtt_h_q      <= DzW'(size_q) * DzW'(sum_tt_q);
-      t2_h_q       <= DzW'(sum_t_q) * DzW'(sum_t_q);
+      tz_low_lo_h_q <= (TLowW + ChunkSumW)'(sum_t_q[TLowW-1:0]) * (TLowW + ChunkSumW)'(sum_z_low_q);
+      tz_mid_lo_h_q <= (TLowW + ChunkSumW)'(sum_t_q[TLowW-1:0]) * (TLowW + ChunkSumW)'(sum_z_mid_q);
+      tz_top_lo_h_q <= $signed({1'b0, sum_t_q[TLowW-1:0]}) * sum_z_top_q;
+      tz_low_hi_h_q <= (THighW + ChunkSumW)'(sum_t_q[SumTW-1:TLowW]) *
+          (THighW + ChunkSumW)'(sum_z_low_q);
+      tz_mid_hi_h_q <= (THighW + ChunkSumW)'(sum_t_q[SumTW-1:TLowW]) *
+          (THighW + ChunkSumW)'(sum_z_mid_q);
+      tz_top_hi_h_q <= $signed({1'b0, sum_t_q[SumTW-1:TLowW]}) * sum_z_top_q;
+      wtt_h_q <= DzW'(size_q) * DzW'(sum_tt_q);
+      t2_h_q <= DzW'(sum_t_q) * DzW'(sum_t_q);
+    end
+    if (fire_g_q) begin
+      size_h_q <= size_q;
     end
     if (fire_h_q) begin
-      num_low_q  <= NzW'($signed({tz_top_h_q, tz_low_h_q})) - NzW'(wtz_low_h_q);
-      num_high_q <= (NzW'(tz_mid_h_q) << ZChunkW) - (NzW'(wtz_high_h_q) <<< TzLowW);
-      den_q      <= wtt_h_q - t2_h_q;
+      tz_low_h_q <= (SumTW + ChunkSumW)'(tz_low_lo_h_q) +
+          ((SumTW + ChunkSumW)'(tz_low_hi_h_q) << TLowW);
+      tz_mid_h_q <= (SumTW + ChunkSumW)'(tz_mid_lo_h_q) +
+          ((SumTW + ChunkSumW)'(tz_mid_hi_h_q) << TLowW);
+      tz_top_h_q <= (SumTW + TopSumW + 1)'(tz_top_lo_h_q) +
+          ((SumTW + TopSumW + 1)'(tz_top_hi_h_q) <<< TLowW);
+      wtz_low_h_q <= WtzLowW'(size_h_q) * WtzLowW'(sum_tz_low_q);
+      wtz_high_h_q <= $signed({1'b0, size_h_q}) * sum_tz_top_q;
+      den_q <= wtt_h_q - t2_h_q;
     end
     if (fire_q) begin
+      num_low_q  <= NzW'($signed({tz_top_h_q, tz_low_h_q})) - NzW'(wtz_low_h_q);
+      num_high_q <= (NzW'(tz_mid_h_q) << ZChunkW) - (NzW'(wtz_high_h_q) <<< TzLowW);
+    end
+    if (fire_j_q) begin
       num_q <= num_low_q + num_high_q;
     end
   end
@@ -469,7 +504,7 @@ module ag_tdet_capfit
       .DenShift(ZFracW),
       .OutW    (ISumW + 1),
       .TagW    (1),
-      .NumLag  (1)
+      .NumLag  (2)
   ) u_divide (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -483,9 +518,7 @@ module ag_tdet_capfit
   );
 
   // PLAUSIBILITY
-  isum_val_t               i_base_q;
-  isum_val_t               di_cur_q;
-  logic        [ RelW-1:0] rel_cur_q;
+  logic        [ RelW-1:0] rel_fit_q;
   logic signed [ISumW+1:0] di_raw;
   isum_val_t               di_cap_i_q;
   logic                    stage_i_q;
@@ -498,29 +531,25 @@ module ag_tdet_capfit
   logic                    ready_q;
   logic signed [  ISumW:0] diff;
   logic        [ISumW-1:0] cap_abs;
-  logic        [ISumW-1:0] cur_abs;
+  logic        [ISumW-1:0] fit_abs;
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [ RelW-1:0] rel_max;  // the bits below 1/256 are dropped
   /* verilator lint_on UNUSEDSIGNAL */
   cmp_t                    allowed;
 
-  assign di_raw  = (ISumW + 2)'(quot) - (ISumW + 2)'(i_base_q);
-  assign diff    = (ISumW + 1)'(di_cap_i_q) - (ISumW + 1)'(di_cur_q);
+  assign di_raw  = (ISumW + 2)'(quot) - (ISumW + 2)'(i_base_i);
+  assign diff    = (ISumW + 1)'(di_cap_i_q) - (ISumW + 1)'(di_fit_q);
   assign cap_abs = di_cap_i_q[ISumW-1] ? ISumW'(-di_cap_i_q) : ISumW'(di_cap_i_q);
-  assign cur_abs = di_cur_q[ISumW-1] ? ISumW'(-di_cur_q) : ISumW'(di_cur_q);
-  assign rel_max = (rel_cap_j_q > rel_cur_q) ? rel_cap_j_q : rel_cur_q;
+  assign fit_abs = di_fit_q[ISumW-1] ? ISumW'(-di_fit_q) : ISumW'(di_fit_q);
+  assign rel_max = (rel_cap_j_q > rel_fit_q) ? rel_cap_j_q : rel_fit_q;
   assign allowed = cmp_t'(plaus_abs_i) + cmp_t'({1'b0, rel_max[RelW-1:8]});
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      i_base_q <= i_base_i;
-      di_cur_q <= di_cur_i;
-    end
     if (quot_valid) begin
       di_cap_i_q <= (di_raw > (ISumW + 2)'(LoadMax)) ? LoadMax :
           (di_raw < (ISumW + 2)'(LoadMin)) ? LoadMin : isum_val_t'(di_raw);
     end
-    rel_cur_q <= RelW'(plaus_rel_i) * RelW'(cur_abs);
+    rel_fit_q <= RelW'(plaus_rel_i) * RelW'(fit_abs);
     if (stage_i_q) begin
       diff_abs_j_q <= diff[ISumW] ? -diff : diff;
       rel_cap_j_q  <= RelW'(plaus_rel_i) * RelW'(cap_abs);
@@ -549,7 +578,7 @@ module ag_tdet_capfit
   end
 
   // A trip or a second step on the due sample drops the old fit's chk.
-  assign join_o        = take && valid_i && !start_i && !held_q;
+  assign join_o        = take;
   assign chk_o         = valid_i && !start_i && !drop_i && (due_q == 2'd1);
   assign di_cap_o      = di_cap_q;
   assign plaus_fault_o = fault_q;
@@ -576,9 +605,7 @@ module ag_tdet_capfit
   `AG_ASSERT_NEVER(SizeRange_A, fire_g_q && (size_q < win_t'(WinMin) || size_q > win_t'(WinMax)))
   // Offsets inside a fit are differences modulo 2^16 below 16 W, so the 8-bit
   // offsets lose nothing and a fit across the timestamp wrap sums as any other.
-  `AG_ASSERT_NEVER(
-      FitOffset_A,
-      take && !fresh && !held_q && ((enter_ts - first_ts_q) > ts_t'({size_i, 4'b0000})))
+  `AG_ASSERT_NEVER(FitOffset_A, take && !fresh && ((ts_i - first_ts_q) > ts_t'({size_i, 4'b0000})))
   `AG_ASSERT_KNOWN(ChkKnown_A, chk_o)
 
 endmodule

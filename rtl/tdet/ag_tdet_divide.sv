@@ -32,8 +32,8 @@ module ag_tdet_divide #(
   localparam int unsigned YShift = DenShift + 1;  // Y = D 2^(b+1)
   localparam int unsigned NormW = OutW + Guard;  // X / Y scaled by 2^Guard, when not saturated
   localparam int unsigned WideW = XW + Guard;
-  localparam int unsigned RecipLowW = 9;
-  localparam int unsigned RecipMidW = 8;
+  localparam int unsigned RecipParts = 5;  // reciprocal slices, each with its own product
+  localparam int unsigned RecipPartW = (RecipW + RecipParts - 1) / RecipParts;
   localparam int unsigned ProdW = NormW + RecipW;
   localparam int unsigned QuotW = OutW;  // unsigned estimate, below 2^(OutW-1) when used
   localparam int unsigned DenLowW = (DenW + 1) / 2;
@@ -212,14 +212,11 @@ module ag_tdet_divide #(
   // ESTIMATE
   // The normalized magnitude over the mantissa reciprocal is X / Y times
   // 2^Guard, low by less than one.
-  localparam int unsigned PartLowW = NormW + RecipLowW;
-  localparam int unsigned PartMidW = NormW + RecipMidW;
-  localparam int unsigned PartHighW = NormW + RecipW - RecipLowW - RecipMidW;
-  localparam int unsigned RecipHighLsb = RecipLowW + RecipMidW;
+  localparam int unsigned PartW = NormW + RecipPartW;
+  localparam int unsigned RecipPadW = RecipParts * RecipPartW;
 
-  logic  [ PartLowW-1:0] part_low_q;
-  logic  [ PartMidW-1:0] part_mid_q;
-  logic  [PartHighW-1:0] part_high_q;
+  logic  [RecipPadW-1:0] recip_pad;
+  logic  [    PartW-1:0] part_q    [RecipParts];
   logic  [    ProdW-1:0] prod;
   quot_t                 est_q;
   logic                  sat_e_q;
@@ -235,20 +232,29 @@ module ag_tdet_divide #(
   logic  [     TagW-1:0] tag_e_q;
   logic  [     TagW-1:0] tag_f_q;
 
-  assign prod = ProdW'(part_low_q) + (ProdW'(part_mid_q) << RecipLowW) +
-      (ProdW'(part_high_q) << RecipHighLsb);
+  always_comb begin
+    recip_pad             = '0;
+    recip_pad[RecipW-1:0] = recip;
+  end
+
+  always_comb begin
+    prod = '0;
+    for (int i = 0; i < RecipParts; i++) begin
+      prod = prod + (ProdW'(part_q[i]) << (i * RecipPartW));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (recip_valid) begin
-      part_low_q  <= PartLowW'(norm_d_q[AlignLast]) * PartLowW'(recip[RecipLowW-1:0]);
-      part_mid_q  <= PartMidW'(norm_d_q[AlignLast]) * PartMidW'(recip[RecipLowW+:RecipMidW]);
-      part_high_q <= PartHighW'(norm_d_q[AlignLast]) * PartHighW'(recip[RecipW-1:RecipHighLsb]);
-      sat_e_q     <= sat_d_q[AlignLast];
-      neg_e_q     <= neg_d_q[AlignLast];
-      zero_e_q    <= zero_d_q[AlignLast] | recip_zero;
-      den_e_q     <= den_d_q[AlignLast];
-      mag_e_q     <= mag_d_q[AlignLast];
-      tag_e_q     <= tag_d_q[AlignLast];
+      for (int i = 0; i < RecipParts; i++) begin
+        part_q[i] <= PartW'(norm_d_q[AlignLast]) * PartW'(recip_pad[i*RecipPartW+:RecipPartW]);
+      end
+      sat_e_q  <= sat_d_q[AlignLast];
+      neg_e_q  <= neg_d_q[AlignLast];
+      zero_e_q <= zero_d_q[AlignLast] | recip_zero;
+      den_e_q  <= den_d_q[AlignLast];
+      mag_e_q  <= mag_d_q[AlignLast];
+      tag_e_q  <= tag_d_q[AlignLast];
     end
     if (valid_q[RecipLatency]) begin
       est_q    <= quot_t'(prod >> (RecipFracW + Guard));

@@ -24,6 +24,9 @@ module ag_tdet_observer
   localparam int unsigned InvEsrFracW = 12;
   localparam int unsigned LoadFracW = InvEsrFracW + VcFracW;
   localparam int unsigned ViW = VCodeW + InvEsrW;
+  localparam int unsigned CodeLowW = VCodeW / 2;  // code bits in the low partial product
+  localparam int unsigned ViLowW = CodeLowW + InvEsrW;
+  localparam int unsigned ViHighW = ViW - CodeLowW;
   localparam int unsigned VciW = VcW + InvEsrW;
   localparam int unsigned GW = VciW + 2;
   localparam int unsigned AlphaW = InvTauFracW + 1;  // Q1.28, at most one
@@ -45,21 +48,23 @@ module ag_tdet_observer
   localparam isum_val_t LoadMin = {1'b1, {(ISumW - 1) {1'b0}}};
 
   // CAPACITOR VOLTAGE STATE
-  vc_t                    vc_q;
-  logic signed [VciW-1:0] vci_q;
-  logic                   init_q;  // v_c not set since reset or the last restart
-  ts_t                    last_ts_q;
+  vc_t                       vc_q;
+  logic signed [   VciW-1:0] vci_q;
+  logic                      init_q;  // v_c not set since reset or the last restart
+  ts_t                       last_ts_q;
 
   // BEAT
-  logic                   push_s1_q;
-  logic        [ ViW-1:0] vi_s1_q;
-  isum_val_t              isum_s1_q;
-  logic                   isum_ok_s1_q;
-  logic                   init_s1_q;
-  vcode_t                 code_s1_q;
-  logic        [ DtW-1:0] dt_s1_q;
-  ts_t                    dt_full;
-  logic                   unused_terms;
+  logic                      push_s1_q;
+  logic        [ ViLowW-1:0] vi_low_s1_q;
+  logic        [ViHighW-1:0] vi_high_s1_q;
+  logic        [    ViW-1:0] vi;
+  isum_val_t                 isum_s1_q;
+  logic                      isum_ok_s1_q;
+  logic                      init_s1_q;
+  vcode_t                    code_s1_q;
+  logic        [    DtW-1:0] dt_s1_q;
+  ts_t                       dt_full;
+  logic                      unused_terms;
 
   assign dt_full = ts_i - last_ts_q;
 
@@ -70,9 +75,28 @@ module ag_tdet_observer
   logic [InvTauW-1:0] inv_tau_q;
   logic [InvTauW-1:0] inv_tau_s1_q;  // the rate of this sample's own clock
 
-  always_ff @(posedge clk_i) begin
-    inv_esr_q <= terms_i.inv_esr;
-    inv_tau_q <= terms_i.inv_tau;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_esr_q <= '0;
+      inv_tau_q <= '0;
+    end else begin
+      inv_esr_q <= terms_i.inv_esr;
+      inv_tau_q <= terms_i.inv_tau;
+    end
+  end
+
+  // 1 / ESR OF THE NEXT SAMPLE
+  // v / ESR is formed at the push and v_c / ESR in the background, so both
+  // take 1 / ESR as it stood at the previous push. A refresh between the two
+  // products would leave a drop of v times the change, which saturates i_load.
+  logic [InvEsrW-1:0] inv_esr_use_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_esr_use_q <= '0;
+    end else if (push_i) begin
+      inv_esr_use_q <= inv_esr_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -93,7 +117,8 @@ module ag_tdet_observer
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      vi_s1_q      <= ViW'(code_i) * ViW'(inv_esr_q);
+      vi_low_s1_q  <= ViLowW'(code_i[CodeLowW-1:0]) * ViLowW'(inv_esr_use_q);
+      vi_high_s1_q <= ViHighW'(code_i[VCodeW-1:CodeLowW]) * ViHighW'(inv_esr_use_q);
       inv_tau_s1_q <= inv_tau_q;
       isum_s1_q    <= isum_i;
       isum_ok_s1_q <= isum_ok_i;
@@ -111,7 +136,10 @@ module ag_tdet_observer
   logic isum_ok_s2_q;
   g_t   drop;
 
-  assign drop = init_s1_q ? '0 : (g_t'(vi_s1_q) <<< VcFracW) - g_t'(vci_q);
+  // The sample arrives late from the sense front end, so v / ESR is kept as two
+  // partial products and summed in the load stage, which has the time.
+  assign vi   = ViW'(vi_low_s1_q) + (ViW'(vi_high_s1_q) << CodeLowW);
+  assign drop = init_s1_q ? '0 : (g_t'(vi) <<< VcFracW) - g_t'(vci_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,10 +200,11 @@ module ag_tdet_observer
 
   // FILTER UPDATE
   // v_c += round((v - v_c) min(1, dt / (ESR C))), rounded half up. The new
-  // value and its product with 1 / ESR settle before the next sample.
+  // value and its product with 1 / ESR settle in the eighth clock after the
+  // push, before the next sample's drop reads them.
   localparam int unsigned RateLowW = InvTauW / 2;
   localparam int unsigned RateHighW = InvTauW - RateLowW;
-  localparam int unsigned AlphaParts = 4;
+  localparam int unsigned AlphaParts = 6;
   localparam int unsigned AlphaPartW = (AlphaW + AlphaParts - 1) / AlphaParts;
   localparam int unsigned AlphaTopW = AlphaW - (AlphaParts - 1) * AlphaPartW;
 
@@ -251,9 +280,13 @@ module ag_tdet_observer
     end
   end
 
-  assign update = (upd_t'(part_s4_q[0]) + (upd_t'(part_s4_q[1]) <<< AlphaPartW) +
-      (upd_t'(part_s4_q[2]) <<< (2 * AlphaPartW)) + (upd_t'(part_s4_q[3]) <<< (3 * AlphaPartW)) +
-      upd_t'(1 << (InvTauFracW - 1))) >>> InvTauFracW;
+  always_comb begin
+    update = upd_t'(1 << (InvTauFracW - 1));
+    for (int i = 0; i < AlphaParts; i++) begin
+      update = update + (upd_t'(part_s4_q[i]) <<< (i * AlphaPartW));
+    end
+    update = update >>> InvTauFracW;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,20 +296,18 @@ module ag_tdet_observer
     end
   end
 
-  // v_c / ESR in three part products
-  localparam int unsigned GainPartW = (InvEsrW + 2) / 3;
-  localparam int unsigned GainTopW = InvEsrW - 2 * GainPartW;
+  // v_c / ESR in four part products
+  localparam int unsigned GainParts = 4;
+  localparam int unsigned GainPartW = InvEsrW / GainParts;
 
-  logic signed [VcW+GainPartW:0] vci_part_low_q;
-  logic signed [VcW+GainPartW:0] vci_part_mid_q;
-  logic signed [ VcW+GainTopW:0] vci_part_high_q;
+  logic signed [VcW+GainPartW:0] vci_part_q[GainParts];
 
   always_ff @(posedge clk_i) begin
-    vci_part_low_q <= vc_q * $signed({1'b0, inv_esr_q[GainPartW-1:0]});
-    vci_part_mid_q <= vc_q * $signed({1'b0, inv_esr_q[GainPartW+:GainPartW]});
-    vci_part_high_q <= vc_q * $signed({1'b0, inv_esr_q[InvEsrW-1-:GainTopW]});
-    vci_q <= VciW'(vci_part_low_q) + (VciW'(vci_part_mid_q) <<< GainPartW) +
-        (VciW'(vci_part_high_q) <<< (2 * GainPartW));
+    for (int i = 0; i < GainParts; i++) begin
+      vci_part_q[i] <= vc_q * $signed({1'b0, inv_esr_use_q[i*GainPartW+:GainPartW]});
+    end
+    vci_q <= VciW'(vci_part_q[0]) + (VciW'(vci_part_q[1]) <<< GainPartW) +
+        (VciW'(vci_part_q[2]) <<< (2 * GainPartW)) + (VciW'(vci_part_q[3]) <<< (3 * GainPartW));
   end
 
   assign unused_terms = ^{
@@ -297,5 +328,7 @@ module ag_tdet_observer
   `AG_ASSERT_NEVER(UpdateOverlap_A,
                    push_i && (push_s1_q || push_s2_q || push_s3_q || push_s4_q || push_s5_q))
   `AG_ASSERT_KNOWN(LoadKnown_A, push_s2_q ? i_load_o : '0)
+  `AG_ASSERT(GainHeld_A, push_i |-> $stable(inv_esr_use_q) && $past($stable(inv_esr_use_q)))
+  `AG_ASSERT(VciSettled_A, push_s1_q && !init_s1_q |-> !$isunknown(vci_q))
 
 endmodule

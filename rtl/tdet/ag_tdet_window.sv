@@ -36,7 +36,6 @@ module ag_tdet_window
   localparam int unsigned MsW = MinW + S1W + 1;
   localparam int unsigned MaW = MinW + AW;
   localparam int unsigned Mw2W = MinW + 3;
-  localparam int unsigned Mt2W = MsW + OffW;
   localparam int unsigned MW = MaW + 2;
   localparam int unsigned ZW = MW + 2;
   localparam int unsigned AgeW = TsW + 1;
@@ -49,22 +48,58 @@ module ag_tdet_window
   typedef logic signed [MinW-1:0] min_t;
   typedef logic signed [ZW-1:0] z_t;
 
+  localparam int unsigned MTerms = 5;
+  localparam int unsigned LowW = ZW / 2;
+  localparam int unsigned HighW = ZW - LowW;
+
+  // Three vectors to a sum and a carry, with the carry's free low bit set.
+  function automatic logic [2*ZW-1:0] compress(z_t a, z_t b, z_t c, logic fill);
+    z_t sum;
+    z_t carry;
+    sum   = a ^ b ^ c;
+    carry = {ZW'((a & b) | (a & c) | (b & c)) << 1} | z_t'(fill);
+    return {carry, sum};
+  endfunction
+
+  // Sign of a + b + carry_in, with the upper half chosen by the lower carry.
+  function automatic logic sign_of_sum(z_t a, z_t b, logic carry_in);
+    logic [LowW:0] low;
+    logic [HighW-1:0] high_zero;
+    logic [HighW-1:0] high_one;
+    low       = (LowW + 1)'(a[LowW-1:0]) + (LowW + 1)'(b[LowW-1:0]) + (LowW + 1)'(carry_in);
+    high_zero = a[ZW-1:LowW] + b[ZW-1:LowW];
+    high_one  = a[ZW-1:LowW] + b[ZW-1:LowW] + 1'b1;
+    return low[LowW] ? high_one[HighW-1] : high_zero[HighW-1];
+  endfunction
+
   // WINDOW SIZE
-  win_t       size;
-  logic [2:0] older;  // W - 1 older samples stay in the next window
+  // The sums over the older samples take up to six clocks to follow a new W,
+  // so W is taken in the clock of a push and applies from the next sample on.
+  // A W sampled between pushes could meet the next push half settled.
+  win_t                size_in;
+  win_t                size_q;
+  logic [         2:0] older;  // W - 1 older samples stay in the next window
+  logic [TdetWinW-1:0] count_q;
 
   always_comb begin
-    size = window_i;
-    if (window_i < win_t'(WinMin)) size = win_t'(WinMin);
-    if (window_i > win_t'(WinMax)) size = win_t'(WinMax);
+    size_in = window_i;
+    if (window_i < win_t'(WinMin)) size_in = win_t'(WinMin);
+    if (window_i > win_t'(WinMax)) size_in = win_t'(WinMax);
   end
 
-  assign older = 3'(size - 1'b1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      size_q <= win_t'(WinMax);
+    end else if (push_i || count_q == '0) begin
+      size_q <= size_in;
+    end
+  end
+
+  assign older = 3'(size_q - 1'b1);
 
   // STORAGE
-  ts_t                   ts_q    [WinMax];
-  vcode_t                code_q  [WinMax];
-  logic   [TdetWinW-1:0] count_q;
+  ts_t    ts_q  [WinMax];
+  vcode_t code_q[WinMax];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,42 +193,48 @@ module ag_tdet_window
   end
 
   // A = W S2 - S1^2 and B0 = W P1 - S1 V1
+  // S1 u = S1 v - S1 v_newest, and the second product joins B0 before the push,
+  // which keeps the subtraction of the codes off the push's multiplier.
   // The offset-times-code products take an extra clock, so P1 and the W that
   // scales it come one clock late, and W P1 meets S1 V1 without a delay stage.
-  logic        [      AW-1:0] ws2_q;
-  logic        [      AW-1:0] s1sq_q;
-  logic signed [     B0W-1:0] wp1_q;
-  logic signed [     B0W-1:0] s1v1_q;
-  win_t                       size_d_q;
-  logic signed [     S1W+8:0] s1v1_low_q;
-  logic signed [ S1W+V1W-8:0] s1v1_high_q;
-  logic signed [   MinW+12:0] ma_low_q;
-  logic signed [MinW+AW-12:0] ma_high_q;
-  logic        [      AW-1:0] a_q;
-  logic signed [     B0W-1:0] b0_q;
-  logic signed [     MsW-1:0] ms_q;
-  logic signed [     MaW-1:0] ma_q;
-  logic signed [    Mw2W-1:0] mw2_q;
-  min_t                       two_min;
-  min_t                       two_min_q;
+  logic        [        AW-1:0] ws2_q;
+  logic        [        AW-1:0] s1sq_q;
+  logic signed [       B0W-1:0] wp1_q;
+  logic signed [       B0W-1:0] s1v1_q;
+  win_t                         size_d_q;
+  logic signed [       S1W+8:0] s1v1_low_q;
+  logic signed [   S1W+V1W-8:0] s1v1_high_q;
+  logic signed [     MinW+12:0] ma_low_q;
+  logic signed [  MinW+AW-12:0] ma_high_q;
+  logic        [        AW-1:0] a_q;
+  logic signed [       B0W-1:0] b0_q;
+  logic        [S1W+VCodeW-1:0] s1c_q;
+  logic signed [         B0W:0] b0c_q;
+  logic signed [       MaW-1:0] ma_q;
+  logic signed [       MsW-1:0] ms_q;
+  logic signed [      Mw2W-1:0] mw2_q;
+  min_t                         two_min;
+  min_t                         two_min_q;
 
   assign two_min = slope_min_i[VSlopeW-1] ? min_t'(-1) : (min_t'(slope_min_i) <<< 1) - min_t'(1);
 
   always_ff @(posedge clk_i) begin
     two_min_q   <= two_min;
-    ws2_q       <= AW'(size) * AW'(s2_q);
+    ws2_q       <= AW'(size_q) * AW'(s2_q);
     s1sq_q      <= AW'(s1_q) * AW'(s1_q);
-    size_d_q    <= size;
+    size_d_q    <= size_q;
     wp1_q       <= $signed({1'b0, size_d_q}) * B0W'(p1_q);
     s1v1_low_q  <= $signed({1'b0, s1_q}) * $signed({1'b0, v1_q[7:0]});
     s1v1_high_q <= $signed({1'b0, s1_q}) * $signed(v1_q[V1W-1:8]);
     s1v1_q      <= B0W'(s1v1_low_q) + (B0W'(s1v1_high_q) <<< 8);
     a_q         <= ws2_q - s1sq_q;
     b0_q        <= wp1_q - s1v1_q;
-    ms_q        <= two_min_q * $signed({1'b0, s1_q, 1'b0});
+    s1c_q       <= (S1W + VCodeW)'(s1_q) * (S1W + VCodeW)'(code_q[0]);
+    b0c_q       <= (B0W + 1)'(b0_q) + (B0W + 1)'(s1c_q);
     ma_low_q    <= two_min_q * $signed({1'b0, a_q[11:0]});
     ma_high_q   <= two_min_q * $signed({1'b0, a_q[AW-1:12]});
     ma_q        <= MaW'(ma_low_q) + (MaW'(ma_high_q) <<< 12);
+    ms_q        <= two_min_q * $signed({1'b0, s1_q, 1'b0});
     mw2_q       <= two_min_q * $signed({1'b0, older});
   end
 
@@ -206,15 +247,15 @@ module ag_tdet_window
   logic                       ok;
   logic        [     SqW-1:0] dd_s1_q;
   logic signed [    Mw2W-1:0] mw2_s1_q;
-  logic signed [  V1W+OffW:0] dv1_s1_q;
-  logic signed [    S1W+UW:0] s1u_s1_q;
+  logic        [  2*OffW-1:0] dv1_low_s1_q;  // d v1 in two byte products
+  logic signed [V1W-8+OffW:0] dv1_high_s1_q;
+  num_t                       s1vb_s1_q;  // s1 v - b0
   logic signed [       SuW:0] du_s1_q;
   logic        [S1W+OffW-1:0] s1d_s1_q;
-  logic                       ok_s1_q;
   off_t                       d_s1_q;
-  logic        [      AW-1:0] a_s1_q;
-  logic signed [     B0W-1:0] b0_s1_q;
   logic signed [     MsW-1:0] ms_s1_q;
+  logic                       ok_s1_q;
+  logic        [      AW-1:0] a_s1_q;
   logic signed [     MaW-1:0] ma_s1_q;
   logic        [         2:0] older_s1_q;
 
@@ -223,7 +264,7 @@ module ag_tdet_window
   assign u      = u_t'({1'b0, code_i}) - u_t'({1'b0, code_q[0]});
   assign age    = AgeW'(d_full) + AgeW'(oldest_b_q);
   assign full   = (count_q >= TdetWinW'(older));
-  assign ok     = full && (age <= AgeW'({size, 4'b0000}));
+  assign ok     = full && (age <= AgeW'({size_q, 4'b0000}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,29 +276,30 @@ module ag_tdet_window
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      dd_s1_q    <= SqW'(d) * SqW'(d);
-      dv1_s1_q   <= $signed({1'b0, d}) * (V1W + OffW + 1)'(v1_q);
-      s1u_s1_q   <= $signed({1'b0, s1_q}) * (S1W + UW + 1)'(u);
-      du_s1_q    <= $signed({1'b0, d}) * (SuW + 1)'(u);
-      s1d_s1_q   <= (S1W + OffW)'(s1_q) * (S1W + OffW)'(d);
-      d_s1_q     <= d;
-      a_s1_q     <= a_q;
-      b0_s1_q    <= b0_q;
-      ms_s1_q    <= ms_q;
-      ma_s1_q    <= ma_q;
-      mw2_s1_q   <= mw2_q;
-      older_s1_q <= older;
+      dd_s1_q       <= SqW'(d) * SqW'(d);
+      dv1_low_s1_q  <= (2 * OffW)'(d) * (2 * OffW)'(v1_q[7:0]);
+      dv1_high_s1_q <= $signed({1'b0, d}) * $signed(v1_q[V1W-1:8]);
+      s1vb_s1_q     <= num_t'(s1_q) * num_t'(code_i) - num_t'(b0c_q);
+      du_s1_q       <= $signed({1'b0, d}) * (SuW + 1)'(u);
+      s1d_s1_q      <= (S1W + OffW)'(s1_q) * (S1W + OffW)'(d);
+      ms_s1_q       <= ms_q;
+      d_s1_q        <= d;
+      a_s1_q        <= a_q;
+      ma_s1_q       <= ma_q;
+      mw2_s1_q      <= mw2_q;
+      older_s1_q    <= older;
     end
   end
 
   // NUMERATOR, DENOMINATOR AND THRESHOLD TERMS
-  num_t                      num_s2_q;
-  den_t                      den_s2_q;
-  logic signed [Mw2W+OffW:0] mt1_low_s2_q;
-  logic signed [Mw2W+OffW:0] mt1_high_s2_q;
-  logic signed [   Mt2W-1:0] mt2_s2_q;
-  logic signed [    MaW-1:0] ma_s2_q;
-  logic                      ok_s2_q;
+  num_t                       num_s2_q;
+  den_t                       den_s2_q;
+  logic signed [ Mw2W+OffW:0] mt1_low_s2_q;
+  logic signed [ Mw2W+OffW:0] mt1_high_s2_q;
+  logic signed [MsW+OffW/2:0] mt2_low_s2_q;
+  logic signed [MsW+OffW/2:0] mt2_high_s2_q;
+  logic signed [     MaW-1:0] ma_s2_q;
+  logic                       ok_s2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,30 +310,67 @@ module ag_tdet_window
   end
 
   always_ff @(posedge clk_i) begin
-    num_s2_q <= num_t'(s1u_s1_q) - num_t'(b0_s1_q) - num_t'(dv1_s1_q) + num_t'(du_s1_q) * $signed(
+    num_s2_q <= s1vb_s1_q - num_t'(dv1_low_s1_q) -
+        (num_t'(dv1_high_s1_q) <<< 8) + num_t'(du_s1_q) * $signed(
         {1'b0, older_s1_q}
     );
     den_s2_q <= den_t'(a_s1_q) + den_t'(dd_s1_q) * den_t'(older_s1_q) + (den_t'(s1d_s1_q) << 1);
     mt1_low_s2_q <= mw2_s1_q * $signed({1'b0, dd_s1_q[OffW-1:0]});
     mt1_high_s2_q <= mw2_s1_q * $signed({1'b0, dd_s1_q[SqW-1:OffW]});
-    mt2_s2_q <= ms_s1_q * $signed({1'b0, d_s1_q});
+    mt2_low_s2_q <= ms_s1_q * $signed({1'b0, d_s1_q[OffW/2-1:0]});
+    mt2_high_s2_q <= ms_s1_q * $signed({1'b0, d_s1_q[OffW-1:OffW/2]});
     ma_s2_q <= ma_s1_q;
   end
 
   // THRESHOLD TEST
   // The slope rounded half up is at least MIN when 2048 N >= (2 MIN - 1) D,
   // and at most -MIN when 2048 N + (2 MIN - 1) D < 0.
-  logic signed [MW-1:0] m_sum;
-  z_t                   z_up;
-  z_t                   z_down;
+  // Only the sign of each sum is needed, and synthesis builds long adders as
+  // ripple chains. The six terms are therefore reduced to two by hand, and
+  // the last add selects its upper half by the carry of the lower half.
+  z_t z_num;
+  z_t z_terms[MTerms];
+  z_t up_sum;
+  z_t up_carry;
+  z_t down_sum;
+  z_t down_carry;
+  logic up_negative;
+  logic down_negative;
 
-  assign m_sum = MW'(ma_s2_q) + MW'(mt1_low_s2_q) + (MW'(mt1_high_s2_q) <<< OffW) + MW'(mt2_s2_q);
-  assign z_up = (z_t'(num_s2_q) <<< RoundShift) - z_t'(m_sum);
-  assign z_down = (z_t'(num_s2_q) <<< RoundShift) + z_t'(m_sum);
+  assign z_num = z_t'(num_s2_q) <<< RoundShift;
+  assign z_terms[0] = z_t'(ma_s2_q);
+  assign z_terms[1] = z_t'(mt1_low_s2_q);
+  assign z_terms[2] = z_t'(mt1_high_s2_q) <<< OffW;
+  assign z_terms[3] = z_t'(mt2_low_s2_q);
+  assign z_terms[4] = z_t'(mt2_high_s2_q) <<< (OffW / 2);
+
+  // The five inverted terms of the up test need five ones, which go into the
+  // free low bits of the four carries and the carry into the last add.
+  always_comb begin
+    z_t sum_a;
+    z_t carry_a;
+    z_t sum_b;
+    z_t carry_b;
+    z_t sum_c;
+    z_t carry_c;
+
+    {carry_a, sum_a} = compress(z_num, ~z_terms[0], ~z_terms[1], 1'b1);
+    {carry_b, sum_b} = compress(~z_terms[2], ~z_terms[3], ~z_terms[4], 1'b1);
+    {carry_c, sum_c} = compress(sum_a, carry_a, sum_b, 1'b1);
+    {up_carry, up_sum} = compress(sum_c, carry_c, carry_b, 1'b1);
+
+    {carry_a, sum_a} = compress(z_num, z_terms[0], z_terms[1], 1'b0);
+    {carry_b, sum_b} = compress(z_terms[2], z_terms[3], z_terms[4], 1'b0);
+    {carry_c, sum_c} = compress(sum_a, carry_a, sum_b, 1'b0);
+    {down_carry, down_sum} = compress(sum_c, carry_c, carry_b, 1'b0);
+  end
+
+  assign up_negative = sign_of_sum(up_sum, up_carry, 1'b1);
+  assign down_negative = sign_of_sum(down_sum, down_carry, 1'b0);
 
   assign win_ok_o = ok_s2_q;
-  assign slope_ge_o = ok_s2_q && !z_up[ZW-1];
-  assign slope_le_o = ok_s2_q && z_down[ZW-1];
+  assign slope_ge_o = ok_s2_q && !up_negative;
+  assign slope_le_o = ok_s2_q && down_negative;
   assign num_o = ok_s2_q ? num_s2_q : '0;
   assign den_o = ok_s2_q ? den_s2_q : '0;
 
@@ -310,6 +389,8 @@ module ag_tdet_window
   end
 
   `AG_ASSERT_NEVER(ANegative_A, since_push_q == 3'd7 && ws2_q < s1sq_q)
+  `AG_ASSERT(SumsKnown_A, push_i |-> !$isunknown({a_q, b0c_q, ma_q, ms_q, mw2_q, s1_q, v1_q}))
+  `AG_ASSERT(SizeHeld_A, count_q != '0 && !$past(push_i) |-> $stable(size_q))
   `AG_ASSERT_NEVER(PushSpacing_A, push_i && count_q != '0 && since_push_q < 3'd7)
   `AG_ASSERT(DenPositive_A, ok_s2_q |-> den_s2_q != '0)
   `AG_ASSERT_KNOWN(WinOkKnown_A, win_ok_o)

@@ -37,7 +37,7 @@ typedef struct {
   int64_t drift;
   int last_drift;
   /* pending sample */
-  int pend, pend_code, pend_why, pend_far;
+  int pend, pend_code, pend_why, pend_far, pend_dist, pend_centre;
   int64_t pend_abs;
   int64_t pend_drift;               /* S at the strobe */
   int64_t pend_phase_s[NUM_PHASES]; /* every phase's S at a voltage strobe */
@@ -169,15 +169,21 @@ static int in_range(const chan_t *ch, int code) {
   return 1;
 }
 
-static int hampel_fails(const chan_t *ch, int x, int delta) {
+/* also keeps the window's centre and the signed distance from it, 0 with the
+   test off */
+static int hampel_fails(chan_t *ch, int x, int delta) {
   int dev[WIN_LEN];
+  ch->pend_dist = 0;
+  ch->pend_centre = 0;
   if (ch->fill < WIN_LEN) return 0;
   int median = middle_of(ch->win);
   for (int i = 0; i < WIN_LEN; i++) dev[i] = abs_int(ch->win[i] - median);
   int mad = middle_of(dev);
   if (mad < ch->floor) mad = ch->floor;
   int bias = ch->is_current ? I_BIAS : 0;
-  return 16L * abs_int(x + bias - (median + delta)) > (long)ch->k * mad;
+  ch->pend_centre = median + delta - bias;
+  ch->pend_dist = x - ch->pend_centre;
+  return 16L * abs_int(ch->pend_dist) > (long)ch->k * mad;
 }
 
 /* integer part of the drift, modulo 2^14 */
@@ -270,7 +276,12 @@ static void step_chan(int c, int64_t cycle, int stb, int code, int switching) {
     }
     if (ch->pend) {
       int why = ch->pend_why;
-      int confirm = range_ok && abs_int(code - ch->pend_code - delta) <= ch->tol;
+      int step = code - ch->pend_code - delta;
+      int allowed = ch->tol;
+      if ((step < 0) == (ch->pend_dist < 0)) allowed += abs_int(ch->pend_dist);
+      int side = code - ch->pend_centre - delta;
+      int same_side = (side < 0) == (ch->pend_dist < 0) && 2 * abs_int(side) >= abs_int(ch->pend_dist);
+      int confirm = range_ok && same_side && abs_int(step) <= allowed;
       if (ch->pend_far && !confirm) why |= WHY_OUTLIER;
       if (c == CHAN_VOUT) sum_for(cycle + 2, ch->pend_abs, ch->pend_phase_s);
       issue(c, cycle + 2, why);

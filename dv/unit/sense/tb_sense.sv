@@ -519,8 +519,8 @@ module tb_sense;
       offset = rand_range(30, 120) * (rand_range(0, 1) == 1 ? 1 : -1);
       since_outlier[c] = 0;
       if (outlier_pairs) begin
-        // second of the pair on the other side, or far from the first
-        pair_second[c] = (rand_range(0, 1) == 1) ? -offset : offset + (offset > 0 ? 40 : -40);
+        // second of the pair on the other side, or beyond the first one's reach
+        pair_second[c] = (rand_range(0, 1) == 1) ? -offset : 2 * offset + (offset > 0 ? 40 : -40);
       end
     end
     if (offset != 0) begin

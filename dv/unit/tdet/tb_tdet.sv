@@ -309,6 +309,13 @@ module tb_tdet;
     fit_window_held <= cfg.window;
   end
 
+  // The slope window takes W with each valid sample and applies it from the
+  // next one; before the first valid sample it follows the register. The
+  // observer takes 1 / ESR in the same way.
+  win_t               slope_window_held;
+  bit                 slope_window_set = 1'b0;
+  logic [InvEsrW-1:0] inv_esr_held = '0;
+
   // step bookkeeping
   int  last_di_second;
   bit  step_armed = 1'b0;
@@ -323,6 +330,16 @@ module tb_tdet;
   bit  step_second;
   int  step_di_cur;
   int  step_i_base;
+  int  step_di_cap;
+
+  // estimate errors against the plant's step, by size and direction
+  localparam int SizeBins = 4;
+  localparam real BinEdge[SizeBins] = '{0.0, 40.0, 80.0, 120.0};
+  int  est_count[SizeBins][2];
+  real est_cur_sum[SizeBins][2];
+  real est_cur_worst[SizeBins][2];
+  real est_cap_sum[SizeBins][2];
+  real est_cap_worst[SizeBins][2];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -343,12 +360,17 @@ module tb_tdet;
         b.event_open = event_open;
         b.i_work = int'($signed(i_work));
         b.cfg = cfg;
+        b.cfg.window = slope_window_held;
         b.terms = terms_held;
+        b.terms.inv_esr = inv_esr_held;
         b.fit_window = fit_window_held;
         if (!isum_in.beat) report($sformatf("cycle %0d: voltage beat without a summed-current beat",
                                          cycle));
         inputs.push_back(b);
       end
+      if (vout_in.beat && vout_in.ok) slope_window_set = 1'b1;
+      if ((vout_in.beat && vout_in.ok) || !slope_window_set) slope_window_held <= cfg.window;
+      if (vout_in.beat && vout_in.ok) inv_esr_held <= terms_held.inv_esr;
     end
   end
 
@@ -477,6 +499,7 @@ module tb_tdet;
       if (step_armed) begin
         step_chk = 1'b1;
         step_plaus |= e.plaus_fault[0];
+        step_di_cap = d_cap;
       end
       $display("  chk at %s: di_cap %0d (model %0d), di_cur %0d, margin %0d%s, plaus_fault %b",
                at, d_cap, e.di_cap, e.di_cur, e.plaus_margin,
@@ -637,11 +660,48 @@ module tb_tdet;
                step_di_cur * 0.09375);
       if (step_dir_up != (to_a > from_a)) intent($sformatf("step %s: trip in the wrong direction",
                                                            label));
+      if (step_chk) estimate_errors(to_a - from_a);
     end else begin
       $display("step %s %0.0f -> %0.0f A: no trip", label, from_a, to_a);
       if (expect_trip) intent($sformatf("step %s %0.0f -> %0.0f A: no trip", label, from_a, to_a));
     end
   endtask
+
+  function automatic void estimate_errors(input real step_a);
+    int bin, dir;
+    real cur_error, cap_error;
+    bin = 0;
+    for (int i = 0; i < SizeBins; i++) if ((step_a < 0.0 ? -step_a : step_a) >= BinEdge[i]) bin = i;
+    dir = step_a > 0.0;
+    cur_error = step_di_cur * 0.09375 - step_a;
+    cap_error = step_di_cap * 0.09375 - step_a;
+    est_count[bin][dir]++;
+    est_cur_sum[bin][dir] += cur_error;
+    est_cap_sum[bin][dir] += cap_error;
+    if ((cur_error < 0.0 ? -cur_error : cur_error) > est_cur_worst[bin][dir])
+      est_cur_worst[bin][dir] = cur_error < 0.0 ? -cur_error : cur_error;
+    if ((cap_error < 0.0 ? -cap_error : cap_error) > est_cap_worst[bin][dir])
+      est_cap_worst[bin][dir] = cap_error < 0.0 ? -cap_error : cap_error;
+  endfunction
+
+  function automatic void estimate_table();
+    $display("estimate error against the plant's step, A (mean / worst magnitude):");
+    $display("  %14s %5s %6s %16s %16s", "size", "dir", "steps", "di_cur", "di_cap");
+    for (int bin = 0; bin < SizeBins; bin++) begin
+      for (int dir = 1; dir >= 0; dir--) begin
+        string size, cur, cap;
+        if (est_count[bin][dir] == 0) continue;
+        if (bin == SizeBins - 1) size = $sformatf("%0d A or more", int'(BinEdge[bin]));
+        else size = $sformatf("%0d to %0d A", int'(BinEdge[bin]), int'(BinEdge[bin+1]));
+        cur = $sformatf("%0.1f / %0.1f", est_cur_sum[bin][dir] / est_count[bin][dir],
+                        est_cur_worst[bin][dir]);
+        cap = $sformatf("%0.1f / %0.1f", est_cap_sum[bin][dir] / est_count[bin][dir],
+                        est_cap_worst[bin][dir]);
+        $display("  %14s %5s %6d %16s %16s", size, dir ? "up" : "down", est_count[bin][dir], cur,
+                 cap);
+      end
+    end
+  endfunction
 
   task automatic step_case(input string label, input real from_a, input real to_a,
                            input real edge_ns, input int observe, input bit expect_trip = 1'b1);
@@ -969,6 +1029,7 @@ module tb_tdet;
     $display("  %0d chk held back from a fault by a running second-step count; worst trip beat %0d clocks after the pair's first strobe",
              plaus_held, worst_pipe);
     foreach (mismatch[kind]) $display("  mismatches in %s: %0d", kind, mismatch[kind]);
+    estimate_table();
     if (beats_checked < 100) report("fewer than 100 beats compared");
     if (!terms_checked) report("terms not checked");
     if (errors == 0 && intent_errors == 0) $display("PASS %s", test_name);
