@@ -8,7 +8,13 @@ module ag_cbs_solver
     input  logic         [MinTimeW-1:0] min_on_i,
     input  plant_terms_t                terms_i,
     input  vincode_t                    vin_code_i,  // latest valid input voltage
+    // Left open, the carrier inputs take no phase into the bounds or the end condition.
+    input  ts_t                         now_i = '0,
+    input  phase_mask_t                 cstart_i = '0,    // carrier starts of the DPWM
+    input  phase_mask_t                 active_i = '0,
+    input  period_t                     period_i = period_t'(333),
     input  cbs_req_t                    req_i,
+    output cbs_sol_t                    early_o,     // unlimited instants of the request
     output cbs_sol_t                    sol_o
 );
 
@@ -20,18 +26,23 @@ module ag_cbs_solver
   localparam int unsigned TauW = 10;  // ticks
   localparam int unsigned MW = 26;  // Q10.16 current LSB per tick
   localparam int unsigned SW = MW + 1;  // signed slope
-  localparam int unsigned HW = 16;  // current LSB
   localparam int unsigned PartW = 34;
   localparam int unsigned EsrPartW = 5;
   localparam int unsigned EsrParts = EsrGainW / EsrPartW;
+  localparam int unsigned GainHalfW = CGainW / 2;
   localparam int unsigned XW = 28;  // Q17.10 current LSB
   localparam int unsigned ZW = 29;  // Q18.10
   localparam int unsigned QW = 34;  // Q29.4 current LSB tick
   localparam int unsigned RW = 40;  // Q30.10 current LSB squared
-  localparam int unsigned HsqW = 31;
   localparam int unsigned RecipW = 25;  // Q1.24
   localparam int unsigned MShiftW = $clog2(MW);
-  localparam int unsigned HShiftW = $clog2(HW);
+  localparam int unsigned InvSlopeW = 30;  // Q6.24
+  localparam int unsigned InvTW = 21;  // Q0.28
+  localparam int unsigned CycW = 20;
+  localparam int unsigned EW = 23;
+  localparam int unsigned MtW = 24;
+  localparam int unsigned CurW = 30;
+  localparam int unsigned TqW = 20;  // Q15.4 ticks
   localparam int unsigned RootW = 21;
   localparam int unsigned RootShiftW = $clog2(RW / 2);
   localparam int unsigned DiffW = TsW;
@@ -41,10 +52,15 @@ module ag_cbs_solver
 
   // Stages in which results are registered, counted from the request
   localparam int unsigned StFirst = 1;
-  localparam int unsigned StRadicand = 10;
-  localparam int unsigned StSide = 11;
+  localparam int unsigned StSide = 12;
   localparam int unsigned StRecip = 9;
-  localparam int unsigned StTicks = 19;
+  localparam int unsigned StTicks = CbsEarlyLatency - 1;
+  localparam int unsigned StTest = 13;
+  localparam int unsigned StTerms = 9;
+  localparam int unsigned StLevel = 22;
+  localparam int unsigned StLimited = 37;
+  localparam int unsigned StSolution = 39;
+  localparam int unsigned StChange = CbsLatency - 1;
 
   typedef logic signed [XW-1:0] x_t;
   typedef logic signed [ZW-1:0] z_t;
@@ -104,15 +120,11 @@ module ag_cbs_solver
   // STAGE 1: STATE AND SLOPES
   logic signed [DiffW-1:0] tau_diff;
   logic        [ TauW-1:0] tau;
-  logic signed [   HW-1:0] n_max;
-  logic signed [   HW-1:0] n_min;
   logic signed [HeadW-1:0] headroom;
   logic signed [HeadW-1:0] headroom_min;
 
   assign tau_diff = $signed(req_i.takeover - req_i.ts);
   assign tau = (tau_diff < 0) ? '0 : (tau_diff > DiffW'(2 ** TauW - 1)) ? '1 : TauW'(tau_diff);
-  assign n_max = HW'($signed({1'b0, req_i.n_active})) * HW'(cfg_i.i_max);
-  assign n_min = HW'($signed({1'b0, req_i.n_active})) * HW'(cfg_i.i_min);
 
   // Headroom in half millivolts, 8 Vin code - vref against 2 CBS_HEADROOM
   assign headroom = $signed({2'b00, vin_code_i, 3'b000}) - HeadW'($signed({1'b0, req_i.vref}));
@@ -143,6 +155,28 @@ module ag_cbs_solver
     endcase
   end
 
+  // Carrier positions in the clock of the request
+  period_t     [NumPhases-1:0] position;
+  phase_mask_t                 take;
+  period_t                     period;
+  logic        [  InvTW-1:0]   inv_period;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        inv_period_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ag_cbs_solver_carrier u_carrier (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cstart_i    (cstart_i),
+      .active_i    (active_i),
+      .period_i    (period_i),
+      .position_o  (position),
+      .take_o      (take),
+      .period_o    (period),
+      .inv_period_o(inv_period),
+      .inv_ok_o    (inv_period_ok)
+  );
+
   logic signed [DeltaW-1:0] delta_q;
   logic signed [DvW-1:0] dv_q;
   logic [TauW-1:0] tau_q;
@@ -152,11 +186,9 @@ module ag_cbs_solver
   phase_cnt_t n_q;
   duty_t duty_q;
   logic [CGainW-1:0] c_gain_q;
-  logic [EsrParts-1:0][CGainW+EsrPartW-1:0] ce_parts_q;  // c_gain times five bits of esr_gain
+  logic [EsrParts-1:0][1:0][GainHalfW+EsrPartW-1:0] ce_parts_q;  // c_gain halves, esr_gain fifths
   logic [PartW-1:0] k_one_q;
   logic [MinTimeW-1:0] min_on_q;
-  logic signed [HW-1:0] h_high_q;
-  logic signed [HW-1:0] h_low_q;
   logic headroom_low_q;
   logic no_solution_q;
   logic second_half_q;
@@ -169,6 +201,16 @@ module ag_cbs_solver
   logic fine_q;
   logic [KW-1:0] k_fine_q;
   logic [DW-1:0] duty_fine_q;
+  logic [DW-1:0] duty_wide_q;
+  period_t [NumPhases-1:0] position_q;
+  phase_mask_t take_q;
+  period_t period_q;
+  logic [InvTW-1:0] inv_period_q;
+  ts_t origin_q;
+  ts_t now_q;
+  ival_t i_max_q;
+  ival_t i_min_q;
+  isum_val_t i_load_q;
 
   always_ff @(posedge clk_i) begin
     inv_m1_q <= terms_i.inv_m1;
@@ -176,6 +218,7 @@ module ag_cbs_solver
     fine_q <= fine;
     k_fine_q <= fine_k;
     duty_fine_q <= fine_duty;
+    duty_wide_q <= fine ? fine_duty : {terms_i.duty_ff, {(DW - DutyW) {1'b0}}};
     delta_q <= DeltaW'(req_i.i_load) - DeltaW'(req_i.isum);
     dv_q <= $signed({1'b0, req_i.vref}) - $signed({1'b0, req_i.code});
     tau_q <= tau;
@@ -186,13 +229,14 @@ module ag_cbs_solver
     duty_q <= terms_i.duty_ff;
     c_gain_q <= terms_i.c_gain;
     for (int part = 0; part < EsrParts; part++) begin
-      ce_parts_q[part] <= (CGainW + EsrPartW)'(terms_i.c_gain) *
-          (CGainW + EsrPartW)'(terms_i.esr_gain[part*EsrPartW+:EsrPartW]);
+      for (int half = 0; half < 2; half++) begin
+        ce_parts_q[part][half] <=
+            (GainHalfW + EsrPartW)'(terms_i.c_gain[half*GainHalfW+:GainHalfW]) *
+            (GainHalfW + EsrPartW)'(terms_i.esr_gain[part*EsrPartW+:EsrPartW]);
+      end
     end
     k_one_q <= PartW'(terms_i.duty_ff) * PartW'(terms_i.slope_up);
     min_on_q <= min_on_i;
-    h_high_q <= n_max - HW'(req_i.i_load);
-    h_low_q <= HW'(req_i.i_load) - n_min;
     headroom_low_q <= headroom < headroom_min;
     no_solution_q  <= !terms_i.valid || (req_i.n_active == '0) || (terms_i.slope_up == '0) ||
         (terms_i.slope_down == '0);
@@ -201,6 +245,15 @@ module ag_cbs_solver
     t_on_max_q <= cfg_i.t_on_max;
     t_off_max_q <= cfg_i.t_off_max;
     t_hold_max_q <= cfg_i.t_hold_max;
+    position_q <= position;
+    take_q <= fine ? take : '0;
+    period_q <= period;
+    inv_period_q <= inv_period;
+    origin_q <= req_i.origin;
+    now_q <= now_i;
+    i_max_q <= cfg_i.i_max;
+    i_min_q <= cfg_i.i_min;
+    i_load_q <= req_i.i_load;
   end
 
   // Only the working fields of the request and the terms are used.
@@ -216,25 +269,15 @@ module ag_cbs_solver
     cfg_i.settle_timeout
   };
 
-  // RECIPROCALS OF THE SLOPES AND WINDOW MARGINS, READY IN STAGE 9
-  // Both margins are inverted, because the side is known only in stage 11.
+  // RECIPROCALS OF THE SLOPES, READY IN STAGE 9
   logic [ RecipW-1:0] recip_m1_raw;
   logic [ RecipW-1:0] recip_m2_raw;
-  logic [ RecipW-1:0] recip_h_high_raw;
-  logic [ RecipW-1:0] recip_h_low_raw;
   logic [MShiftW-1:0] shift_m1_raw;
   logic [MShiftW-1:0] shift_m2_raw;
-  logic [HShiftW-1:0] shift_h_high_raw;
-  logic [HShiftW-1:0] shift_h_low_raw;
-  logic [     HW-1:0] h_high_recip_in;
-  logic [     HW-1:0] h_low_recip_in;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [        3:0] recip_valid;
-  logic [        3:0] recip_zero;
+  logic [        1:0] recip_valid;
+  logic [        1:0] recip_zero;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign h_high_recip_in = (h_high_q > 0) ? h_high_q : HW'(1);
-  assign h_low_recip_in  = (h_low_q > 0) ? h_low_q : HW'(1);
 
   ag_newton_recip #(
       .InW  (MW),
@@ -264,73 +307,28 @@ module ag_cbs_solver
       .zero_o (recip_zero[1])
   );
 
-  ag_newton_recip #(
-      .InW  (HW),
-      .FracW(RecipW - 1)
-  ) u_recip_h_high (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_q[StFirst]),
-      .x_i    (h_high_recip_in),
-      .valid_o(recip_valid[2]),
-      .recip_o(recip_h_high_raw),
-      .shift_o(shift_h_high_raw),
-      .zero_o (recip_zero[2])
-  );
-
-  ag_newton_recip #(
-      .InW  (HW),
-      .FracW(RecipW - 1)
-  ) u_recip_h_low (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_q[StFirst]),
-      .x_i    (h_low_recip_in),
-      .valid_o(recip_valid[3]),
-      .recip_o(recip_h_low_raw),
-      .shift_o(shift_h_low_raw),
-      .zero_o (recip_zero[3])
-  );
-
-  // RECIPROCALS ALIGNED TO THE SIDE
   logic [ RecipW-1:0] recip_m1;
   logic [ RecipW-1:0] recip_m2;
-  logic [ RecipW-1:0] recip_h_high;
-  logic [ RecipW-1:0] recip_h_low;
   logic [MShiftW-1:0] shift_m1;
   logic [MShiftW-1:0] shift_m2;
-  logic [HShiftW-1:0] shift_h_high;
-  logic [HShiftW-1:0] shift_h_low;
 
   ag_cbs_solver_delay #(
-      .Width(4 * RecipW + 2 * MShiftW + 2 * HShiftW),
+      .Width(2 * RecipW + 2 * MShiftW),
       .Depth(StSide - StRecip)
   ) u_delay_recip (
-      .clk_i(clk_i),
+      .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({
-        recip_m1_raw,
-        recip_m2_raw,
-        recip_h_high_raw,
-        recip_h_low_raw,
-        shift_m1_raw,
-        shift_m2_raw,
-        shift_h_high_raw,
-        shift_h_low_raw
-      }),
-      .data_o({
-        recip_m1, recip_m2, recip_h_high, recip_h_low, shift_m1, shift_m2, shift_h_high, shift_h_low
-      })
+      .data_i({recip_m1_raw, recip_m2_raw, shift_m1_raw, shift_m2_raw}),
+      .data_o({recip_m1, recip_m2, shift_m1, shift_m2})
   );
 
-  // STAGES 2 TO 10: STATE, PROJECTION AND RADICANDS
+  // STAGES 2 TO 11: STATE, PROJECTION AND RADICANDS
   x_t                     delta_p;
+  x_t                     delta_p_early;
   q_t                     charge_p;
   logic        [  RW-9:0] delta_sq;
   logic signed [    RW:0] rad_high;
   logic signed [    RW:0] rad_low;
-  logic        [HsqW-1:0] h_high_sq;
-  logic        [HsqW-1:0] h_low_sq;
   z_t                     off_zero;
   z_t                     off_min;
   logic                   fine_h;
@@ -352,73 +350,154 @@ module ag_cbs_solver
       .k_fine_i   (k_fine_q),
       .duty_fine_i(duty_fine_q),
       .min_on_i   (min_on_q),
-      .h_high_i   (h_high_q),
-      .h_low_i    (h_low_q),
+      .delta_p_c_o(delta_p_early),
       .delta_p_o  (delta_p),
       .charge_p_o (charge_p),
       .delta_sq_o (delta_sq),
       .rad_high_o (rad_high),
       .rad_low_o  (rad_low),
-      .h_high_sq_o(h_high_sq),
-      .h_low_sq_o (h_low_sq),
       .off_zero_o (off_zero),
       .off_min_o  (off_min),
       .fine_o     (fine_h)
   );
 
-  logic signed [HW-1:0] h_high_h;
-  logic signed [HW-1:0] h_low_h;
+  // STAGES 2 TO 9: CARRIER PHASES AND PHASE OFFSETS
+  logic signed [NumPhases-1:0][EW-1:0] offset;
+  logic signed [EW-1:0] offset_max;
+  logic signed [EW-1:0] offset_min;
+  logic signed [CurW-1:0] o_max;
+  logic signed [CurW-1:0] o_min;
+  logic [NumPhases-1:0][CycW-1:0] phase_takeover;
+  phase_mask_t take_f;
+  logic [MtW-1:0] m1t_d;
+  logic [MtW-1:0] m2t_d;
+  logic [MtW-1:0] m1t_f;
+  logic [MtW-1:0] m2t_f;
+  logic [CycW-1:0] duty_f;
+  logic [CycW:0] duty_rest_f;
+  logic [CycW-1:0] duty_prod_f;
+  period_t period_f;
 
-  ag_cbs_solver_delay #(
-      .Width(2 * HW),
-      .Depth(StRadicand - StFirst)
-  ) u_delay_h (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i({h_high_q, h_low_q}),
-      .data_o({h_high_h, h_low_h})
+  ag_cbs_solver_offsets u_offsets (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .position_i  (position_q),
+      .take_i      (take_q),
+      .period_i    (period_q),
+      .inv_period_i(inv_period_q),
+      .origin_i    (origin_q),
+      .takeover_i  (takeover_q),
+      .now_i       (now_q),
+      .m1_i        (m1_q),
+      .m2_i        (m2_q),
+      .duty_i      (duty_wide_q),
+      .m1t_d_o     (m1t_d),
+      .m2t_d_o     (m2t_d),
+      .offset_o    (offset),
+      .offset_max_o(offset_max),
+      .offset_min_o(offset_min),
+      .o_max_o     (o_max),
+      .o_min_o     (o_min),
+      .phase_o     (phase_takeover),
+      .take_o      (take_f),
+      .m1t_o       (m1t_f),
+      .m2t_o       (m2t_f),
+      .duty_o      (duty_f),
+      .duty_rest_o (duty_rest_f),
+      .duty_prod_o (duty_prod_f),
+      .period_o    (period_f)
   );
 
-  // STAGE 11: SIDE OF THE SWITCHING CURVE
+  phase_cnt_t n_f;
+  ival_t i_max_f;
+  ival_t i_min_f;
+  isum_val_t i_load_f;
+
+  ag_cbs_solver_delay #(
+      .Width(PhaseCntW + 2 * IValW + ISumW),
+      .Depth(StTerms - StFirst)
+  ) u_delay_window (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({n_q, i_max_q, i_min_q, i_load_q}),
+      .data_o({n_f, i_max_f, i_min_f, i_load_f})
+  );
+
+  // STAGES 10 TO 22: RAMP MARGINS, LIMIT TEST AND THE HOLD LEVEL
+  // The window takes the side and its radicand straight from the stage 11
+  // registers of the state, one clock ahead of the side registers below.
+  logic limited_m;
+  logic signed [CurW+3:0] hold_level;
+  logic signed [TqW-1:0] first_limited;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic lowered;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic side_high;
+  logic signed [RW:0] rad_side;
+  logic rad_negative;
+  logic high_i_q;
+
+  ag_cbs_solver_window u_window (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .inv_m1_i     (inv_m1_q),
+      .inv_m2_i     (inv_m2_q),
+      .inv_period_i (inv_period_q),
+      .delta_p_i    (delta_p_early),
+      .n_i          (n_f),
+      .i_max_i      (i_max_f),
+      .i_min_i      (i_min_f),
+      .i_load_i     (i_load_f),
+      .offset_i     (offset),
+      .offset_max_i (offset_max),
+      .offset_min_i (offset_min),
+      .o_max_i      (o_max),
+      .o_min_i      (o_min),
+      .phase_i      (phase_takeover),
+      .take_i       (take_f),
+      .m1t_i        (m1t_f),
+      .m2t_i        (m2t_f),
+      .duty_i       (duty_f),
+      .duty_rest_i  (duty_rest_f),
+      .duty_prod_i  (duty_prod_f),
+      .period_i     (period_f),
+      .high_i       (side_high),
+      .rad_i        (rad_negative ? RW'(0) : RW'(rad_side)),
+      .limited_o    (limited_m),
+      .hold_level_o (hold_level),
+      .first_o      (first_limited),
+      .lowered_o    (lowered)
+  );
+
+  // STAGE 12: SIDE OF THE SWITCHING CURVE
   // With delta_p >= 0 the state is on the high-side-first side when
   // D (delta_p^2 + 2 m1 Q') >= 0, otherwise when (1 - D) (delta_p^2 - 2 m2 Q') <= 0.
   // From here on the first interval is "first" and the other "second", with
   // x = delta_p and q = Q' for high first and both negated for low first.
-  logic               side_high;
-  logic signed [RW:0] rad_side;
-  logic               rad_negative;
-
   assign side_high    = (delta_p >= 0) ? (rad_high >= 0) : (rad_low <= 0);
   assign rad_side     = side_high ? rad_high : rad_low;
   assign rad_negative = rad_side < 0;
 
-  logic                   high_i_q;
-  x_t                     x_i_q;
-  q_t                     q_i_q;
-  logic signed [  HW-1:0] h_i_q;
-  logic        [HsqW-1:0] hsq_i_q;
-  logic        [  RW-1:0] rad_i_q;
-  logic        [  RW-9:0] xsq_i_q;  // Q30.2
-  logic                   rad_negative_i_q;
-  z_t                     off_zero_i_q;
-  z_t                     off_min_i_q;
-  logic                   fine_i_q;
+  x_t              x_i_q;
+  q_t              q_i_q;
+  logic [  RW-9:0] xsq_i_q;  // Q30.2
+  logic            rad_negative_i_q;
+  z_t              off_zero_i_q;
+  z_t              off_min_i_q;
+  logic            fine_i_q;
 
   always_ff @(posedge clk_i) begin
     fine_i_q         <= fine_h;
     high_i_q         <= side_high;
     x_i_q            <= side_high ? delta_p : -delta_p;
     q_i_q            <= side_high ? charge_p : (charge_p == QMin) ? QMax : -charge_p;
-    h_i_q            <= side_high ? h_high_h : h_low_h;
-    hsq_i_q          <= side_high ? h_high_sq : h_low_sq;
-    rad_i_q          <= rad_negative ? '0 : RW'(rad_side);
     xsq_i_q          <= delta_sq;
     rad_negative_i_q <= rad_negative;
     off_zero_i_q     <= off_zero;
     off_min_i_q      <= off_min;
   end
 
-  // SQUARE ROOT, READY IN STAGE 15
+  // SQUARE ROOT, READY IN STAGE 17
   logic [     RootW-1:0] root;
   logic [RootShiftW-1:0] root_shift;
   logic                  root_zero;
@@ -434,7 +513,7 @@ module ag_cbs_solver
       .zero_o (root_zero)
   );
 
-  // PLANT INVERSE SLOPES FOR STAGE 12
+  // PLANT INVERSE SLOPES FOR STAGE 13
   inv_plant_t inv_m1_i;
   inv_plant_t inv_m2_i;
 
@@ -448,25 +527,19 @@ module ag_cbs_solver
       .data_o({inv_m1_i, inv_m2_i})
   );
 
-  // STAGES 12 TO 19: INSTANTS, ORDERED IN STAGE 20
-  logic [TickW:0] on_s;
-  logic [TickW:0] off_s;
-  logic [TickW:0] hold_s;
-  logic           limited_s;
-  logic           high_s;
-  logic [TickW:0] off_zero_s;
-  logic [TickW:0] off_min_s;
+  // STAGES 13 TO 23: UNLIMITED INSTANTS
+  logic [InvSlopeW-1:0] inv_first;
+  logic [InvSlopeW-1:0] inv_second;
+  logic signed [TqW-1:0] first_free;
+  logic signed [TqW-1:0] second_free;
+  logic signed [TqW-1:0] off_zero_s;
+  logic signed [TqW-1:0] off_min_s;
 
   ag_cbs_solver_instants u_instants (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .high_i      (high_i_q),
       .x_i         (x_i_q),
-      .q_i         (q_i_q),
-      .h_i         (h_i_q),
-      .hsq_i       (hsq_i_q),
-      .rad_i       (rad_i_q),
-      .xsq_i       (xsq_i_q),
       .off_zero_i  (off_zero_i_q),
       .off_min_i   (off_min_i_q),
       .fine_i      (fine_i_q),
@@ -476,94 +549,425 @@ module ag_cbs_solver
       .shift_m1_i  (shift_m1),
       .recip_m2_i  (recip_m2),
       .shift_m2_i  (shift_m2),
-      .recip_high_i(recip_h_high),
-      .shift_high_i(shift_h_high),
-      .recip_low_i (recip_h_low),
-      .shift_low_i (shift_h_low),
       .root_i      (root),
       .root_shift_i(root_shift),
       .root_zero_i (root_zero),
-      .on_o        (on_s),
-      .off_o       (off_s),
-      .hold_o      (hold_s),
-      .limited_o   (limited_s),
-      .high_o      (high_s),
+      .inv_first_o (inv_first),
+      .inv_second_o(inv_second),
+      .first_o     (first_free),
+      .second_o    (second_free),
       .off_zero_o  (off_zero_s),
       .off_min_o   (off_min_s)
   );
 
-  // STAGE 20: MINIMUM ON-TIME IN THE SECOND INTERVAL
-  // A short high-side pulse is rounded to zero or to the minimum, and the
-  // low-side time is taken from the rounded pulse so that the current still
-  // ends at the load.
-  logic                second_half_s;
-  logic [MinTimeW-1:0] min_on_s;
+  // STAGES 13 TO 37: HOLD AND LAST RAMP OF THE LIMITED SOLUTION
+  logic signed [CurW+3:0] hold_level_h;
+  logic signed [TqW-1:0] first_limited_h;
 
   ag_cbs_solver_delay #(
-      .Width(1 + MinTimeW),
-      .Depth(StTicks - StFirst)
-  ) u_delay_min_on (
+      .Width(CurW + 4 + TqW),
+      .Depth(StTicks - StLevel)
+  ) u_delay_level (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({second_half_q, min_on_q}),
-      .data_o({second_half_s, min_on_s})
+      .data_i({hold_level, first_limited}),
+      .data_o({hold_level_h, first_limited_h})
   );
 
-  logic short_on;
-  logic round_down;
+  logic signed [TqW-1:0] first_lim;
+  logic signed [TqW-1:0] hold_lim;
+  logic signed [TqW-1:0] second_lim;
+  logic level_low;
 
-  assign short_on   = second_half_s && (on_s < (TickW + 1)'(min_on_s));
-  assign round_down = ({on_s, 1'b0} < (TickW + 2)'(min_on_s));
+  ag_cbs_solver_hold u_hold (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .q_i         (q_i_q),
+      .xsq_i       (xsq_i_q),
+      .inv_first_i (inv_first),
+      .inv_second_i(inv_second),
+      .valid_i     (valid_q[StTicks]),
+      .hold_level_i(hold_level_h),
+      .first_i     (first_limited_h),
+      .first_o     (first_lim),
+      .hold_o      (hold_lim),
+      .second_o    (second_lim),
+      .level_low_o (level_low)
+  );
 
-  logic [TickW:0] on_r;
-  logic [TickW:0] off_r;
+  // INPUTS OF THE SOLUTION STAGES
+  logic signed [TqW-1:0] first_free_e;
+  logic signed [TqW-1:0] second_free_e;
+  logic signed [TqW-1:0] off_zero_e;
+  logic signed [TqW-1:0] off_min_e;
+  logic limited_e;
+  logic high_e;
+  logic rad_negative_e;
 
-  assign on_r  = !short_on ? on_s : round_down ? '0 : (TickW + 1)'(min_on_s);
-  assign off_r = !short_on ? off_s : round_down ? off_zero_s : off_min_s;
-
-  // STAGE 20: LIMITS AND FLAGS
-  logic  rad_negative_r;
-  logic  no_solution_r;
-  logic  headroom_low_r;
-  duty_t duty_r;
-  ts_t   takeover_r;
-  tick_t t_on_max_r;
-  tick_t t_off_max_r;
-  tick_t t_hold_max_r;
+  ag_cbs_solver_delay #(
+      .Width(4 * TqW),
+      .Depth(StLimited - StTicks)
+  ) u_delay_free (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({first_free, second_free, off_zero_s, off_min_s}),
+      .data_o({first_free_e, second_free_e, off_zero_e, off_min_e})
+  );
 
   ag_cbs_solver_delay #(
       .Width(1),
-      .Depth(StTicks - StSide)
-  ) u_delay_radicand (
+      .Depth(StLimited - StTest)
+  ) u_delay_limited (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i(rad_negative_i_q),
-      .data_o(rad_negative_r)
+      .data_i(limited_m),
+      .data_o(limited_e)
+  );
+
+  logic high_u;
+  logic rad_negative_u;
+
+  ag_cbs_solver_delay #(
+      .Width(2),
+      .Depth(StTicks - StSide)
+  ) u_delay_side (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({high_i_q, rad_negative_i_q}),
+      .data_o({high_u, rad_negative_u})
   );
 
   ag_cbs_solver_delay #(
-      .Width(2 + DutyW + TsW + 3 * TickW),
+      .Width(2),
+      .Depth(StLimited - StTicks)
+  ) u_delay_side_late (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({high_u, rad_negative_u}),
+      .data_o({high_e, rad_negative_e})
+  );
+
+  logic second_half_e;
+  logic [MinTimeW-1:0] min_on_e;
+  logic no_solution_e;
+  logic headroom_low_e;
+  duty_t duty_e;
+  ts_t takeover_e;
+  tick_t t_on_max_e;
+  tick_t t_off_max_e;
+  tick_t t_hold_max_e;
+
+  logic second_half_u;
+  logic [MinTimeW-1:0] min_on_u;
+  logic no_solution_u;
+  logic headroom_low_u;
+  duty_t duty_u;
+  ts_t takeover_u;
+  tick_t t_on_max_u;
+  tick_t t_off_max_u;
+  tick_t t_hold_max_u;
+
+  ag_cbs_solver_delay #(
+      .Width(1 + MinTimeW + 2 + DutyW + TsW + 3 * TickW),
       .Depth(StTicks - StFirst)
   ) u_delay_request (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .data_i({
-        no_solution_q, headroom_low_q, duty_q, takeover_q, t_on_max_q, t_off_max_q, t_hold_max_q
+        second_half_q,
+        min_on_q,
+        no_solution_q,
+        headroom_low_q,
+        duty_q,
+        takeover_q,
+        t_on_max_q,
+        t_off_max_q,
+        t_hold_max_q
       }),
       .data_o({
-        no_solution_r, headroom_low_r, duty_r, takeover_r, t_on_max_r, t_off_max_r, t_hold_max_r
+        second_half_u,
+        min_on_u,
+        no_solution_u,
+        headroom_low_u,
+        duty_u,
+        takeover_u,
+        t_on_max_u,
+        t_off_max_u,
+        t_hold_max_u
       })
   );
 
+  ag_cbs_solver_delay #(
+      .Width(1 + MinTimeW + 2 + DutyW + TsW + 3 * TickW),
+      .Depth(StLimited - StTicks)
+  ) u_delay_request_late (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .data_i({
+        second_half_u,
+        min_on_u,
+        no_solution_u,
+        headroom_low_u,
+        duty_u,
+        takeover_u,
+        t_on_max_u,
+        t_off_max_u,
+        t_hold_max_u
+      }),
+      .data_o({
+        second_half_e,
+        min_on_e,
+        no_solution_e,
+        headroom_low_e,
+        duty_e,
+        takeover_e,
+        t_on_max_e,
+        t_off_max_e,
+        t_hold_max_e
+      })
+  );
+
+  // Rounded to whole ticks, with bit TickW set above the tick range
+  function automatic logic [TickW:0] to_ticks(logic signed [TqW:0] value);
+    logic signed [TqW:0] rounded;
+    rounded = (value + (TqW + 1)'(8)) >>> 4;
+    if (rounded < 0) begin
+      return '0;
+    end else if (rounded > (TqW + 1)'({TickW{1'b1}})) begin
+      return {1'b1, {TickW{1'b1}}};
+    end
+    return {1'b0, tick_t'(rounded)};
+  endfunction
+
+  // EARLY RESULT
+  // The unlimited instants go out as soon as they exist, so that a short
+  // first interval can end before the full result arrives. They skip the
+  // minimum on-time rule, the window, the hold and the end condition.
+  logic [TickW:0] on_early;
+  logic [TickW:0] off_early;
+  logic none_early;
+  logic over_on_early;
+  logic over_off_early;
+
+  assign on_early = to_ticks((TqW + 1)'(high_u ? first_free : second_free));
+  assign off_early = to_ticks((TqW + 1)'(high_u ? second_free : first_free));
+  assign none_early = rad_negative_u || no_solution_u;
+  assign over_on_early = on_early[TickW] || (on_early[TickW-1:0] > t_on_max_u);
+  assign over_off_early = off_early[TickW] || (off_early[TickW-1:0] > t_off_max_u);
+
+  cbs_sol_t early_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q <= '0;
+    end else begin
+      early_q.valid        <= valid_q[StTicks];
+      early_q.high_first   <= high_u;
+      early_q.t_on         <= none_early ? '0 : over_on_early ? t_on_max_u : on_early[TickW-1:0];
+      early_q.t_off        <= none_early ? '0 : over_off_early ? t_off_max_u : off_early[TickW-1:0];
+      early_q.t_hold       <= '0;
+      early_q.hold_duty    <= duty_u;
+      early_q.limited      <= 1'b0;
+      early_q.cut          <= !none_early && (over_on_early || over_off_early);
+      early_q.radicand_neg <= none_early;
+      early_q.headroom_low <= headroom_low_u;
+      early_q.takeover     <= takeover_u;
+    end
+  end
+
+  assign early_o = early_q;
+
+  // STAGE 38: SOLUTION ORDERED AS HIGH AND LOW SIDE, IN TICKS
+  // A level of zero or less leaves no window to ramp into, so the hold runs
+  // to its maximum and the solution is re-solved after it.
+  logic signed [TqW-1:0] first_sel;
+  logic signed [TqW-1:0] second_sel;
+  logic hold_full;
+
+  assign hold_full  = limited_e && level_low;
+  assign first_sel  = limited_e ? first_lim : first_free_e;
+  assign second_sel = limited_e ? second_lim : second_free_e;
+
+  logic signed [TqW-1:0] on_x_q;
+  logic signed [TqW-1:0] off_x_q;
+  logic signed [TqW-1:0] hold_x_q;
+  logic signed [TqW-1:0] off_zero_x_q;
+  logic signed [TqW-1:0] off_min_x_q;
+  logic [TickW:0] on_ticks_x_q;
+  logic [TickW:0] off_ticks_x_q;
+  logic [TickW:0] hold_ticks_x_q;
+  logic [TickW:0] off_zero_ticks_x_q;
+  logic [TickW:0] off_min_ticks_x_q;
+  logic hold_full_x_q;
+  logic limited_x_q;
+  logic high_x_q;
+  logic none_x_q;
+  logic second_half_x_q;
+  logic [MinTimeW-1:0] min_on_x_q;
+  tick_t t_on_max_x_q;
+  tick_t t_off_max_x_q;
+  tick_t t_hold_max_x_q;
+
+  always_ff @(posedge clk_i) begin
+    on_x_q             <= high_e ? first_sel : second_sel;
+    off_x_q            <= high_e ? second_sel : first_sel;
+    hold_x_q           <= limited_e ? hold_lim : '0;
+    off_zero_x_q       <= off_zero_e;
+    off_min_x_q        <= off_min_e;
+    on_ticks_x_q       <= to_ticks((TqW + 1)'(high_e ? first_sel : second_sel));
+    off_ticks_x_q      <= to_ticks((TqW + 1)'(high_e ? second_sel : first_sel));
+    hold_ticks_x_q     <= !limited_e ? '0 : hold_full ? {1'b1, {TickW{1'b1}}} :
+        to_ticks((TqW + 1)'(hold_lim));
+    off_zero_ticks_x_q <= to_ticks((TqW + 1)'(off_zero_e));
+    off_min_ticks_x_q  <= to_ticks((TqW + 1)'(off_min_e));
+    hold_full_x_q      <= hold_full;
+    limited_x_q        <= limited_e;
+    high_x_q           <= high_e;
+    none_x_q           <= rad_negative_e || no_solution_e;
+    second_half_x_q    <= second_half_e;
+    min_on_x_q         <= min_on_e;
+    t_on_max_x_q       <= t_on_max_e;
+    t_off_max_x_q      <= t_off_max_e;
+    t_hold_max_x_q     <= t_hold_max_e;
+  end
+
+  // STAGE 39: MINIMUM ON-TIME IN THE SECOND INTERVAL AND THE MAXIMA
+  // A short high-side pulse is rounded to zero or to the minimum, and the
+  // low-side time is taken from the rounded pulse so that the current still
+  // ends at the load.
+  logic short_on;
+  logic round_down;
+  logic [TickW:0] on_rule;
+  logic [TickW:0] off_rule;
+  logic signed [TqW-1:0] on_rule_exact;
+  logic signed [TqW-1:0] off_rule_exact;
+
+  assign short_on       = second_half_x_q && (on_ticks_x_q < (TickW + 1)'(min_on_x_q));
+  assign round_down     = ({on_ticks_x_q, 1'b0} < (TickW + 2)'(min_on_x_q));
+  assign on_rule        = !short_on ? on_ticks_x_q : round_down ? '0 : (TickW + 1)'(min_on_x_q);
+  assign off_rule       = !short_on ? off_ticks_x_q :
+      round_down ? off_zero_ticks_x_q : off_min_ticks_x_q;
+  assign on_rule_exact  = !short_on ? on_x_q : round_down ? '0 : TqW'({min_on_x_q, 4'b0000});
+  assign off_rule_exact = !short_on ? off_x_q : round_down ? off_zero_x_q : off_min_x_q;
+
+  logic over_on_sol;
+  logic over_off_sol;
+  logic over_hold_sol;
+
+  assign over_on_sol   = on_rule[TickW] || (on_rule[TickW-1:0] > t_on_max_x_q);
+  assign over_off_sol  = off_rule[TickW] || (off_rule[TickW-1:0] > t_off_max_x_q);
+  assign over_hold_sol = hold_ticks_x_q[TickW] || (hold_ticks_x_q[TickW-1:0] > t_hold_max_x_q);
+
+  // The end condition works on the instants limited but not yet rounded, so
+  // that a rounding step does not move the end instant.
+  function automatic logic signed [TqW-1:0] to_range(logic signed [TqW-1:0] value, logic over,
+                                                     tick_t maximum);
+    if (over) begin
+      return TqW'({maximum, 4'b0000});
+    end else if (value < 0) begin
+      return '0;
+    end
+    return value;
+  endfunction
+
+  logic signed [TqW-1:0] on_sol_q;
+  logic signed [TqW-1:0] off_sol_q;
+  logic signed [TqW-1:0] hold_sol_q;
+  logic cut_sol_q;
+  logic none_sol_q;
+  logic limited_sol_q;
+  logic high_sol_q;
+
+  always_ff @(posedge clk_i) begin
+    on_sol_q      <= to_range(on_rule_exact, over_on_sol, t_on_max_x_q);
+    off_sol_q     <= to_range(off_rule_exact, over_off_sol, t_off_max_x_q);
+    hold_sol_q    <= to_range(hold_x_q, over_hold_sol || hold_full_x_q, t_hold_max_x_q);
+    cut_sol_q     <= over_on_sol || over_off_sol || over_hold_sol;
+    none_sol_q    <= none_x_q;
+    limited_sol_q <= limited_x_q;
+    high_sol_q    <= high_x_q;
+  end
+
+  // STAGES 40 TO 46: END CONDITION
+  logic signed [TqW-1:0] on_change;
+  logic signed [TqW-1:0] off_change;
+
+  ag_cbs_solver_end u_end (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inv_period_i(inv_period_q),
+      .n_i         (n_q),
+      .valid_d_i   (valid_q[4]),
+      .m1t_d_i     (m1t_d),
+      .m2t_d_i     (m2t_d),
+      .phase_i     (phase_takeover),
+      .take_i      (take_f),
+      .m1t_i       (m1t_f),
+      .m2t_i       (m2t_f),
+      .duty_i      (duty_f),
+      .duty_rest_i (duty_rest_f),
+      .period_i    (period_f),
+      .t_on_i      (on_sol_q),
+      .t_hold_i    (hold_sol_q),
+      .t_off_i     (off_sol_q),
+      .on_change_o (on_change),
+      .off_change_o(off_change)
+  );
+
+  // STAGE 47: LAST INTERVAL MOVED BY THE TOTAL RIPPLE, RESULT
+  logic signed [TqW-1:0] on_end;
+  logic signed [TqW-1:0] off_end;
+  logic signed [TqW-1:0] hold_end;
+  logic cut_end;
+  logic none_end;
+  logic limited_end;
+  logic high_end;
+
+  ag_cbs_solver_delay #(
+      .Width(3 * TqW + 4),
+      .Depth(StChange - StSolution)
+  ) u_delay_end (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .data_i({
+        on_sol_q, off_sol_q, hold_sol_q, cut_sol_q, none_sol_q, limited_sol_q, high_sol_q
+      }),
+      .data_o({on_end, off_end, hold_end, cut_end, none_end, limited_end, high_end})
+  );
+
+  logic headroom_low_end;
+  duty_t duty_end;
+  ts_t takeover_end;
+  tick_t t_on_max_end;
+  tick_t t_off_max_end;
+  tick_t t_hold_max_end;
+
+  ag_cbs_solver_delay #(
+      .Width(1 + DutyW + TsW + 3 * TickW),
+      .Depth(StChange - StLimited)
+  ) u_delay_request_end (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({headroom_low_e, duty_e, takeover_e, t_on_max_e, t_off_max_e, t_hold_max_e}),
+      .data_o({headroom_low_end, duty_end, takeover_end, t_on_max_end, t_off_max_end, t_hold_max_end})
+  );
+
+  logic [TickW:0] on_moved;
+  logic [TickW:0] off_moved;
+  logic [TickW:0] hold_rounded;
   logic over_on;
   logic over_off;
-  logic over_hold;
-  logic none;
 
-  assign over_on   = on_r[TickW] || (on_r[TickW-1:0] > t_on_max_r);
-  assign over_off  = off_r[TickW] || (off_r[TickW-1:0] > t_off_max_r);
-  assign over_hold = hold_s[TickW] || (hold_s[TickW-1:0] > t_hold_max_r);
-  assign none      = rad_negative_r || no_solution_r;
+  assign on_moved     = to_ticks((TqW + 1)'(on_end) + (high_end ? '0 : (TqW + 1)'(on_change)));
+  assign off_moved    = to_ticks((TqW + 1)'(off_end) + (high_end ? (TqW + 1)'(off_change) : '0));
+  assign hold_rounded = to_ticks((TqW + 1)'(hold_end));
+
+  // The hold was limited before, so it cannot round above the tick range.
+  logic unused_hold;
+
+  assign unused_hold = hold_rounded[TickW];
+  assign over_on   = on_moved[TickW] || (on_moved[TickW-1:0] > t_on_max_end);
+  assign over_off  = off_moved[TickW] || (off_moved[TickW-1:0] > t_off_max_end);
 
   cbs_sol_t sol_q;
 
@@ -572,16 +976,16 @@ module ag_cbs_solver
       sol_q <= '0;
     end else begin
       sol_q.valid        <= valid_q[CbsLatency-1];
-      sol_q.high_first   <= high_s;
-      sol_q.t_on         <= none ? '0 : over_on ? t_on_max_r : on_r[TickW-1:0];
-      sol_q.t_off        <= none ? '0 : over_off ? t_off_max_r : off_r[TickW-1:0];
-      sol_q.t_hold       <= none ? '0 : over_hold ? t_hold_max_r : hold_s[TickW-1:0];
-      sol_q.hold_duty    <= duty_r;
-      sol_q.limited      <= !none && limited_s;
-      sol_q.cut          <= !none && (over_on || over_off || over_hold);
-      sol_q.radicand_neg <= none;
-      sol_q.headroom_low <= headroom_low_r;
-      sol_q.takeover     <= takeover_r;
+      sol_q.high_first   <= high_end;
+      sol_q.t_on         <= none_end ? '0 : over_on ? t_on_max_end : on_moved[TickW-1:0];
+      sol_q.t_off        <= none_end ? '0 : over_off ? t_off_max_end : off_moved[TickW-1:0];
+      sol_q.t_hold       <= none_end ? '0 : hold_rounded[TickW-1:0];
+      sol_q.hold_duty    <= duty_end;
+      sol_q.limited      <= !none_end && limited_end;
+      sol_q.cut          <= !none_end && (cut_end || over_on || over_off);
+      sol_q.radicand_neg <= none_end;
+      sol_q.headroom_low <= headroom_low_end;
+      sol_q.takeover     <= takeover_end;
     end
   end
 
@@ -593,9 +997,9 @@ module ag_cbs_solver
   tick_t t_hold_max_o_q;
 
   always_ff @(posedge clk_i) begin
-    t_on_max_o_q   <= t_on_max_r;
-    t_off_max_o_q  <= t_off_max_r;
-    t_hold_max_o_q <= t_hold_max_r;
+    t_on_max_o_q   <= t_on_max_end;
+    t_off_max_o_q  <= t_off_max_end;
+    t_hold_max_o_q <= t_hold_max_end;
   end
 
   // The latency check starts from the first valid register rather than from
@@ -603,6 +1007,9 @@ module ag_cbs_solver
   // register in a multi-clock property.
   `AG_ASSERT(Latency_A, valid_q[StFirst] |-> ##(CbsLatency-StFirst) sol_o.valid)
   `AG_ASSERT_KNOWN(ValidKnown_A, sol_o.valid)
+  `AG_ASSERT(EarlyLatency_A, valid_q[StFirst] |-> ##(CbsEarlyLatency-StFirst) early_o.valid)
+  `AG_ASSERT(EarlyFollowed_A, early_o.valid |-> ##(CbsLatency-CbsEarlyLatency) sol_o.valid)
+  `AG_ASSERT(EarlyKnown_A, early_o.valid |-> !$isunknown(early_o))
   `AG_ASSERT(ResultKnown_A, sol_o.valid |-> !$isunknown(sol_o))
   `AG_ASSERT(RecipAligned_A, valid_q[StRecip] |-> &recip_valid)
   `AG_ASSERT(

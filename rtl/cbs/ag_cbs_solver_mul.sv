@@ -4,6 +4,7 @@ module ag_cbs_solver_mul #(
     parameter int unsigned BW = 24,  // unsigned unless BSigned
     parameter bit BSigned = 1'b0,
     parameter int unsigned APieces = 2,  // 2 or 3
+    parameter int unsigned BPieces = 2,  // 2, or 3 with three pieces of A
     parameter int unsigned Latency = 2,  // 3 adds the two halves of the word apart
     localparam int unsigned PW = AW + BW
 ) (
@@ -33,10 +34,54 @@ module ag_cbs_solver_mul #(
     assign b_high = $signed({1'b0, b_i[BW-1:BLowW]});
   end
 
-  logic signed [PW-1:0] addend[4];
+  localparam int unsigned Addends = 9;
+
+  logic signed [PW-1:0] addend[Addends];
   logic signed [PW-1:0] p_q;
 
-  if (APieces == 3) begin : g_three
+  if (BPieces == 3) begin : g_grid
+    // A AND B IN THREE PIECES EACH
+    // Nine part products, each at most a third of either operand wide, which
+    // keeps their carry chains short where the operands fan out widely.
+    localparam int unsigned PieceW = (AW + 2) / 3;
+    localparam int unsigned BPieceW = (BW + 2) / 3;
+
+    logic signed [ PieceW:0] a_piece[3];
+    logic signed [BPieceW:0] b_piece[3];
+
+    assign a_piece[0] = $signed({1'b0, a_i[PieceW-1:0]});
+    assign a_piece[1] = $signed({1'b0, a_i[2*PieceW-1:PieceW]});
+    assign a_piece[2] = $signed({{(3 * PieceW + 1 - AW) {a_i[AW-1]}}, a_i[AW-1:2*PieceW]});
+    assign b_piece[0] = $signed({1'b0, b_i[BPieceW-1:0]});
+    assign b_piece[1] = $signed({1'b0, b_i[2*BPieceW-1:BPieceW]});
+
+    if (BSigned) begin : g_b_top_signed
+      assign b_piece[2] = $signed({{(3 * BPieceW + 1 - BW) {b_i[BW-1]}}, b_i[BW-1:2*BPieceW]});
+    end else begin : g_b_top_unsigned
+      assign b_piece[2] = $signed({{(3 * BPieceW + 1 - BW) {1'b0}}, b_i[BW-1:2*BPieceW]});
+    end
+
+    // The halves of B serve the other splits only.
+    logic unused_halves;
+
+    assign unused_halves = ^{b_low, b_high};
+
+    logic signed [PieceW+BPieceW+1:0] prod_q[3][3];
+
+    always_ff @(posedge clk_i) begin
+      for (int i = 0; i < 3; i++) begin
+        for (int j = 0; j < 3; j++) begin
+          prod_q[i][j] <= a_piece[i] * b_piece[j];
+        end
+      end
+    end
+
+    for (genvar i = 0; i < 3; i++) begin : g_row
+      for (genvar j = 0; j < 3; j++) begin : g_column
+        assign addend[3*i+j] = PW'(prod_q[i][j]) <<< (i * PieceW + j * BPieceW);
+      end
+    end
+  end else if (APieces == 3) begin : g_three
     // A IN THREE PIECES
     // Low and middle pieces are unsigned. Products that meet end to end are
     // joined instead of added, which leaves four addends.
@@ -76,6 +121,10 @@ module ag_cbs_solver_mul #(
     assign addend[1] = inner <<< PieceW;
     assign addend[2] = PW'(top_low_q) <<< (2 * PieceW);
     assign addend[3] = PW'(low_high_q) <<< BLowW;
+
+    for (genvar i = 4; i < Addends; i++) begin : g_none
+      assign addend[i] = '0;
+    end
   end else begin : g_two
     // A IN TWO HALVES
     localparam int unsigned ALowW = AW / 2;
@@ -111,7 +160,10 @@ module ag_cbs_solver_mul #(
     assign addend[0] = outer;
     assign addend[1] = PW'(low_high_q) <<< BLowW;
     assign addend[2] = PW'(high_low_q) <<< ALowW;
-    assign addend[3] = '0;
+
+    for (genvar i = 3; i < Addends; i++) begin : g_none
+      assign addend[i] = '0;
+    end
   end
 
   // SUM
@@ -122,16 +174,16 @@ module ag_cbs_solver_mul #(
     localparam int unsigned LowW = PW / 2;
     localparam int unsigned HighW = PW - LowW;
 
-    logic [ LowW+1:0] low_sum;
+    logic [ LowW+3:0] low_sum;
     logic [HighW-1:0] high_sum;
-    logic [ LowW+1:0] low_q;
+    logic [ LowW+3:0] low_q;
     logic [HighW-1:0] high_q;
 
     always_comb begin
       low_sum  = '0;
       high_sum = '0;
-      for (int i = 0; i < 4; i++) begin
-        low_sum  = low_sum + (LowW + 2)'(addend[i][LowW-1:0]);
+      for (int i = 0; i < Addends; i++) begin
+        low_sum  = low_sum + (LowW + 4)'(addend[i][LowW-1:0]);
         high_sum = high_sum + addend[i][PW-1:LowW];
       end
     end
@@ -139,11 +191,20 @@ module ag_cbs_solver_mul #(
     always_ff @(posedge clk_i) begin
       low_q  <= low_sum;
       high_q <= high_sum;
-      p_q    <= {high_q + HighW'(low_q[LowW+1:LowW]), low_q[LowW-1:0]};
+      p_q    <= {high_q + HighW'(low_q[LowW+3:LowW]), low_q[LowW-1:0]};
     end
   end else begin : g_sum_whole
+    logic signed [PW-1:0] whole_sum;
+
+    always_comb begin
+      whole_sum = '0;
+      for (int i = 0; i < Addends; i++) begin
+        whole_sum = whole_sum + addend[i];
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      p_q <= addend[0] + addend[1] + addend[2] + addend[3];
+      p_q <= whole_sum;
     end
   end
 

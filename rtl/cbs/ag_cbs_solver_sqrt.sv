@@ -21,8 +21,7 @@ module ag_cbs_solver_sqrt #(
   localparam int unsigned MantW = 20;  // Q2.18, m in [1, 4)
   localparam int unsigned FirstW = 21;  // m y0, Q2.19
   localparam int unsigned ProdFirstW = MantW + SeedW;
-  localparam int unsigned SquareW = 2 * SeedW;  // Q0.20
-  localparam int unsigned ProdBW = MantW + SquareW;
+  localparam int unsigned ProdBW = FirstW + SeedW;  // Q2.29
   localparam int unsigned BW = 22;  // Q2.20
   localparam int unsigned CW = 22;  // Q1.21
   localparam int unsigned ProdRootW = FirstW + CW;
@@ -30,7 +29,8 @@ module ag_cbs_solver_sqrt #(
   localparam int unsigned BHighW = BW - BLowW;
   localparam int unsigned FirstLowW = FirstW / 2;
   localparam int unsigned FirstHighW = FirstW - FirstLowW;
-  localparam int unsigned Depth = 5;
+  localparam int unsigned Depth = 6;
+  localparam int unsigned SeedLowW = SeedW / 2;
 
   typedef logic [InW-1:0] in_t;
   typedef logic [ShiftW-1:0] shift_t;
@@ -86,7 +86,7 @@ module ag_cbs_solver_sqrt #(
   end
 
   // FIRST PRODUCTS
-  // m y0 is kept for the root and y0^2 for the correction.
+  // m y0 is kept for the root and for the correction.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ProdFirstW-1:0] prod_first;
   logic [    ProdBW-1:0] prod_b;
@@ -95,24 +95,33 @@ module ag_cbs_solver_sqrt #(
   logic [    FirstW-1:0] first_b_q;
   logic [    FirstW-1:0] first_c_q;
   logic [    FirstW-1:0] first_d_q;
-  logic [   SquareW-1:0] square_q;
-  logic [     MantW-1:0] mant_b_q;
+  logic [    FirstW-1:0] first_e_q;
+  logic [     SeedW-1:0] seed_b_q;
 
   assign prod_first = ProdFirstW'(mant_a_q) * ProdFirstW'(seed_a_q);
 
   always_ff @(posedge clk_i) begin
     first_b_q <= prod_first[ProdFirstW-1-:FirstW];
-    square_q  <= SquareW'(seed_a_q) * SquareW'(seed_a_q);
-    mant_b_q  <= mant_a_q;
+    seed_b_q  <= seed_a_q;
     first_c_q <= first_b_q;
     first_d_q <= first_c_q;
+    first_e_q <= first_d_q;
   end
 
   // CORRECTION
-  // b = m y0^2 and c = (3 - b) / 2, so that the root is m y0 c.
+  // b = m y0^2, formed as (m y0) y0 from two part products of 21 by 5 bits,
+  // and c = (3 - b) / 2, so that the root is m y0 c.
+  logic [FirstW+SeedLowW-1:0] b_low_c_q;
+  logic [FirstW+SeedW-SeedLowW-1:0] b_high_c_q;
   logic [BW-1:0] b_q;
 
-  assign prod_b = ProdBW'(mant_b_q) * ProdBW'(square_q);
+  always_ff @(posedge clk_i) begin
+    b_low_c_q  <= (FirstW + SeedLowW)'(first_b_q) * (FirstW + SeedLowW)'(seed_b_q[SeedLowW-1:0]);
+    b_high_c_q <= (FirstW + SeedW - SeedLowW)'(first_b_q) *
+        (FirstW + SeedW - SeedLowW)'(seed_b_q[SeedW-1:SeedLowW]);
+  end
+
+  assign prod_b = (ProdBW'(b_high_c_q) << SeedLowW) + ProdBW'(b_low_c_q);
 
   always_ff @(posedge clk_i) begin
     b_q <= prod_b[ProdBW-1-:BW];
@@ -133,8 +142,8 @@ module ag_cbs_solver_sqrt #(
   logic [ ProdRootW-1:0] first_b;
   logic [     RootW-1:0] root_q;
 
-  assign first_low  = first_c_q[FirstLowW-1:0];
-  assign first_high = first_c_q[FirstW-1:FirstLowW];
+  assign first_low  = first_d_q[FirstLowW-1:0];
+  assign first_high = first_d_q[FirstW-1:FirstLowW];
   assign b_low      = b_q[BLowW-1:0];
   assign b_high     = b_q[BW-1:BLowW];
 
@@ -146,7 +155,7 @@ module ag_cbs_solver_sqrt #(
   end
 
   assign first_b = low_low_q + low_high_q + high_low_q + high_high_q;
-  assign prod_root = (ProdRootW'(first_d_q) << (CW - 1)) + (ProdRootW'(first_d_q) << (CW - 2)) -
+  assign prod_root = (ProdRootW'(first_e_q) << (CW - 1)) + (ProdRootW'(first_e_q) << (CW - 2)) -
       first_b;
 
   always_ff @(posedge clk_i) begin

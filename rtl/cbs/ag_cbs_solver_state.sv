@@ -7,15 +7,14 @@ module ag_cbs_solver_state
     localparam int unsigned TauW = 10,  // ticks
     localparam int unsigned MW = 26,  // Q10.16 current LSB per tick
     localparam int unsigned SW = MW + 1,
-    localparam int unsigned HW = 16,  // current LSB
     localparam int unsigned PartW = 34,
     localparam int unsigned EsrPartW = 5,
     localparam int unsigned EsrParts = EsrGainW / EsrPartW,
+    localparam int unsigned GainHalfW = CGainW / 2,
     localparam int unsigned XW = 28,  // Q17.10
     localparam int unsigned ZW = 29,  // Q18.10
     localparam int unsigned QW = 34,  // Q29.4
     localparam int unsigned RW = 40,  // Q30.10
-    localparam int unsigned HsqW = 31,
     localparam int unsigned KW = 29,  // D m1, Q9.20
     localparam int unsigned DW = 24  // Q0.24
 ) (
@@ -30,22 +29,20 @@ module ag_cbs_solver_state
     input phase_cnt_t n_i,
     input duty_t duty_i,
     input logic [CGainW-1:0] c_gain_i,
-    input logic [EsrParts-1:0][CGainW+EsrPartW-1:0] ce_parts_i,  // c_gain esr_gain, five bits each
+    input logic [EsrParts-1:0][1:0][GainHalfW+EsrPartW-1:0] ce_parts_i,  // halves by fifths
     input logic [PartW-1:0] k_one_i,  // duty_ff slope_up, Q6.28
     input logic fine_i,  // the background k and D apply
     input logic [KW-1:0] k_fine_i,
     input logic [DW-1:0] duty_fine_i,
     input logic [MinTimeW-1:0] min_on_i,
-    input logic signed [HW-1:0] h_high_i,
-    input logic signed [HW-1:0] h_low_i,
-    // Stage 10
+    // Stage 3
+    output logic signed [XW-1:0] delta_p_c_o,  // projected current deficit
+    // Stage 11
     output logic signed [XW-1:0] delta_p_o,  // projected current deficit
     output logic signed [QW-1:0] charge_p_o,  // projected charge deficit
     output logic [RW-9:0] delta_sq_o,  // delta_p^2, Q30.2
     output logic signed [RW:0] rad_high_o,  // D delta_p^2 + 2 k Q'
     output logic signed [RW:0] rad_low_o,  // (1 - D) delta_p^2 - 2 k Q'
-    output logic [HsqW-1:0] h_high_sq_o,
-    output logic [HsqW-1:0] h_low_sq_o,
     output logic signed [ZW-1:0] off_zero_o,  // m1 0 - delta_p
     output logic signed [ZW-1:0] off_min_o,  // m1 min_on - delta_p
     output logic fine_o  // the plant's inverse slopes apply
@@ -69,7 +66,7 @@ module ag_cbs_solver_state
   localparam int unsigned SqW = XW + XW - 1;  // Q34.20
   localparam int unsigned DaW = RW + 1 + DW;  // Q30.34
   localparam int unsigned KqW = QW + KW;  // Q38.24
-  localparam int unsigned SumW = 48;
+  localparam int unsigned SumW = 40;
 
   typedef logic signed [XW-1:0] x_t;
   typedef logic signed [QW-1:0] q_t;
@@ -82,46 +79,57 @@ module ag_cbs_solver_state
   localparam rad_t RadMin = {1'b1, {RW{1'b0}}};
 
   // STAGE 2: TERM PRODUCTS AND FIRST PRODUCTS
-  // s tau is formed as shifted copies of s, five bits of tau to a sum, which
-  // keeps the product's carry chain in an adder of its own.
-  logic signed [SW+4:0] stau_low;
-  logic signed [SW+4:0] stau_high;
+  // s tau is formed as shifted copies of s in four groups of three, three,
+  // two and two bits of tau. Each group is a short sum of its own, and the
+  // four are added in with delta in stage 3.
+  localparam int unsigned StauGroups = 4;
+  localparam int unsigned GroupW = SW + 3;
+  localparam int unsigned Group1Lsb = 3;
+  localparam int unsigned Group2Lsb = 6;
+  localparam int unsigned Group3Lsb = 8;
+
+  function automatic int unsigned group_lsb(int unsigned group);
+    case (group)
+      0: return 0;
+      1: return Group1Lsb;
+      2: return Group2Lsb;
+      3: return Group3Lsb;
+      default: return TauW;
+    endcase
+  endfunction
+
+  typedef logic signed [GroupW-1:0] group_t;
+
+  group_t stau_part[StauGroups];
 
   always_comb begin
-    stau_low  = '0;
-    stau_high = '0;
-    for (int i = 0; i < 5; i++) begin
-      stau_low  = stau_low + (tau_i[i] ? ((SW + 5)'(slope_i) <<< i) : '0);
-      stau_high = stau_high + (tau_i[5+i] ? ((SW + 5)'(slope_i) <<< i) : '0);
+    for (int group = 0; group < StauGroups; group++) begin
+      stau_part[group] = '0;
+      for (int i = group_lsb(group); i < group_lsb(group + 1); i++) begin
+        stau_part[group] = stau_part[group] +
+            (tau_i[i] ? (GroupW'(slope_i) <<< (i - group_lsb(group))) : '0);
+      end
     end
   end
 
-  logic        [    YW-1:0] y_full;
   logic        [  CeW+16:0] ce_full;
   logic        [     CeW:0] ce_round;
   logic        [   CeW-1:0] ce_q;
   logic        [    KW-1:0] k_q;
-  logic signed [  CdvW-1:0] cdv_q;
   logic signed [ DtauW-1:0] dtau_q;
-  logic signed [    SW+4:0] stau_low_q;  // s tau[4:0]
-  logic signed [    SW+4:0] stau_high_q;  // s tau[9:5]
+  group_t                   stau_part_q[StauGroups];
   logic signed [    SW-1:0] slope_b_q;
   logic        [2*TauW-1:0] tau_sq_q;
-  logic signed [  2*HW-1:0] h_high_sq;
-  logic signed [  2*HW-1:0] h_low_sq;
-  logic        [  HsqW-1:0] h_high_sq_q;
-  logic        [  HsqW-1:0] h_low_sq_q;
-  logic        [    YW-7:0] y_q;  // Q18.10
   logic signed [DeltaW-1:0] delta_b_q;
   duty_t                    duty_b_q;
 
-  assign h_high_sq = (2 * HW)'(h_high_i) * (2 * HW)'(h_high_i);
-  assign h_low_sq = (2 * HW)'(h_low_i) * (2 * HW)'(h_low_i);
-  assign y_full = YW'(m1_i) * YW'(min_on_i);
   always_comb begin
     ce_full = '0;
     for (int part = 0; part < EsrParts; part++) begin
-      ce_full = ce_full + ((CeW + 17)'(ce_parts_i[part]) << (part * EsrPartW));
+      for (int half = 0; half < 2; half++) begin
+        ce_full = ce_full +
+            ((CeW + 17)'(ce_parts_i[part][half]) << (part * EsrPartW + half * GainHalfW));
+      end
     end
   end
 
@@ -130,15 +138,10 @@ module ag_cbs_solver_state
   always_ff @(posedge clk_i) begin
     ce_q        <= ce_round[CeW] ? '1 : ce_round[CeW-1:0];
     k_q         <= fine_i ? k_fine_i : KW'(k_one_i[PartW-1:PartW-KOneW]) * KW'(n_i);
-    cdv_q       <= $signed({1'b0, c_gain_i}) * dv_i;
     dtau_q      <= delta_i * $signed({1'b0, tau_i});
-    stau_low_q  <= stau_low;
-    stau_high_q <= stau_high;
+    stau_part_q <= stau_part;
     slope_b_q   <= slope_i;
     tau_sq_q    <= tau_i * tau_i;
-    h_high_sq_q <= HsqW'(h_high_sq);
-    h_low_sq_q  <= HsqW'(h_low_sq);
-    y_q         <= y_full[YW-1:6];
     delta_b_q   <= delta_i;
     duty_b_q    <= duty_i;
   end
@@ -157,38 +160,70 @@ module ag_cbs_solver_state
   end
 
   // The term k = D m1 equals (1 - D) m2, so both radicands share it.
-  // The square of a margin is below 2^30, so its sign bit is always clear.
   logic unused_bits;
 
-  assign unused_bits = ^{k_one_i[PartW-KOneW-1:0], h_high_sq[2*HW-1], h_low_sq[2*HW-1], y_full[5:0]};
+  assign unused_bits = ^k_one_i[PartW-KOneW-1:0];
+
+  // m1 min_on, ready in stage 3
+  logic signed [YW:0] y_full;
+
+  ag_cbs_solver_mul #(
+      .AW(MW + 1),
+      .BW(MinTimeW)
+  ) u_mul_y (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, m1_i})),
+      .b_i   (min_on_i),
+      .p_o   (y_full[YW:0])
+  );
+
+  logic unused_y;
+
+  assign unused_y = ^{y_full[YW], y_full[5:0]};
 
   // STAGE 3: PROJECTED CURRENT DEFICIT
-  // s tau arrives as two partial products. The rounding half is placed in the
+  // s tau arrives as four partial products. The rounding half is placed in the
   // clear low bits of delta.
   logic signed [StauW+1:0] dp_full;
   logic signed [StauW-4:0] dp_round;
   x_t                      dp_sat;
   x_t                      dp_c_q;
-  logic signed [ CdvW-1:0] cdv_c_q;
+  logic signed [ CdvW-1:0] cdv_c;
   logic signed [DtauW-1:0] dtau_c_q;
   logic        [   KW-1:0] k_c_q;
-  logic        [   YW-7:0] y_c_q;
   duty_t                   duty_c_q;
 
   assign dp_full = (((StauW + 2)'(delta_b_q) <<< 16) | (StauW + 2)'(32)) -
-      (StauW + 2)'(stau_low_q) - ((StauW + 2)'(stau_high_q) <<< 5);
+      (StauW + 2)'(stau_part_q[0]) - ((StauW + 2)'(stau_part_q[1]) <<< Group1Lsb) -
+      ((StauW + 2)'(stau_part_q[2]) <<< Group2Lsb) - ((StauW + 2)'(stau_part_q[3]) <<< Group3Lsb);
   assign dp_round = (StauW - 3)'(dp_full >>> 6);
   assign dp_sat   = (dp_round > (StauW - 3)'(XMax)) ? XMax :
       (dp_round < -(StauW - 3)'(XMax)) ? -XMax : x_t'(dp_round);
 
   always_ff @(posedge clk_i) begin
     dp_c_q   <= dp_sat;
-    cdv_c_q  <= cdv_q;
     dtau_c_q <= dtau_q;
     k_c_q    <= k_q;
-    y_c_q    <= y_q;
     duty_c_q <= duty_b_q;
   end
+
+  // C_eff (vref - v), ready in stage 3
+  logic signed [CGainW+DvW:0] cdv_full;
+
+  ag_cbs_solver_mul #(
+      .AW(DvW),
+      .BW(CGainW)
+  ) u_mul_cdv (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (dv_i),
+      .b_i   (c_gain_i),
+      .p_o   (cdv_full[CGainW+DvW-1:0])
+  );
+
+  assign cdv_full[CGainW+DvW] = cdv_full[CGainW+DvW-1];
+  assign cdv_c = cdv_full;
 
   // s tau^2 as s times tau^2, ready in stage 4
   logic signed [Stau2W-2:0] stau2;
@@ -221,8 +256,7 @@ module ag_cbs_solver_state
   // STAGE 4: PROJECTED CHARGE DEFICIT
   // Q' = C (vref - v) - C ESR delta + delta tau - s tau^2 / 2, in Q.4.
   logic signed [ SumW-1:0] q_sum;
-  logic signed [ CdvW-1:0] cdv_d_q;
-  logic signed [DtauW-1:0] dtau_d_q;
+  logic signed [ SumW-1:0] q_part_d_q;  // C_eff (vref - v) + delta tau
   logic        [   KW-1:0] k_d_q;
   logic        [   DW-1:0] duty_d_q;
   logic                    fine_d_q;
@@ -231,11 +265,10 @@ module ag_cbs_solver_state
   logic signed [   ZW-1:0] off_min_d_q;
   logic signed [   ZW+1:0] off_min_full;
 
-  assign off_min_full = (ZW + 2)'($signed({1'b0, y_c_q})) - (ZW + 2)'(dp_c_q);
+  assign off_min_full = (ZW + 2)'($signed({1'b0, y_full[YW-1:6]})) - (ZW + 2)'(dp_c_q);
 
   always_ff @(posedge clk_i) begin
-    cdv_d_q <= cdv_c_q;
-    dtau_d_q <= dtau_c_q;
+    q_part_d_q <= (SumW'(cdv_c) >>> 4) + (SumW'(dtau_c_q) <<< 4);
     k_d_q <= k_c_q;
     duty_d_q <= fine_c_q ? duty_fine_c_q : {duty_c_q, {(DW - DutyW) {1'b0}}};
     fine_d_q <= fine_c_q;
@@ -246,10 +279,9 @@ module ag_cbs_solver_state
         ZW'(off_min_full);
   end
 
-  assign q_sum = (SumW'(cdv_d_q) >>> 4) - (SumW'(ced) >>> 8) + (SumW'(dtau_d_q) <<< 4) -
-      (SumW'(stau2) >>> 13);
+  assign q_sum = q_part_d_q - SumW'(ced >>> 8) - SumW'(stau2 >>> 13);
 
-  // delta_p^2, ready in stage 5
+  // delta_p^2, ready in stage 6
   // Both factors are signed, which spares the magnitude of delta_p. The
   // limit keeps the square below 2^54.
   logic signed [2*XW-1:0] sq_full;
@@ -258,7 +290,8 @@ module ag_cbs_solver_state
   ag_cbs_solver_mul #(
       .AW     (XW),
       .BW     (XW),
-      .BSigned(1'b1)
+      .BSigned(1'b1),
+      .Latency(3)
   ) u_mul_sq (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -273,18 +306,32 @@ module ag_cbs_solver_state
 
   assign unused_square = sq_full[2*XW-1];
 
-  // STAGE 5
-  q_t            charge_e_q;
-  logic [KW-1:0] k_e_q;
-  logic [DW-1:0] duty_e_q;
+  // STAGE 5: SUM OF Q'
+  // The sum is registered ahead of its saturation, because the three-operand
+  // add and the range test did not fit one clock together.
+  logic signed [SumW-1:0] q_sum_e_q;
+  logic        [  KW-1:0] k_e_q;
+  logic        [  DW-1:0] duty_e_q;
 
   always_ff @(posedge clk_i) begin
-    charge_e_q <= (q_sum > SumW'(QMax)) ? QMax : (q_sum < SumW'(QMin)) ? QMin : q_t'(q_sum);
-    k_e_q      <= k_d_q;
-    duty_e_q   <= duty_d_q;
+    q_sum_e_q <= q_sum;
+    k_e_q     <= k_d_q;
+    duty_e_q  <= duty_d_q;
   end
 
-  // D delta_p^2 from delta_p^2 in Q30.10, ready in stage 8
+  // STAGE 6: SATURATED Q'
+  q_t            charge_f_q;
+  logic [KW-1:0] k_f_q;
+  logic [DW-1:0] duty_f_q;
+
+  always_ff @(posedge clk_i) begin
+    charge_f_q <= (q_sum_e_q > SumW'(QMax)) ? QMax :
+        (q_sum_e_q < SumW'(QMin)) ? QMin : q_t'(q_sum_e_q);
+    k_f_q <= k_e_q;
+    duty_f_q <= duty_e_q;
+  end
+
+  // D delta_p^2 from delta_p^2 in Q30.10, ready in stage 9
   logic signed [SqW-1:0] sq_ten_wide;
   logic        [ RW-1:0] sq_sat;
   logic signed [DaW-1:0] da;
@@ -301,12 +348,12 @@ module ag_cbs_solver_state
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .a_i   ($signed({1'b0, sq_sat})),
-      .b_i   (duty_e_q),
+      .b_i   (duty_f_q),
       .p_o   (da)
   );
 
-  // k Q', ready in stage 8
-  // k is cut in three pieces, which keeps the part products short.
+  // k Q', ready in stage 9
+  // k and Q' are both cut in three pieces, which keeps the part products short.
   logic signed [  KqW:0] kq_full;
   logic signed [KqW-1:0] kq;
 
@@ -315,12 +362,13 @@ module ag_cbs_solver_state
       .BW     (QW),
       .BSigned(1'b1),
       .APieces(3),
+      .BPieces(3),
       .Latency(3)
   ) u_mul_kq (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   ($signed({1'b0, k_e_q})),
-      .b_i   (charge_e_q),
+      .a_i   ($signed({1'b0, k_f_q})),
+      .b_i   (charge_f_q),
       .p_o   (kq_full)
   );
 
@@ -330,23 +378,23 @@ module ag_cbs_solver_state
 
   assign unused_kq = kq_full[KqW];
 
-  // STAGES 6 TO 8: ALIGN
-  logic signed [SqW-1:0] sq_f_q;
+  // STAGES 7 TO 9: ALIGN
   logic signed [SqW-1:0] sq_g_q;
   logic signed [SqW-1:0] sq_h_q;
+  logic signed [SqW-1:0] sq_i_q;
 
   always_ff @(posedge clk_i) begin
-    sq_f_q <= sq;
-    sq_g_q <= sq_f_q;
+    sq_g_q <= sq;
     sq_h_q <= sq_g_q;
+    sq_i_q <= sq_h_q;
   end
 
-  // STAGE 9: RADICAND SUMS
+  // STAGE 10: RADICAND SUMS
   // Both are in Q.10. The high side adds only the low 43 bits of k Q', next
   // to the range test of the whole. D delta_p^2 lies in [0, 2^40), so a k Q'
   // above 2^40 or below -2^41 saturates the sum either way. Each sum is added
   // in a low and a high half, and the carry of the low half goes into the high
-  // one in stage 10, ahead of the saturation.
+  // one in stage 11, ahead of the saturation.
   localparam int unsigned RadSumW = KqW - 13 + 2;
   localparam int unsigned RadHighW = RW + 3;
   localparam int unsigned HighLowW = RadHighW / 2;
@@ -366,7 +414,7 @@ module ag_cbs_solver_state
   rad_sum_t  da_not;  // ~x + 1 = -x, both ones go into the low half
   rad_sum_t  kq_not;
 
-  assign sq_ten   = RadSumW'(sq_h_q >>> 10);
+  assign sq_ten   = RadSumW'(sq_i_q >>> 10);
   assign da_ten   = RadSumW'(da >>> 24);
   assign kq_ten   = RadSumW'(kq >>> 13);
   assign da_short = rad_high_t'(da_ten);
@@ -393,7 +441,7 @@ module ag_cbs_solver_state
     kq_under_q <= kq_ten < RadSumW'(KqLow);
   end
 
-  // STAGE 10: RADICANDS
+  // STAGE 11: RADICANDS
   // Saturation keeps the sign, which picks the side.
   rad_high_t          rad_high_short;
   rad_sum_t           rad_high_sum;
@@ -419,10 +467,10 @@ module ag_cbs_solver_state
     delta_sq_q <= (sq_ten_q > RadSumW'(RadMax)) ? '1 : (RW - 8)'(sq_ten_q >>> 8);
   end
 
-  // ALIGN TO STAGE 10
+  // ALIGN TO STAGE 11
   ag_cbs_solver_delay #(
       .Width(XW),
-      .Depth(6)
+      .Depth(7)
   ) u_delay_delta (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -436,23 +484,13 @@ module ag_cbs_solver_state
   ) u_delay_charge (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i(charge_e_q),
+      .data_i(charge_f_q),
       .data_o(charge_p_o)
   );
 
   ag_cbs_solver_delay #(
-      .Width(2 * HsqW),
-      .Depth(8)
-  ) u_delay_h (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i({h_high_sq_q, h_low_sq_q}),
-      .data_o({h_high_sq_o, h_low_sq_o})
-  );
-
-  ag_cbs_solver_delay #(
       .Width(2 * ZW),
-      .Depth(6)
+      .Depth(7)
   ) u_delay_off (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -462,7 +500,7 @@ module ag_cbs_solver_state
 
   ag_cbs_solver_delay #(
       .Width(1),
-      .Depth(6)
+      .Depth(7)
   ) u_delay_fine (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -470,6 +508,7 @@ module ag_cbs_solver_state
       .data_o(fine_o)
   );
 
+  assign delta_p_c_o = dp_c_q;
   assign delta_sq_o = delta_sq_q;
   assign rad_high_o = rad_high_q;
   assign rad_low_o  = rad_low_q;

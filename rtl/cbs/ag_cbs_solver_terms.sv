@@ -28,7 +28,7 @@ module ag_cbs_solver_terms
   localparam int unsigned RecipW = 25;  // Q1.24
   localparam int unsigned ShiftW = $clog2(SumW);
   localparam int unsigned RecipLatency = 8;
-  localparam int unsigned MulLatency = 2;
+  localparam int unsigned MulLatency = 3;
   localparam int unsigned Depth = RecipLatency + 2 + MulLatency;  // terms to outputs
   localparam int unsigned ProdW = SumW + 1 + KW;  // Q13.40
   localparam int unsigned CountW = InvMW + SlopeW + 1;  // Q10.32, 1 / N
@@ -124,8 +124,10 @@ module ag_cbs_solver_terms
   );
 
   ag_cbs_solver_mul #(
-      .AW(SumW + 1),
-      .BW(KW)
+      .AW     (SumW + 1),
+      .BW     (KW),
+      .APieces(3),
+      .Latency(MulLatency)
   ) u_mul_duty (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

@@ -1,0 +1,431 @@
+// Carrier phases at the origin and the takeover, and the phase offsets at the origin.
+module ag_cbs_solver_offsets
+  import ag_pkg::*;
+#(
+    localparam int unsigned InvTW = 21,  // Q0.28
+    localparam int unsigned MW = 26,  // Q10.16 current LSB per tick
+    localparam int unsigned DW = 24,  // Q0.24
+    localparam int unsigned CycW = 20,  // carrier phase, Q0.20 cycle
+    localparam int unsigned EW = 23,  // signed Q2.20 cycle
+    localparam int unsigned MtW = 24,  // current LSB per cycle, Q16.8
+    localparam int unsigned CurW = 30  // signed Q17.12 current LSB
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    // Stage 1
+    input  period_t     [NumPhases-1:0]           position_i,
+    input  phase_mask_t                           take_i,
+    input  period_t                               period_i,
+    input  logic        [    InvTW-1:0]           inv_period_i,
+    input  ts_t                                   origin_i,
+    input  ts_t                                   takeover_i,
+    input  ts_t                                   now_i,
+    input  logic        [       MW-1:0]           m1_i,
+    input  logic        [       MW-1:0]           m2_i,
+    input  logic        [       DW-1:0]           duty_i,
+    // Stage 4
+    output logic        [      MtW-1:0]           m1t_d_o,
+    output logic        [      MtW-1:0]           m2t_d_o,
+    // Stage 9
+    output logic signed [NumPhases-1:0][  EW-1:0] offset_o,       // o_j / ((m1 + m2) T)
+    output logic signed [       EW-1:0]           offset_max_o,
+    output logic signed [       EW-1:0]           offset_min_o,
+    output logic signed [     CurW-1:0]           o_max_o,        // summed-current units
+    output logic signed [     CurW-1:0]           o_min_o,
+    output logic        [NumPhases-1:0][CycW-1:0] phase_o,        // carrier phase at the takeover
+    output phase_mask_t                           take_o,
+    output logic        [      MtW-1:0]           m1t_o,          // m1 T
+    output logic        [      MtW-1:0]           m2t_o,          // m2 T
+    output logic        [     CycW-1:0]           duty_o,         // D, Q0.20
+    output logic        [       CycW:0]           duty_rest_o,    // 1 - D, Q1.20
+    output logic        [     CycW-1:0]           duty_prod_o,    // D (1 - D), Q0.20
+    output period_t                               period_o
+);
+
+  `include "ag_assert.svh"
+
+  localparam int unsigned StOut = 9;
+  localparam int unsigned PosProdW = PeriodW + InvTW;
+  localparam int unsigned DiffProdW = TsW + InvTW + 1;
+  localparam int unsigned MtProdW = MW + PeriodW + 1;
+  localparam int unsigned NormProdW = EW + CycW + 2;  // Q.40
+  localparam int unsigned CurProdW = EW + MtW + 1;  // Q.28
+  localparam int unsigned KtProdW = CycW + 1 + MtW + 1;  // Q.28
+
+  typedef logic [CycW-1:0] cyc_t;
+  typedef logic signed [EW-1:0] e_t;
+  typedef logic signed [CurW-1:0] cur_t;
+
+  localparam e_t EMax = {1'b0, {(EW - 1) {1'b1}}};
+  localparam e_t EMin = {1'b1, {(EW - 1) {1'b0}}};
+
+  // STAGE 2: DIFFERENCES, COUNTS IN CYCLES
+  logic [PosProdW-1:0] pos_prod[NumPhases];
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      pos_prod[p] = PosProdW'(position_i[p]) * PosProdW'(inv_period_i);
+    end
+  end
+
+  cyc_t [NumPhases-1:0] pos_b_q;
+  logic signed [TsW-1:0] origin_b_q;
+  logic signed [TsW-1:0] takeover_b_q;
+  logic [InvTW-1:0] inv_period_b_q;
+  cyc_t duty_b_q;
+  phase_mask_t take_b_q;
+  period_t period_b_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPhases; p++) begin
+      pos_b_q[p] <= pos_prod[p][27-:CycW];
+    end
+    origin_b_q     <= $signed(origin_i - now_i);
+    takeover_b_q   <= $signed(takeover_i - now_i);
+    inv_period_b_q <= inv_period_i;
+    duty_b_q       <= (duty_i[DW-1:DW-CycW] == '1) ? '1 :
+        duty_i[DW-1:DW-CycW] + cyc_t'(duty_i[DW-CycW-1]);
+    take_b_q       <= take_i;
+    period_b_q     <= period_i;
+  end
+
+  logic unused_pos_prod;
+
+  always_comb begin
+    unused_pos_prod = 1'b0;
+    for (int p = 0; p < NumPhases; p++) begin
+      unused_pos_prod ^= ^{pos_prod[p][PosProdW-1:28], pos_prod[p][27-CycW:0]};
+    end
+  end
+
+  // Slopes per cycle, ready in stage 3
+  logic signed [MtProdW-1:0] m1t_prod;
+  logic signed [MtProdW-1:0] m2t_prod;
+
+  ag_cbs_solver_mul #(
+      .AW(MW + 1),
+      .BW(PeriodW)
+  ) u_mul_m1t (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, m1_i})),
+      .b_i   (period_i),
+      .p_o   (m1t_prod)
+  );
+
+  ag_cbs_solver_mul #(
+      .AW(MW + 1),
+      .BW(PeriodW)
+  ) u_mul_m2t (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, m2_i})),
+      .b_i   (period_i),
+      .p_o   (m2t_prod)
+  );
+
+  // STAGE 3: ORIGIN AND TAKEOVER IN CYCLES
+  logic signed [DiffProdW-1:0] origin_prod;
+  logic signed [DiffProdW-1:0] takeover_prod;
+
+  assign origin_prod   = DiffProdW'(origin_b_q) * $signed({1'b0, inv_period_b_q});
+  assign takeover_prod = DiffProdW'(takeover_b_q) * $signed({1'b0, inv_period_b_q});
+
+  cyc_t [NumPhases-1:0] pos_c_q;
+  cyc_t origin_c_q;
+  cyc_t takeover_c_q;
+  cyc_t duty_c_q;
+  phase_mask_t take_c_q;
+  period_t period_c_q;
+
+  always_ff @(posedge clk_i) begin
+    pos_c_q      <= pos_b_q;
+    origin_c_q   <= origin_prod[27-:CycW];
+    takeover_c_q <= takeover_prod[27-:CycW];
+    duty_c_q     <= duty_b_q;
+    take_c_q     <= take_b_q;
+    period_c_q   <= period_b_q;
+  end
+
+  logic unused_prod;
+
+  assign unused_prod = ^{origin_prod[DiffProdW-1:28], origin_prod[27-CycW:0],
+                         takeover_prod[DiffProdW-1:28], takeover_prod[27-CycW:0]};
+
+  // D (1 - D), ready in stage 5
+  logic signed [2*CycW+2:0] duty_prod;
+
+  ag_cbs_solver_mul #(
+      .AW     (CycW + 2),
+      .BW     (CycW + 1),
+      .Latency(3)
+  ) u_mul_duty (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({2'b00, duty_b_q})),
+      .b_i   ((CycW + 1)'(1 << CycW) - (CycW + 1)'(duty_b_q)),
+      .p_o   (duty_prod)
+  );
+
+  // STAGE 4: PHASES AT THE ORIGIN AND THE TAKEOVER
+  // Fractions add modulo one cycle. Each phase's part of the carrier is taken
+  // from its rising edge on the high side and from its falling edge on the low side.
+  cyc_t [NumPhases-1:0] phase_origin;
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      phase_origin[p] = pos_c_q[p] + origin_c_q;
+    end
+  end
+
+  cyc_t [NumPhases-1:0] phase_d_q;
+  cyc_t [NumPhases-1:0] part_d_q;
+  logic [NumPhases-1:0] high_d_q;
+  cyc_t duty_d_q;
+  logic [CycW:0] duty_rest_d_q;
+  cyc_t duty_prod_e;
+  logic [MtW-1:0] m1t_d_q;
+  logic [MtW-1:0] m2t_d_q;
+  logic [NumPhases-1:0][MtW-1:0] mt_d_q;  // slope of each phase's side
+  phase_mask_t take_d_q;
+  period_t period_d_q;
+
+  function automatic logic [MtW-1:0] mt_sat(logic signed [MtProdW-9:0] product);
+    return (product[MtProdW-9:MtW] != '0) ? '1 : product[MtW-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPhases; p++) begin
+      phase_d_q[p] <= pos_c_q[p] + takeover_c_q;
+      high_d_q[p]  <= phase_origin[p] < duty_c_q;
+      part_d_q[p]  <= (phase_origin[p] < duty_c_q) ? phase_origin[p] : phase_origin[p] - duty_c_q;
+      mt_d_q[p]    <= (phase_origin[p] < duty_c_q) ? mt_sat(m1t_prod[MtProdW-1:8]) :
+          mt_sat(m2t_prod[MtProdW-1:8]);
+    end
+    duty_d_q      <= duty_c_q;
+    duty_rest_d_q <= (CycW + 1)'(1 << CycW) - (CycW + 1)'(duty_c_q);
+    m1t_d_q       <= mt_sat(m1t_prod[MtProdW-1:8]);
+    m2t_d_q       <= mt_sat(m2t_prod[MtProdW-1:8]);
+    take_d_q      <= take_c_q;
+    period_d_q    <= period_c_q;
+  end
+
+  assign duty_prod_e = duty_prod[2*CycW-1-:CycW];
+
+  logic unused_mt;
+
+  assign unused_mt = ^{m1t_prod[7:0], m2t_prod[7:0], duty_prod[2*CycW+2:2*CycW], duty_prod[CycW-1:0]};
+
+  // STAGES 5 AND 6: RIPPLE PRODUCTS
+  // Over (m1 + m2) T the ripple is (1 - D) w - D (1 - D) / 2 on the high side
+  // and D (1 - D) / 2 - D w on the low side. In current it is m1 T w - k T / 2
+  // and k T / 2 - m2 T w. Both are formed, so no product follows the extremes.
+  logic signed [NormProdW-1:0] norm_prod[NumPhases];
+  logic signed [CurProdW-1:0] cur_prod[NumPhases];
+
+  for (genvar p = 0; p < NumPhases; p++) begin : g_phase
+    ag_cbs_solver_mul #(
+        .AW(CycW + 1),
+        .BW(CycW + 1)
+    ) u_mul_norm (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .a_i   ($signed({1'b0, part_d_q[p]})),
+        .b_i   (high_d_q[p] ? duty_rest_d_q : {1'b0, duty_d_q}),
+        .p_o   (norm_prod[p][2*CycW+1:0])
+    );
+
+    ag_cbs_solver_mul #(
+        .AW(CycW + 1),
+        .BW(MtW)
+    ) u_mul_cur (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .a_i   ($signed({1'b0, part_d_q[p]})),
+        .b_i   (mt_d_q[p]),
+        .p_o   (cur_prod[p][CycW+MtW:0])
+    );
+
+    assign norm_prod[p][NormProdW-1:2*CycW+2] = '0;
+    assign cur_prod[p][CurProdW-1:CycW+MtW+1] = '0;
+  end
+
+  // k T = D m1 T, ready in stage 6
+  logic signed [KtProdW-1:0] kt_prod;
+
+  ag_cbs_solver_mul #(
+      .AW(CycW + 1),
+      .BW(MtW)
+  ) u_mul_kt (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, duty_d_q})),
+      .b_i   (m1t_d_q),
+      .p_o   (kt_prod[CycW+MtW:0])
+  );
+
+  assign kt_prod[KtProdW-1:CycW+MtW+1] = '0;
+
+  logic [NumPhases-1:0] high_e_q;
+  logic [NumPhases-1:0] high_f_q;
+  cyc_t duty_prod_f_q;
+
+  always_ff @(posedge clk_i) begin
+    high_e_q      <= high_d_q;
+    high_f_q      <= high_e_q;
+    duty_prod_f_q <= duty_prod_e;
+  end
+
+  // STAGE 7: OFFSETS
+  // Phases that do not take part also enter the extremes as the far end of
+  // the range, so no mask sits in the compares.
+  phase_mask_t take_f;
+
+  ag_cbs_solver_delay #(
+      .Width(NumPhases),
+      .Depth(2)
+  ) u_delay_take (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(take_d_q),
+      .data_o(take_f)
+  );
+
+  e_t   half_norm;
+  cur_t half_cur;
+  e_t   [NumPhases-1:0] offset_next;
+
+  assign half_norm = e_t'(duty_prod_f_q[CycW-1:1]);
+  assign half_cur  = cur_t'(kt_prod >>> 17);
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      offset_next[p] = high_f_q[p] ? e_t'(norm_prod[p] >>> CycW) - half_norm :
+          half_norm - e_t'(norm_prod[p] >>> CycW);
+    end
+  end
+
+  e_t   [NumPhases-1:0] offset_g_q;
+  e_t   [NumPhases-1:0] for_max_g_q;
+  e_t   [NumPhases-1:0] for_min_g_q;
+  cur_t [NumPhases-1:0] current_g_q;
+  logic none_g_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPhases; p++) begin
+      offset_g_q[p]  <= offset_next[p];
+      for_max_g_q[p] <= take_f[p] ? offset_next[p] : EMin;
+      for_min_g_q[p] <= take_f[p] ? offset_next[p] : EMax;
+      current_g_q[p] <= high_f_q[p] ? cur_t'(cur_prod[p] >>> 16) - half_cur :
+          half_cur - cur_t'(cur_prod[p] >>> 16);
+    end
+    none_g_q <= take_f == '0;
+  end
+
+  logic unused_norm;
+
+  always_comb begin
+    unused_norm = ^{kt_prod[16:0], duty_prod_f_q[0]};
+    for (int p = 0; p < NumPhases; p++) begin
+      unused_norm ^= ^{norm_prod[p][CycW-1:0], cur_prod[p][15:0]};
+    end
+  end
+
+  // STAGES 8 AND 9: LARGEST AND SMALLEST OFFSET, FOUR AND THEN ONE
+  // The extremes are found on the normalized offsets, and the offsets in
+  // current are taken from the same phases, which keeps the compares short.
+  typedef struct packed {
+    e_t         value;
+    phase_idx_t index;
+  } pick_t;
+
+  function automatic pick_t pick_larger(pick_t a, pick_t b);
+    return (b.value > a.value) ? b : a;
+  endfunction
+
+  function automatic pick_t pick_smaller(pick_t a, pick_t b);
+    return (b.value < a.value) ? b : a;
+  endfunction
+
+  pick_t [NumPhases-1:0] max_in;
+  pick_t [NumPhases-1:0] min_in;
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      max_in[p] = '{value: for_max_g_q[p], index: phase_idx_t'(p)};
+      min_in[p] = '{value: for_min_g_q[p], index: phase_idx_t'(p)};
+    end
+  end
+
+  pick_t [1:0] max_h_q;
+  pick_t [1:0] min_h_q;
+  e_t    [NumPhases-1:0] offset_h_q;
+  cur_t  [NumPhases-1:0] current_h_q;
+  logic none_h_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < 2; h++) begin
+      max_h_q[h] <= pick_larger(pick_larger(max_in[4*h], max_in[4*h+1]),
+                                pick_larger(max_in[4*h+2], max_in[4*h+3]));
+      min_h_q[h] <= pick_smaller(pick_smaller(min_in[4*h], min_in[4*h+1]),
+                                 pick_smaller(min_in[4*h+2], min_in[4*h+3]));
+    end
+    offset_h_q  <= offset_g_q;
+    current_h_q <= current_g_q;
+    none_h_q    <= none_g_q;
+  end
+
+  pick_t max_pick;
+  pick_t min_pick;
+
+  assign max_pick = pick_larger(max_h_q[0], max_h_q[1]);
+  assign min_pick = pick_smaller(min_h_q[0], min_h_q[1]);
+
+  e_t [NumPhases-1:0] offset_i_q;
+  e_t max_i_q;
+  e_t min_i_q;
+  cur_t o_max_i_q;
+  cur_t o_min_i_q;
+
+  always_ff @(posedge clk_i) begin
+    offset_i_q <= offset_h_q;
+    max_i_q    <= none_h_q ? '0 : max_pick.value;
+    min_i_q    <= none_h_q ? '0 : min_pick.value;
+    o_max_i_q  <= none_h_q ? '0 : current_h_q[max_pick.index];
+    o_min_i_q  <= none_h_q ? '0 : current_h_q[min_pick.index];
+  end
+
+  // ALIGN TO STAGE 9
+  ag_cbs_solver_delay #(
+      .Width(NumPhases * CycW + NumPhases + 2 * MtW + CycW + CycW + 1 + PeriodW),
+      .Depth(StOut - 4)
+  ) u_delay_terms (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({phase_d_q, take_d_q, m1t_d_q, m2t_d_q, duty_d_q, duty_rest_d_q, period_d_q}),
+      .data_o({phase_o, take_o, m1t_o, m2t_o, duty_o, duty_rest_o, period_o})
+  );
+
+  ag_cbs_solver_delay #(
+      .Width(CycW),
+      .Depth(StOut - 5)
+  ) u_delay_duty_prod (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(duty_prod_e),
+      .data_o(duty_prod_o)
+  );
+
+  assign m1t_d_o      = m1t_d_q;
+  assign m2t_d_o      = m2t_d_q;
+  assign offset_o     = offset_i_q;
+  assign offset_max_o = max_i_q;
+  assign offset_min_o = min_i_q;
+  assign o_max_o      = o_max_i_q;
+  assign o_min_o      = o_min_i_q;
+
+  // ASSERTIONS
+  `AG_ASSERT_NEVER(OffsetOrder_A, !$isunknown({max_i_q, min_i_q}) && max_i_q < min_i_q)
+
+
+endmodule

@@ -1,0 +1,597 @@
+// Per-phase current window: ramp margins, limit test and the hold level from each phase's carrier.
+module ag_cbs_solver_window
+  import ag_pkg::*;
+#(
+    localparam int unsigned XW = 28,  // Q17.10 current LSB
+    localparam int unsigned RW = 40,  // Q30.10 current LSB squared
+    localparam int unsigned CycW = 20,  // Q0.20 cycle
+    localparam int unsigned EW = 23,  // signed Q2.20 cycle
+    localparam int unsigned MtW = 24,  // Q16.8 current LSB per cycle
+    localparam int unsigned CurW = 30,  // signed Q17.12 current LSB
+    localparam int unsigned CurFracW = 12,
+    localparam int unsigned CycLsbW = 32,  // Q0.32 cycles per current LSB
+    localparam int unsigned TqW = 20,  // signed Q15.4 ticks
+    localparam int unsigned InvTW = 21  // Q0.28
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    // Stage 1
+    input  logic        [      InvMW-1:0]         inv_m1_i,
+    input  logic        [      InvMW-1:0]         inv_m2_i,
+    input  logic        [      InvTW-1:0]         inv_period_i,
+    // Stage 3
+    input  logic signed [         XW-1:0]         delta_p_i,
+    // Stage 9
+    input  phase_cnt_t                            n_i,
+    input  ival_t                                 i_max_i,
+    input  ival_t                                 i_min_i,
+    input  isum_val_t                             i_load_i,
+    input  logic signed [NumPhases-1:0][  EW-1:0] offset_i,
+    input  logic signed [         EW-1:0]         offset_max_i,
+    input  logic signed [         EW-1:0]         offset_min_i,
+    input  logic signed [       CurW-1:0]         o_max_i,
+    input  logic signed [       CurW-1:0]         o_min_i,
+    input  logic        [NumPhases-1:0][CycW-1:0] phase_i,
+    input  phase_mask_t                           take_i,
+    input  logic        [        MtW-1:0]         m1t_i,
+    input  logic        [        MtW-1:0]         m2t_i,
+    input  logic        [       CycW-1:0]         duty_i,
+    input  logic        [         CycW:0]         duty_rest_i,
+    input  logic        [       CycW-1:0]         duty_prod_i,
+    input  period_t                               period_i,
+    // Stage 11
+    input  logic                                  high_i,          // side of the switching curve
+    input  logic        [         RW-1:0]         rad_i,           // radicand of that side
+    // Stage 13
+    output logic                                  limited_o,       // P above the ramp margin
+    // Stage 22
+    output logic signed [     CurW+3:0]         hold_level_o,    // H, saturated where it is used
+    output logic signed [        TqW-1:0]         first_o,         // first ramp of the limited solution
+    output logic                                  lowered_o        // the hold bound lowered H
+);
+
+  `include "ag_assert.svh"
+
+  localparam int unsigned AW = 26;  // signed Q15.10 current LSB
+  localparam int unsigned RampW = 32;  // signed Q11.20 cycles
+  localparam int unsigned RampShift = 42 - CycW;  // Q.42 product to Q.20
+  localparam int unsigned CycFracW = CycLsbW - 3;  // 1 / (m T) is below 1 / 8
+  localparam int unsigned CycProdW = AW + CycFracW;  // Q.42
+  localparam int unsigned FineProdW = InvMW + InvTW + 1;  // Q.48
+  localparam int unsigned SqInW = CurW - CurFracW + 8;  // margins in Q.8 for the limit test
+  localparam int unsigned HsqW = 2 * SqInW;  // Q.16
+  localparam int unsigned StartW = EW + 4;
+  localparam int unsigned DropW = StartW + MtW + 1;  // Q.28
+  localparam int unsigned GtW = StartW + PeriodW + 1;  // Q.20 ticks
+  localparam int unsigned TrW = RampW + PeriodW + 1;  // Q.20 ticks
+  localparam int unsigned RateProdW = EW + CycW + 1;  // Q.40
+
+  typedef logic signed [EW-1:0] e_t;
+  typedef logic signed [CurW-1:0] cur_t;
+  typedef logic signed [AW-1:0] a_t;
+  typedef logic signed [RampW-1:0] ramp_t;
+  typedef logic signed [TqW-1:0] tq_t;
+  typedef logic signed [StartW-1:0] start_t;
+
+  localparam cur_t CurMax = {1'b0, {(CurW - 1) {1'b1}}};
+  localparam cur_t CurMin = {1'b1, {(CurW - 1) {1'b0}}};
+  localparam a_t AMax = {1'b0, {(AW - 1) {1'b1}}};
+  localparam a_t AMin = {1'b1, {(AW - 1) {1'b0}}};
+  localparam ramp_t RampMax = {1'b0, {(RampW - 1) {1'b1}}};
+  localparam ramp_t RampMin = {1'b1, {(RampW - 1) {1'b0}}};
+  localparam tq_t TqMax = {1'b0, {(TqW - 1) {1'b1}}};
+  localparam tq_t TqMin = {1'b1, {(TqW - 1) {1'b0}}};
+
+  // The value is in range when its top five bits agree.
+  function automatic cur_t cur_sat(logic signed [CurW+3:0] value);
+    if (value[CurW+3:CurW-1] != '0 && value[CurW+3:CurW-1] != '1) begin
+      return value[CurW+3] ? CurMin : CurMax;
+    end
+    return cur_t'(value);
+  endfunction
+
+  function automatic a_t a_sat(logic signed [AW+3:0] value);
+    return (value > (AW + 4)'(AMax)) ? AMax : (value < (AW + 4)'(AMin)) ? AMin : a_t'(value);
+  endfunction
+
+  function automatic tq_t tq_sat(logic signed [TrW+1:0] value);
+    return (value > (TrW + 2)'(TqMax)) ? TqMax : (value < (TrW + 2)'(TqMin)) ? TqMin : tq_t'(value);
+  endfunction
+
+  // CYCLES PER CURRENT LSB, READY IN STAGE 3
+  // 1 / (m T) is the plant's inverse slope times 1 / T, which keeps the ramp
+  // bound exact over many cycles. Without the plant's inverse slopes no phase
+  // takes part, so no other source is needed.
+  logic signed [FineProdW-1:0] cyc_m1_prod;
+  logic signed [FineProdW-1:0] cyc_m2_prod;
+
+  ag_cbs_solver_mul #(
+      .AW(InvMW + 1),
+      .BW(InvTW)
+  ) u_mul_cyc_m1 (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, inv_m1_i})),
+      .b_i   (inv_period_i),
+      .p_o   (cyc_m1_prod)
+  );
+
+  ag_cbs_solver_mul #(
+      .AW(InvMW + 1),
+      .BW(InvTW)
+  ) u_mul_cyc_m2 (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, inv_m2_i})),
+      .b_i   (inv_period_i),
+      .p_o   (cyc_m2_prod)
+  );
+
+  // The product is below 1 / 8, so Q0.32 holds it.
+  logic [CycLsbW-1:0] cyc_m1_j;
+  logic [CycLsbW-1:0] cyc_m2_j;
+
+  ag_cbs_solver_delay #(
+      .Width(2 * CycLsbW),
+      .Depth(6)
+  ) u_delay_cyc (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({CycLsbW'(cyc_m1_prod >>> 16), CycLsbW'(cyc_m2_prod >>> 16)}),
+      .data_o({cyc_m1_j, cyc_m2_j})
+  );
+
+  logic unused_cyc;
+
+  assign unused_cyc = ^{cyc_m1_prod[15:0], cyc_m2_prod[15:0]};
+
+  // STAGE 10: RAMP MARGINS AND THE CURRENT TO THE RAMP BOUND
+  // H_r = N I_MAX - o_max - i_load on the high side, i_load - N I_MIN + o_min
+  // on the low side, and a = H_r + delta' or H_r - delta' from the same terms.
+  logic signed [XW-1:0] delta_i;
+
+  ag_cbs_solver_delay #(
+      .Width(XW),
+      .Depth(6)
+  ) u_delay_delta (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(delta_p_i),
+      .data_o(delta_i)
+  );
+
+  logic signed [ISumW:0] n_max;
+  logic signed [ISumW:0] n_min;
+  logic signed [CurW+3:0] base_high;
+  logic signed [CurW+3:0] base_low;
+
+  assign n_max = (ISumW + 1)'($signed({1'b0, n_i})) * (ISumW + 1)'(i_max_i);
+  assign n_min = (ISumW + 1)'($signed({1'b0, n_i})) * (ISumW + 1)'(i_min_i);
+  assign base_high = ((CurW + 4)'(n_max) - (CurW + 4)'(i_load_i)) <<< CurFracW;
+  assign base_low = ((CurW + 4)'(i_load_i) - (CurW + 4)'(n_min)) <<< CurFracW;
+
+  cur_t hr_high_j_q;
+  cur_t hr_low_j_q;
+  a_t a_high_j_q;
+  a_t a_low_j_q;
+  logic [CycLsbW-1:0] cyc_m1_j_q;
+  logic [CycLsbW-1:0] cyc_m2_j_q;
+
+  always_ff @(posedge clk_i) begin
+    hr_high_j_q <= cur_sat(base_high - (CurW + 4)'(o_max_i));
+    hr_low_j_q  <= cur_sat(base_low + (CurW + 4)'(o_min_i));
+    a_high_j_q  <= a_sat((AW + 4)'((base_high - (CurW + 4)'(o_max_i)) >>> (CurFracW - 10)) +
+                         (AW + 4)'(delta_i));
+    a_low_j_q   <= a_sat((AW + 4)'((base_low + (CurW + 4)'(o_min_i)) >>> (CurFracW - 10)) -
+                         (AW + 4)'(delta_i));
+    cyc_m1_j_q  <= cyc_m1_j;
+    cyc_m2_j_q  <= cyc_m2_j;
+  end
+
+  // STAGES 11 AND 12: RAMP BOUND IN CYCLES OF BOTH SIDES, t_r / T = a / (m T),
+  // AND THE MARGINS SQUARED
+  logic signed [CycProdW-1:0] ramp_high;
+  logic signed [CycProdW-1:0] ramp_low;
+
+  ag_cbs_solver_mul #(
+      .AW     (AW),
+      .BW     (CycFracW),
+      .APieces(3)
+  ) u_mul_ramp_high (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (a_high_j_q),
+      .b_i   (cyc_m1_j_q[CycFracW-1:0]),
+      .p_o   (ramp_high)
+  );
+
+  ag_cbs_solver_mul #(
+      .AW     (AW),
+      .BW     (CycFracW),
+      .APieces(3)
+  ) u_mul_ramp_low (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (a_low_j_q),
+      .b_i   (cyc_m2_j_q[CycFracW-1:0]),
+      .p_o   (ramp_low)
+  );
+
+  logic unused_cyc_top;
+
+  assign unused_cyc_top = ^{cyc_m1_j_q[CycLsbW-1:CycFracW], cyc_m2_j_q[CycLsbW-1:CycFracW]};
+
+  logic signed [HsqW-1:0] hr_high_sq;
+  logic signed [HsqW-1:0] hr_low_sq;
+
+  ag_cbs_solver_mul #(
+      .AW     (SqInW),
+      .BW     (SqInW),
+      .BSigned(1'b1)
+  ) u_mul_hr_high (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (SqInW'(hr_high_j_q >>> (CurFracW - 8))),
+      .b_i   (SqInW'(hr_high_j_q >>> (CurFracW - 8))),
+      .p_o   (hr_high_sq)
+  );
+
+  ag_cbs_solver_mul #(
+      .AW     (SqInW),
+      .BW     (SqInW),
+      .BSigned(1'b1)
+  ) u_mul_hr_low (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (SqInW'(hr_low_j_q >>> (CurFracW - 8))),
+      .b_i   (SqInW'(hr_low_j_q >>> (CurFracW - 8))),
+      .p_o   (hr_low_sq)
+  );
+
+  cur_t hr_high_l;
+  cur_t hr_low_l;
+
+  ag_cbs_solver_delay #(
+      .Width(2 * CurW),
+      .Depth(2)
+  ) u_delay_hr (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({hr_high_j_q, hr_low_j_q}),
+      .data_o({hr_high_l, hr_low_l})
+  );
+
+  // The side arrives in stage 11 and is carried from there.
+  logic high_l_q;
+  logic [RW-1:0] rad_l_q;
+
+  always_ff @(posedge clk_i) begin
+    high_l_q <= high_i;
+    rad_l_q  <= rad_i;
+  end
+
+  // STAGE 13: LIMIT TEST AND THE CARRIER EDGE OF EACH PHASE AT THE RAMP BOUND
+  // The peak leaves the window when P > H_r, that is when the radicand is
+  // above H_r^2. High first, e is -q in the high part of the carrier (the last
+  // rising edge) and 1 - q in the low part (the next one). Low first, e is
+  // D - q. A ramp bound that saturates is far beyond every time maximum, so
+  // its fraction is taken from the product as it is.
+  e_t [NumPhases-1:0] offset_l;
+  e_t offset_max_l;
+  e_t offset_min_l;
+  logic [NumPhases-1:0][CycW-1:0] phase_l;
+  phase_mask_t take_l;
+  logic [CycW-1:0] duty_l;
+  logic [CycW:0] duty_rest_l;
+  logic [CycW-1:0] duty_prod_l;
+  logic [MtW-1:0] m1t_l;
+  logic [MtW-1:0] m2t_l;
+  period_t period_l;
+
+  ag_cbs_solver_delay #(
+      .Width(NumPhases * EW + 2 * EW + NumPhases * CycW + NumPhases + 3 * CycW + 1 + 2 * MtW + PeriodW),
+      .Depth(3)
+  ) u_delay_side_terms (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({
+        offset_i,
+        offset_max_i,
+        offset_min_i,
+        phase_i,
+        take_i,
+        duty_i,
+        duty_rest_i,
+        duty_prod_i,
+        m1t_i,
+        m2t_i,
+        period_i
+      }),
+      .data_o({
+        offset_l,
+        offset_max_l,
+        offset_min_l,
+        phase_l,
+        take_l,
+        duty_l,
+        duty_rest_l,
+        duty_prod_l,
+        m1t_l,
+        m2t_l,
+        period_l
+      })
+  );
+
+  logic signed [CycProdW-1:0] ramp_sel;
+  logic signed [CycProdW-RampShift-1:0] ramp_wide;
+  logic [CycW-1:0] ramp_fraction;
+  logic [CycW-1:0] phase_end[NumPhases];
+
+  assign ramp_sel      = high_l_q ? ramp_high : ramp_low;
+  assign ramp_wide     = ramp_sel[CycProdW-1:RampShift];
+  assign ramp_fraction = ramp_sel[RampShift+:CycW];
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      phase_end[p] = phase_l[p] + ramp_fraction;
+    end
+  end
+
+  logic unused_ramp;
+
+  assign unused_ramp = ^{ramp_high[RampShift-1:0], ramp_low[RampShift-1:0], ramp_sel[RampShift-1:0]};
+
+  logic limited_m_q;
+  e_t [NumPhases-1:0] edge_m_q;
+  e_t [NumPhases-1:0] drop_m_q;  // offset below the extreme, normalized
+  logic [CycW:0] rate_m_q;  // 1 - D high first, D low first
+  cur_t hr_m_q;
+  logic [MtW-1:0] mt_m_q;
+  ramp_t ramp_m_q;
+  phase_mask_t take_m_q;
+  period_t period_m_q;
+  logic [CycW-1:0] duty_prod_m_q;
+
+  always_ff @(posedge clk_i) begin
+    limited_m_q <= high_l_q ?
+        (hr_high_l <= 0) || (HsqW'($signed({1'b0, rad_l_q, 6'b0})) > hr_high_sq) :
+        (hr_low_l <= 0) || (HsqW'($signed({1'b0, rad_l_q, 6'b0})) > hr_low_sq);
+    for (int p = 0; p < NumPhases; p++) begin
+      if (!high_l_q) begin
+        edge_m_q[p] <= e_t'(duty_l) - e_t'(phase_end[p]);
+      end else if (phase_end[p] < duty_l) begin
+        edge_m_q[p] <= -e_t'(phase_end[p]);
+      end else begin
+        edge_m_q[p] <= e_t'(1 << CycW) - e_t'(phase_end[p]);
+      end
+      drop_m_q[p] <= high_l_q ? offset_l[p] - offset_max_l : offset_min_l - offset_l[p];
+    end
+    rate_m_q      <= high_l_q ? duty_rest_l : (CycW + 1)'(duty_l);
+    hr_m_q        <= high_l_q ? hr_high_l : hr_low_l;
+    mt_m_q        <= high_l_q ? m1t_l : m2t_l;
+    ramp_m_q      <= (ramp_wide > (CycProdW - RampShift)'(RampMax)) ? RampMax :
+        (ramp_wide < (CycProdW - RampShift)'(RampMin)) ? RampMin : ramp_t'(ramp_wide);
+    take_m_q      <= take_l;
+    period_m_q    <= period_l;
+    duty_prod_m_q <= duty_prod_l;
+  end
+
+  // The squares are below 2^(HsqW - 1) and the radicand below 2^40 in Q.10.
+  logic unused_sq;
+
+  assign unused_sq = hr_high_sq[HsqW-1] ^ hr_low_sq[HsqW-1];
+
+  // STAGES 14 AND 15: RATE TIMES EDGE, RAMP BOUND IN TICKS
+  logic signed [RateProdW-1:0] edge_rate[NumPhases];
+
+  for (genvar p = 0; p < NumPhases; p++) begin : g_rate
+    ag_cbs_solver_mul #(
+        .AW     (EW),
+        .BW     (CycW + 1),
+        .APieces(3)
+    ) u_mul_rate (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .a_i   (edge_m_q[p]),
+        .b_i   (rate_m_q),
+        .p_o   (edge_rate[p])
+    );
+  end
+
+  logic signed [TrW-1:0] ramp_ticks;
+
+  ag_cbs_solver_mul #(
+      .AW(RampW),
+      .BW(PeriodW)
+  ) u_mul_ramp_ticks (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (ramp_m_q),
+      .b_i   (period_m_q),
+      .p_o   (ramp_ticks[RampW+PeriodW-1:0])
+  );
+
+  assign ramp_ticks[TrW-1] = ramp_ticks[RampW+PeriodW-1];
+
+  e_t [NumPhases-1:0] edge_n_q;
+  e_t [NumPhases-1:0] edge_o_q;
+  e_t [NumPhases-1:0] drop_n_q;
+  e_t [NumPhases-1:0] drop_o_q;
+  phase_mask_t take_n_q;
+  phase_mask_t take_o_q;
+  logic [CycW-1:0] duty_prod_n_q;
+  logic [CycW-1:0] duty_prod_o_q;
+
+  always_ff @(posedge clk_i) begin
+    edge_n_q      <= edge_m_q;
+    edge_o_q      <= edge_n_q;
+    drop_n_q      <= drop_m_q;
+    drop_o_q      <= drop_n_q;
+    take_n_q      <= take_m_q;
+    take_o_q      <= take_n_q;
+    duty_prod_n_q <= duty_prod_m_q;
+    duty_prod_o_q <= duty_prod_n_q;
+  end
+
+  // STAGE 16: START NEEDED BEFORE THE EDGE, u = drop + rate e + D (1 - D)
+  // This is the excess over the bound divided by (m1 + m2) T.
+  logic signed [EW+2:0] need_p_q[NumPhases];
+  e_t [NumPhases-1:0] edge_p_q;
+  phase_mask_t take_p_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPhases; p++) begin
+      need_p_q[p] <= (EW + 3)'(drop_o_q[p]) + (EW + 3)'(edge_rate[p] >>> CycW) +
+          (EW + 3)'($signed({1'b0, duty_prod_o_q}));
+    end
+    edge_p_q <= edge_o_q;
+    take_p_q <= take_o_q;
+  end
+
+  // STAGE 17: EARLIEST START EACH PHASE ALLOWS
+  // A phase still ramping at the bound is out when it needs any time. One
+  // that has turned is out when it needs more than the time to its edge.
+  start_t start_q_q[NumPhases];
+  logic [NumPhases-1:0] out_q_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPhases; p++) begin
+      if (take_p_q[p] && ((edge_p_q[p] <= 0) ? (need_p_q[p] > 0) :
+                          (need_p_q[p] > (EW + 3)'(edge_p_q[p])))) begin
+        out_q_q[p]   <= 1'b1;
+        start_q_q[p] <= StartW'(edge_p_q[p]) - StartW'(need_p_q[p]);
+      end else begin
+        out_q_q[p]   <= 1'b0;
+        start_q_q[p] <= '0;
+      end
+    end
+  end
+
+  // STAGES 18 AND 19: G, THE EARLIEST OF THEM, FROM TWO OF FOUR
+  // The hold bound applies only where the ramp margin leaves a level above
+  // the load.
+  start_t [1:0] earliest_r_q;
+  logic lowered_r_q;
+
+  function automatic start_t earlier(start_t a, start_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < 2; h++) begin
+      earliest_r_q[h] <= earlier(earlier(start_q_q[4*h], start_q_q[4*h+1]),
+                                 earlier(start_q_q[4*h+2], start_q_q[4*h+3]));
+    end
+    lowered_r_q <= |out_q_q;
+  end
+
+  cur_t hr_r;
+  logic [MtW-1:0] mt_r;
+  period_t period_r;
+
+  ag_cbs_solver_delay #(
+      .Width(CurW + MtW + PeriodW),
+      .Depth(5)
+  ) u_delay_level (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({hr_m_q, mt_m_q, period_m_q}),
+      .data_o({hr_r, mt_r, period_r})
+  );
+
+  start_t earliest_s_q;
+  logic lowered_s_q;
+  cur_t hr_s_q;
+  logic [MtW-1:0] mt_s_q;
+  period_t period_s_q;
+
+  always_ff @(posedge clk_i) begin
+    earliest_s_q <= (hr_r <= 0) ? '0 :
+        (earliest_r_q[1] < earliest_r_q[0]) ? earliest_r_q[1] : earliest_r_q[0];
+    lowered_s_q  <= lowered_r_q && (hr_r > 0);
+    hr_s_q       <= hr_r;
+    mt_s_q       <= mt_r;
+    period_s_q   <= period_r;
+  end
+
+  // STAGES 20 AND 21: m G AND G T
+  logic signed [DropW-1:0] level_drop;
+  logic signed [GtW-1:0] start_ticks;
+
+  ag_cbs_solver_mul #(
+      .AW(StartW),
+      .BW(MtW)
+  ) u_mul_level_drop (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (earliest_s_q),
+      .b_i   (mt_s_q),
+      .p_o   (level_drop[StartW+MtW-1:0])
+  );
+
+  ag_cbs_solver_mul #(
+      .AW(StartW),
+      .BW(PeriodW)
+  ) u_mul_start_ticks (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (earliest_s_q),
+      .b_i   (period_s_q),
+      .p_o   (start_ticks[StartW+PeriodW-1:0])
+  );
+
+  assign level_drop[DropW-1]  = level_drop[StartW+MtW-1];
+  assign start_ticks[GtW-1]   = start_ticks[StartW+PeriodW-1];
+
+  tq_t ramp_u;
+  cur_t hr_u;
+  logic lowered_u;
+
+  ag_cbs_solver_delay #(
+      .Width(TqW),
+      .Depth(6)
+  ) u_delay_ramp (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(tq_sat((TrW + 2)'(ramp_ticks >>> (CycW - 4)))),
+      .data_o(ramp_u)
+  );
+
+  ag_cbs_solver_delay #(
+      .Width(CurW + 1),
+      .Depth(2)
+  ) u_delay_hr_u (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({hr_s_q, lowered_s_q}),
+      .data_o({hr_u, lowered_u})
+  );
+
+  // STAGE 22: H AND THE FIRST RAMP
+  logic signed [CurW+3:0] level_drop_cur;
+  logic signed [CurW+3:0] hold_level_v_q;
+  tq_t first_v_q;
+  logic lowered_v_q;
+
+  assign level_drop_cur = level_drop[CycW+8-CurFracW+CurW+3:CycW+8-CurFracW];
+
+  always_ff @(posedge clk_i) begin
+    hold_level_v_q <= (CurW + 4)'(hr_u) + level_drop_cur;
+    first_v_q      <= tq_sat((TrW + 2)'(ramp_u) + (TrW + 2)'(start_ticks >>> (CycW - 4)));
+    lowered_v_q    <= lowered_u;
+  end
+
+  logic unused_drop;
+
+  assign unused_drop = ^{level_drop[DropW-1:CycW+8-CurFracW+CurW+4], level_drop[CycW+7-CurFracW:0]};
+
+  // OUTPUTS
+  assign limited_o = limited_m_q;
+  assign hold_level_o = hold_level_v_q;
+  assign first_o = first_v_q;
+  assign lowered_o = lowered_v_q;
+
+  // ASSERTIONS
+  `AG_ASSERT_NEVER(StartAhead_A, !$isunknown(earliest_s_q) && earliest_s_q > 0)
+
+endmodule
