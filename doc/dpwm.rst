@@ -73,6 +73,9 @@ Ports
    * - ``override_busy_o``
      - out
      - High in every cycle in which the override owns the requests.
+   * - ``override_state_o``
+     - out
+     - ``override_state_t``: the override's progress, see Override.
 
 Master carrier
 --------------
@@ -149,7 +152,10 @@ On-time
 Each phase multiplies its duty by the period every cycle and registers the
 result, ``T = floor(duty * P' / 2^12)``, an on-time in ticks with 4 fraction
 bits. ``P'`` is the period that will be in force two cycles later, so the
-product is right for a carrier start that falls on a wrap.
+product is right for a carrier start that falls on a wrap. The carrier
+registers the period three cycles ahead, and each phase keeps its own
+registered copy of it. One register feeding all eight multipliers missed the
+clock at the slow corner on its fanout alone.
 
 At its carrier start the phase latches the integer on-time ``K`` for the whole
 cycle. With ``T`` taken from the cycle before the carrier start:
@@ -161,6 +167,32 @@ cycle. With ``T`` taken from the cycle before the carrier start:
 With a steady duty the carries over any 16 consecutive cycles number exactly
 ``T & 15``, so the mean of ``K`` over those cycles is ``T / 16``. The
 accumulator only moves at carrier starts and ``dither_en`` is sampled there.
+
+Pulse skipping
+~~~~~~~~~~~~~~
+
+At light load the on-time can fall below ``min_on``. The guard would stretch
+such a pulse to ``min_on``, and while the valley current is negative the
+high-side body diode adds ``dead_lh`` to it, so the mean duty could not go
+below about ``(min_on + dead_lh) / P``. A 0.5 V output from 12 V at 1 MHz
+needs less than that. The modulator therefore skips short pulses and carries
+their on-time forward.
+
+Each phase keeps a skip count ``S`` in ticks. At its carrier start, with the
+``K`` above:
+
+- if ``K >= min_on``, the latched on-time is ``K``,
+- otherwise, with ``Q = K + S``, the latched on-time is ``Q`` when
+  ``Q >= min_on`` and 0 when ``Q < min_on``.
+
+``S`` becomes ``Q`` when the on-time latched 0 with ``Q < min_on``, and 0 at
+every other carrier start. It is also cleared in every cycle without a carrier
+start in which the phase is not enabled, and by reset. A pulse at or above
+``min_on`` is therefore never changed, a skipped cycle asks for the low side
+throughout, and a string of short on-times is delivered as fewer pulses of
+``min_on`` to ``2 * min_on - 2`` ticks with the same sum to within
+``min_on - 1`` ticks. With a ``min_on`` of 0 or 1 nothing is skipped.
+``min_on`` is sampled at the carrier start like ``dither_en``.
 
 Requests
 ~~~~~~~~
@@ -187,7 +219,8 @@ Latency
 ~~~~~~~
 
 The duty that a cycle uses is ``duty_i`` as it was two cycles before that
-phase's ``cstart_o`` pulse. If ``cstart_o[p]`` is high in cycle c and the low
+phase's ``cstart_o`` pulse, plus any skipped on-time. In what follows ``K`` is
+the latched on-time. If ``cstart_o[p]`` is high in cycle c and the low
 side was on, the high side rises in cycle ``c + 1 + dead_lh`` and falls in cycle
 ``c + K + 1``, so its width is ``K - dead_lh`` ticks, unless the minimum times
 below stretch it. The low side falls in cycle ``c + 1``. A ``dead_lh`` of 0
@@ -316,6 +349,30 @@ During the hold, phase p asks for the high side while its own carrier is below
 ``floor(hold_duty * P / 2^16)``, with the period in force when the load was
 seen, and for the low side otherwise. The hold is not dithered.
 
+The override reports its progress in ``override_state_o`` in every cycle, from
+its own registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``busy``
+     - As ``override_busy_o``.
+   * - ``high``, ``hold``
+     - The running interval is the high side, or the hold.
+   * - ``seg``
+     - Kind of the running interval: ``CbsSegHigh``, ``CbsSegLow``,
+       ``CbsSegHold``, or ``CbsSegFree`` when no sequence runs.
+   * - ``first``, ``last``
+     - The running interval is the first, or the last, of the three of the
+       loaded order (a hold is neither).
+   * - ``remain``
+     - Cycles of the running interval from this one on, 1 in its last cycle
+       and 0 when no sequence runs.
+   * - ``release_edge``
+     - The sequence ends at the coming edge.
+
 A load while a sequence runs replaces whatever is left of it. ``abort`` ends the
 sequence at once and wins over a load in the same cycle. A load whose three
 intervals are all 0 acts as an abort. Neither ``kill_i`` nor ``run_i`` stops the
@@ -407,14 +464,15 @@ and is compared with a model of the guard rules alone.
      - Dead times in both directions over their range, measured at every edge.
    * - ``dpwm_random``
      - Random duty jumps, active masks, ``run_i``, low disable, kills, OC cuts,
-       override loads and aborts, timing fields and commits.
+       override loads and aborts, timing fields and commits. Minimum on-times
+       up to 255 against short on-times exercise pulse skipping.
    * - ``dpwm_guard_fuzz``
      - Random requests into one guard, with both switches requested at times,
        and timing fields that change every few cycles.
    * - ``dpwm_override``
      - An override load at every carrier position of a 167-tick period, both
        orders, with and without a hold, with aborts and reloads. Busy length
-       and the return rule.
+       and the return rule, for phases whose on-time is not below ``min_on``.
    * - ``dpwm_kill``
      - A kill at every point of a pulse and past it, with random minimum
        on-times and kill lengths. The bound for each gate.

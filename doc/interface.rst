@@ -627,7 +627,7 @@ The access types are:
      - WO
      - 0x00000000
      - [0] write 1 loads the effective L and C from the committed
-       ``PLANT_L`` and ``PLANT_C``
+       ``PLANT_L`` and ``PLANT_C``, after the close of an open event
    * - 0x240
      - ``CAP_CTRL``
      - RW
@@ -733,6 +733,10 @@ With the carrier running, that is the clock after the ``wrap_i`` pulse. A wrap
 inside a transient event is skipped, and the commit waits for the next wrap
 with no event open.
 
+``PEST_CTRL.RESET`` follows the same hold. A reset pulse that meets an open
+event or the clock of an accepted trip beat waits, and reaches the estimator in
+the first clock with neither, after the event's record. It needs no wrap.
+
 Requests that meet
 ------------------
 
@@ -810,7 +814,9 @@ Commands
 - ``FAULT_CLEAR``: a write with bit 0 set and ``PSTRB[0]`` high gives a
   one-clock ``fault_clear_o`` pulse in the clock after the write edge.
 - ``PEST_CTRL``, ``CAP_CMD``: likewise a one-clock pulse per bit written 1 with
-  its byte strobe, in the clock after the write edge. ``EVT_INDEX``: a write
+  its byte strobe, in the clock after the write edge. The ``PEST_CTRL.RESET``
+  pulse is held like a commit while an event is open or a trip beat is
+  accepted, and is given in the first clock without either. ``EVT_INDEX``: a write
   with ``PSTRB[0]`` gives ``log_latch_o`` in the clock after the write edge,
   with the new ``AGE``.
 - ``VREF_TARGET``: the value is kept in every case. A write while
@@ -921,6 +927,21 @@ voltage samples between the trip beat and the close, both included:
 - ``settle``: clocks from ``trip_ts`` to the strobe of the last sample with
   ``|v - vref| > CBS_SETTLE.BAND``, and 0 when no sample left the band. It
   saturates at 2^24 - 1.
+
+At the gate pins an accepted trip in TOB or TOB_ADAPTIVE shows as a provisional
+override three clocks after the trip beat, about 24 clocks after ``TRIP_TS``:
+every active phase goes to its high side after a step up, or to its low side
+after a release, and the first result then sets where that interval ends
+(Transient path, Provisional override). The gate rules still hold. A phase
+inside its minimum on-time stays high until it has run, and a phase inside its
+minimum off-time rises only once that time and the low-to-high dead time have
+passed. ``TAKEOVER`` is then about 24 in both directions, and ``T_ON`` or
+``T_OFF`` include the provisional's clocks. A fallback after the provisional
+started (plausibility, OC cut or a negative radicand) shows at the pins as one
+more interval on the other side, the low sides after a step up or the high
+sides after a release, before the linear loop takes over. Its clocks count in
+``T_OFF`` or ``T_ON`` of the same entry. A kill during the provisional turns
+every gate off at once, and the entry is logged with ``FallbackProtection``.
 
 The log unit delays every voltage beat of the sense front end by three clocks,
 so that each sample lines up with the detector's beat on it. The measurement

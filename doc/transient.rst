@@ -119,6 +119,12 @@ The ``slope`` field of a valid sample is the slope of the window that closed
 at the second valid sample before it, and zero for the first two valid samples
 after reset.
 
+W is read in the clock of each valid sample and applies from the next valid
+sample on, because the sums over the older samples need up to six clocks to
+follow a new W. A change of ``TDET_RELEASE.WINDOW`` therefore reaches the
+window, ``win_ok`` and the slope test one valid sample later. Before the first
+valid sample after reset the window takes W in every clock.
+
 Trip
 ~~~~
 
@@ -162,9 +168,12 @@ order::
   v_c    = v_c + floor((e a + 2^27) / 2^28),  a = min(2^28, dt inv_tau)
 
 with ``dt`` the ticks since the previous valid sample (modulo 2^16) and ``inv_esr``,
-``inv_tau`` the plant terms (Plant terms, below). ``i_load`` saturates to 15
-bits. The first valid sample after reset or after ``run_i`` rises sets
-``v_c = 256 v`` instead, so its ``i_load`` is ``isum``. On a valid sample whose
+``inv_tau`` the plant terms (Plant terms, below). ``inv_tau`` is the value the
+detector sees at the sample. ``inv_esr`` is the value it saw at the previous
+valid sample, and zero before the first one, because ``v / ESR`` and
+``v_c / ESR`` are formed apart and must meet with the same factor. ``i_load``
+saturates to 15 bits. The first valid sample after reset or after ``run_i``
+rises sets ``v_c = 256 v`` instead, so its ``i_load`` is ``isum``. On a valid sample whose
 summed current is not valid, ``v_c`` is still updated and ``i_load`` keeps its
 last value with ``isum_ok`` low. Before the first valid sum it is zero.
 
@@ -179,6 +188,17 @@ the capacitor's discharge between the step and the first sample that sees it
 for load current. ``di_cur`` therefore overstates a step by up to
 ``dt / (ESR C_eff)``, which is 8% at 8 clocks a sample on the default plant
 (4% for a step at a random instant).
+
+The observer's ``i_load`` leaves on every valid beat of ``tdet_t``. It has no
+register or capture field of its own, but the capture holds every input it
+depends on (the voltage code, its valid bit, the aligned summed current and its
+valid bit, and the strobe timestamp of every beat). A test can therefore
+recompute ``i_load`` exactly from a capture with the rules above and the
+programmed ESR and C_eff, and compare it with the plant's load current at each
+timestamp. The recomputation must start at a beat where ``v_c`` is set, which is
+the first valid beat after reset or after ``run_i`` rises, or it must run long
+enough (about five ESR C_eff, 500 ticks on the default plant) for the start
+value to decay.
 
 Capacitor estimate
 ~~~~~~~~~~~~~~~~~~
@@ -200,10 +220,13 @@ the offset ``t_k - t_1`` from the first sample of the fit in ``N`` and ``D``,
 and ``t - trip_ts`` in the end rule below. A fit spans at most 16 W clocks, so
 none of them wraps.
 
-The fit takes the first sample of the pair if its sum is valid, then the trip
-sample if its sum is valid, then every later valid sample with a valid sum. No
-fit starts when neither sample of the pair has a valid sum. Once W samples are
-in, with ``N`` and ``D`` formed over their timestamps and ``z`` as above, ::
+The fit starts after the trip. It passes over the first two valid samples
+after the trip sample, whatever their sums, and then takes every valid sample
+with a valid sum. The load edge is often still moving across the pair and the
+two samples after it, and the ESR term of ``z`` would turn that movement into
+slope (``tau_esr`` times the load's own rate of change). Once W
+samples are in, with ``N`` and ``D`` formed over their timestamps and ``z`` as
+above, ::
 
   di_cap = floor(-N / (256 D) + 1/2) - i_base,
 
@@ -220,10 +243,23 @@ together with ``di_cap`` and ``plaus_fault``. ``di_cap`` is zero on other beats.
 Plausibility
 ~~~~~~~~~~~~
 
-With ``chk`` the detector compares the two estimates. ``plaus_fault`` is high
-with ``chk`` when::
+With ``chk`` the detector compares the capacitor estimate with the observer
+over the first two samples of the fit. With ``i_load_1`` and ``i_load_2`` the
+observer's ``i_load`` of those two samples and ``i_base`` the baseline of the
+trip, ::
 
-  |di_cap - di_cur| > TDET_PLAUS.ABS + floor(TDET_PLAUS.REL max(|di_cap|, |di_cur|) / 256).
+  di_fit = floor((i_load_1 + i_load_2) / 2) - i_base,
+
+saturated to 15 bits, and ``plaus_fault`` is high with ``chk`` when::
+
+  |di_cap - di_fit| > TDET_PLAUS.ABS + floor(TDET_PLAUS.REL max(|di_cap|, |di_fit|) / 256).
+
+We compare with ``di_fit`` rather than ``di_cur``, because a pair on a load edge
+that is still moving sees only part of the step. The first two samples of the
+fit follow the trip sample by three and four sample periods, where the load
+edge has ended and the observer still rests mainly on the ESR jump. A wrong
+C_eff moves ``di_cap`` more than ``di_fit`` there, so it still shows as a
+disagreement. ``di_fit`` has no field of its own in ``tdet_t``.
 
 ``plaus_fault`` stays low when the second-step count that runs at the ``chk``
 beat (that beat included) holds a sample of the fit. Such a fit saw two steps,
@@ -254,12 +290,66 @@ Solver
 ------
 
 The solver ``ag_cbs_solver`` is a pipeline that takes a request (``cbs_req_t``)
-in any clock and gives its result (``cbs_sol_t``) exactly ``CbsLatency`` (20)
-clocks later. It holds no state between requests. The request, the plant terms,
-``CBS_WINDOW``, ``CBS_TMAX``, ``CBS_THOLD``, ``CBS_HEADROOM``, the minimum
-on-time and Vin are all sampled in the clock of the request, so that requests in
-consecutive clocks may carry different plants. Every intermediate and final
-result saturates to its range.
+in any clock and gives its result (``cbs_sol_t``) exactly ``CbsLatency`` (47)
+clocks later. Apart from the carrier positions it follows, it holds no state
+between requests. The request, the plant terms, ``CBS_WINDOW``, ``CBS_TMAX``,
+``CBS_THOLD``, ``CBS_HEADROOM``, the minimum on-time, Vin, the carrier
+positions and the switching period are all sampled in the clock of the
+request, so that requests in consecutive clocks may carry different plants.
+Every intermediate and final result saturates to its range.
+
+Besides the request, the solver takes these inputs from the top:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Source
+     - Use
+   * - ``now_i``
+     - sense front end timestamp
+     - the clock of the request, against which ``origin`` and ``takeover``
+       are placed
+   * - ``cstart_i``
+     - DPWM carrier starts, one bit a phase
+     - carrier positions
+   * - ``active_i``
+     - active phase mask
+     - phases that take part
+   * - ``period_i``
+     - ``DPWM_PERIOD`` as committed
+     - carrier period ``T``
+
+Left unconnected, these inputs take no phase into the bounds or the end
+condition, and the solver behaves as with a window on the average current.
+
+The solver also gives an early result on ``early_o``, of the same type, valid
+for one clock exactly ``CbsEarlyLatency`` (24) clocks after the request. It
+carries the unlimited solution of that request as soon as its instants exist,
+so that a first interval shorter than the full latency can be ended on time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Early result
+   * - ``high_first``, ``radicand_neg``, ``headroom_low``, ``hold_duty``,
+       ``takeover``
+     - as in the full result
+   * - ``t_on``, ``t_off``
+     - unlimited instants rounded to ticks and cut at ``CBS_TMAX``, or zero
+       with ``radicand_neg``
+   * - ``cut``
+     - one of the two was cut at its maximum
+   * - ``t_hold``, ``limited``
+     - always zero
+
+The early instants have not seen the current window, the hold, the minimum
+on-time rule of the second interval or the end condition, so ``t_on``,
+``t_off``, ``t_hold``, ``limited`` and ``cut`` can differ from the full result.
+The full result of the same request always follows,
+``CbsLatency - CbsEarlyLatency`` (23) clocks after the early one, and replaces
+it.
 
 State
 ~~~~~
@@ -282,9 +372,51 @@ the low sides)::
   Q'     = Q + delta tau - s tau^2 / 2
 
 The difference ``takeover - ts`` is taken modulo 2^16. A takeover before the
-sample counts as ``tau = 0``, and ``tau`` saturates at 1023 ticks. The takeover
-of a request made in clock ``c`` is ``c + CbsLatency + 3``: the solver's latency
-and the override's path through the DPWM to the gate-guard outputs.
+sample counts as ``tau = 0``, and ``tau`` saturates at 1023 ticks. A re-solve
+made in clock ``c`` plans its takeover at ``c + CbsLatency + 3``, the solver's
+latency and the override's path through the DPWM to the gate-guard outputs.
+The solver takes ``takeover`` as it comes, and it may lie before the clock of
+the result.
+
+The first solve of an event is made for the provisional override's own
+takeover. Its request carries ``seg = CbsSegFree``, because the inductors run
+free from the sample until the provisional starts, and ``takeover`` and
+``origin`` both equal the provisional's takeover. The provisional is the head
+of the result's first interval, so the result's first instant (``t_on`` of a
+high-first result, ``t_off`` of a low-first one) counts from that takeover and
+only sets where the first interval ends. Every later request of the event
+carries the same ``origin``.
+
+Carriers and phase offsets
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The solver follows each phase's carrier from the DPWM's carrier starts
+(``cstart``). The position ``p_j`` of phase ``j`` is the number of clocks since
+its last carrier start, and the period ``T`` is the committed switching period
+in ticks. A phase takes part in the bounds and the end condition when it is in
+the active mask and its position is below ``T``, so a phase that has had no
+carrier start since it became active is left out. No phase takes part while
+the solver falls back to the slope terms (Slope terms, below) or in the first
+clocks after a change of the period, before ``1 / T`` has been made from it.
+The positions, the mask, the period and the present time ``now`` are sampled
+in the clock of the request. The position at an instant ``t`` is ::
+
+  theta_j(t) = (p_j + (t - now)) mod T
+
+with ``t - now`` taken modulo 2^16 as a signed number, so instants in the past
+work as well. A phase is on its high side in the first ``D T`` ticks of its
+carrier, and its ripple about its own average is, in summed-current units
+(current LSB, ``N`` times the per-phase value) ::
+
+  rip(q) = m1 q - k T / 2          for q <  D T
+  rip(q) = k T / 2 - m2 (q - D T)  for q >= D T
+
+so the peak-to-peak ripple of one phase is ``k T / N``. The offset of phase
+``j`` is its ripple at the origin, ``o_j = rip(theta_j(origin))``. Both ramps
+drive every phase the same way, so a phase keeps this offset against the
+average until a hold begins. ``o_max`` and ``o_min`` are the largest and
+smallest ``o_j`` of the phases that take part, and both are zero when none
+does.
 
 Switching curve
 ~~~~~~~~~~~~~~~
@@ -332,7 +464,7 @@ bits (``k = 1 / (inv_m1 + inv_m2)`` and ``D = k inv_m1``). These values and
   ``1 / N``),
 - neither inverse is saturated (``m`` at least 1/16 current LSB per tick),
 - the background values were made from the same ``inv_m1``, ``inv_m2`` and
-  ``slope_down`` that the request sees (they follow a change after 13 clocks).
+  ``slope_down`` that the request sees (they follow a change after 14 clocks).
 
 Otherwise the solver falls back to ``N slope_up``, ``N slope_down``,
 ``duty_ff`` and its own reciprocals of ``m1`` and ``m2``. The fallback keeps the
@@ -342,34 +474,123 @@ at the accuracy of the slope terms.
 Current window
 ~~~~~~~~~~~~~~
 
-The phase currents must stay inside the window ``CBS_WINDOW`` (per phase,
-``I_MIN`` to ``I_MAX``). With ``I_hi = N I_MAX`` and ``I_lo = N I_MIN``, a
-high-first solution whose peak ``i_load + P`` is above ``I_hi`` is replaced by
-the current-limited solution, with ``H = I_hi - i_load``::
+The window ``CBS_WINDOW`` (``I_MIN`` to ``I_MAX`` per phase) bounds each
+phase's own current, ripple included. On a ramp the phase is the average plus
+its offset, so the summed current may reach ``I_hi = N I_MAX - o_max`` on the
+high side and fall to ``I_lo = N I_MIN - o_min`` on the low side (offsets are
+in summed-current units). A high-first solution whose peak ``i_load + P`` is
+above ``I_hi``, or a low-first one whose trough ``i_load - P`` is below
+``I_lo``, is replaced by the current-limited solution: a ramp to the level ``i_load + H`` (or
+``i_load - H``), a hold there with every active phase modulated at
+``hold_duty``, and a ramp back. The test needs no root, because ``P > H_r``
+is the same as ``R > H_r^2`` for ``H_r > 0``, where ``H_r = I_hi - i_load``
+(high first) or ``i_load - I_lo`` (low first) is the ramp margin.
+
+Ramp bound
+^^^^^^^^^^
+
+The ramp margin gives the latest end of the first ramp, in ticks from the
+takeover::
+
+  t_r = (H_r + delta') / m1    high first
+  t_r = (H_r - delta') / m2    low first
+
+Hold bound
+^^^^^^^^^^
+
+In a hold a phase's current is its level at the hold's start, minus its own
+ripple there, plus its ripple as it goes on. A phase that is still on the
+ramp's side of its carrier when the hold starts keeps ramping until its
+carrier turns it, so ending the ramp earlier does not lower its peak unless
+the hold then starts before that phase's last turn. For each phase that takes
+part, with ``q_j = theta_j(takeover + t_r)``, the solver takes the carrier edge
+that decides its extreme, in ticks from ``t_r``:
+
+- high first: ``e_j = -q_j`` when ``q_j < D T`` (the last rising edge), else
+  ``e_j = T - q_j`` (the next one),
+- low first: ``e_j = D T - q_j`` (the last falling edge when negative, the next
+  one otherwise),
+
+and the excess of its extreme over the bound if the hold started at that edge::
+
+  x_j = (o_j - o_max) + m1 e_j + k T    high first
+  x_j = (o_min - o_j) + m2 e_j + k T    low first
+
+A hold that starts ``u`` ticks before that edge lowers the extreme by
+``(m1 + m2) u``, so the phase needs ``u_j = max(0, x_j) / (m1 + m2)``. The
+phase is in bounds at ``t_r`` when ``x_j <= (m1 + m2) max(e_j, 0)``. Otherwise
+it moves the hold's start to ``t_r + e_j - u_j``, which is earlier than
+``t_r``. The solver takes the earliest such start over the phases, ::
+
+  G = min(0, min over phases out of bounds of (e_j - u_j))
+
+and the first ramp ends at ``t_r + G``. Each phase's feasible starts reach back
+without a gap from its own latest start, so ``G`` is exact for the model of
+this section, and the ramp bound still holds at ``t_r + G``. The hold margin is
+then ::
+
+  H = H_r + m1 G    high first
+  H = H_r + m2 G    low first
+
+With ``H`` the limited solution is, high first ::
 
   t_on   = (H + delta') / m1
   t_hold = (Q' - (H^2 - delta'^2) / (2 m1) - H^2 / (2 m2)) / H
   t_off  = H / m2
 
-and a low-first solution whose trough ``i_load - P`` is below ``I_lo``, with
-``H = i_load - I_lo``::
+and low first ::
 
   t_off  = (H - delta') / m2
   t_hold = (-Q' - (H^2 - delta'^2) / (2 m2) - H^2 / (2 m1)) / H
   t_on   = H / m1
 
-The test needs no root, because ``P > H`` is the same as ``R > H^2`` for
-``H > 0``. During the hold every active phase is modulated at
-``hold_duty = D``, which keeps its current constant. ``limited`` is set. When
-``H`` is zero or negative (the load alone is outside the window) the hold is
-``T_HOLD_MAX`` and ``cut`` is set. ``hold_duty`` is ``duty_ff`` in every result.
+``limited`` is set. The hold bound is applied only when ``H_r`` is above zero.
+When ``H`` is zero or negative, or below one current LSB (the load alone, or
+the load with the hold's ripple, is outside the window), the hold is
+``T_HOLD_MAX`` and ``cut`` is set. ``hold_duty`` is ``duty_ff`` in every
+result. With no phase taking part, ``G`` is zero and the window is the plain
+``N I_MAX`` and ``N I_MIN``.
+
+The bound uses the ripple of the steady carrier, not the sensed phase
+currents, so a balance error between the phases is not seen, and the offsets
+of a re-solve made after a hold has started are still those at the origin. A
+carrier position at an edge (``q_j`` within a tick of 0 or ``D T``) or an
+excess within a tick's slope of the threshold can flip a phase's test, so a
+check there compares with both outcomes.
+
+End condition
+~~~~~~~~~~~~~
+
+The override ends with every phase back on its own carrier. A phase's average
+after the handback is its current at the end minus its ripple there, so the
+summed average is the summed current at the end minus the total ripple ::
+
+  r_end = (1 / N) sum over phases of rip(theta_j(t_end))
+
+with ``t_end = takeover + t_on + t_hold + t_off``. The instants in ``t_end``
+are those after the minimum on-time rule and the maxima but before rounding to
+ticks (an instant above its maximum counts as the maximum, a negative one as
+zero), so that the rounding of one instant does not move the end. The last
+interval is then adjusted so that the summed current ends at ``i_load + r_end``
+instead of ``i_load``. A high-first ``t_off`` becomes ``t_off - r_end / m2``
+and a low-first ``t_on`` becomes ``t_on + r_end / m1``, both from the same
+unrounded instants, and is then rounded and limited. ``cut`` is set if the
+adjusted instant is above its maximum. ``t_end`` is not recomputed after the
+adjustment, and the little charge the adjustment moves is not balanced again.
+
+``r_end`` is within half the peak-to-peak ripple of one phase either way
+(about 3.8 A at one phase on the default plant) and is small with eight
+interleaved phases. No per-phase trim follows the override, and the balance
+loop evens the phases after it.
 
 Saturation and flags
 ~~~~~~~~~~~~~~~~~~~~
 
 Each instant is rounded to the nearest tick and limited to zero and to its
 maximum (``CBS_TMAX.T_ON_MAX``, ``CBS_TMAX.T_OFF_MAX``, ``CBS_THOLD.T_HOLD_MAX``).
-An instant that was above its maximum sets ``cut``. ``headroom_low`` is set when
+An instant that was above its maximum after rounding sets ``cut``. The order
+is the minimum on-time rule (below), the maxima, then the end condition on
+the last interval. ``headroom_low`` is set when
 ``Vin - Vo`` is below ``CBS_HEADROOM`` (in mV), with Vin from ``vin_code_i`` and
 Vo from the request's reference. It does not change the instants.
 
@@ -388,29 +609,52 @@ is recomputed from the rounded ``t_on'``:
 
 The rule applies to limited solutions as well, because a short ramp to the
 window stretched by the gate guard leaves the same error. Their hold is kept,
-and the current still ends at ``i_load`` since it is constant during the hold.
-A minimum on-time of zero switches the rule off.
+and the current still ends at ``i_load`` since it is constant during the
+hold. The end condition then moves the last interval as for any result, so a
+low-first ``t_on`` can again be short by up to ``r_end / m1``. A minimum
+on-time of zero switches the rule off.
 
 Pipeline
 ~~~~~~~~
 
-Stage ``n`` is the register written ``n`` clocks after the request. Products
-wider than about 18 by 18 bits are formed from registered part products of their
-operand halves and added up in the following clock. The widest operand of
-``D delta'^2``, ``k Q'``, the two ramp charges and the hold is cut in three
-pieces instead, so that no part product is wider than 29 bits. ``D delta'^2``
-and ``k Q'`` take a third clock, in which the low and high halves of the sum are
-added apart and joined by the carry of the low half. The radicands are added
-the same way over stages 9 and 10. ``s tau`` is kept as two partial products that
-the subtraction for ``delta'`` adds in, and ``s tau^2`` is formed as ``s`` times
-``tau^2``. The widest product formed in one clock is ``m y0^2`` of the square
-root at 20 by 20 bits.
+Stage ``n`` is the register written ``n`` clocks after the request.
+Products wider than about 18 by 18 bits are formed from registered part
+products of their operand halves and added up in the following clock. The
+widest operand of ``D delta'^2``, ``x^2 / m`` and the ramp bound in cycles is
+cut in three pieces instead, so that no part product is wider than 29 bits.
+``k Q'``, ``A / H``, the two products of ``H`` and the four products of the end
+condition's sums cut both operands in three pieces, which leaves nine part
+products of at most 13 by 13 bits. ``delta'^2``, ``D delta'^2``, ``k Q'``,
+``A / H`` and the products of ``H`` take a third clock, in which the low and
+high halves of the sum are added apart and joined by the carry of the low
+half. The radicands are added the same way over stages 10 and 11.
 
-The reciprocals use the shared table-seeded Newton reciprocal (8 clocks). The
-square root has its own five-stage unit with the shared seed table and one
-Newton step of the inverse square root (relative error at most 1.1e-4), because
-the shared 15-clock root would leave five clocks for the radicand and the
-instants.
+The three terms of ``Q'`` are summed in stage 5 and saturated in stage 6,
+because the sum and its range test did not fit one clock. The side of the
+curve is registered in stage 12, but the current window reads it straight from
+the stage 11 radicands, so its own schedule is unchanged. ``s tau`` is kept as
+four partial products that the subtraction for ``delta'`` adds in, and
+``s tau^2`` is formed as ``s`` times ``tau^2``. The widest
+product formed in one clock is the end instant times ``1 / T``, 21 by 21 bits.
+
+Carrier phases are kept in cycles, as fractions of ``T``, so that the modulo
+of every position is the dropping of the integer part. The offsets are kept
+divided by ``(m1 + m2) T``, which leaves ``(1 - D) w - D (1 - D) / 2`` or
+``D (1 - D) / 2 - D w`` for a phase ``w`` cycles past its rising or falling
+edge, and the time each phase needs before its edge is then
+``u_j = drop_j + rate e_j + D (1 - D)`` in cycles, with ``drop_j`` the
+normalized offset below the extreme and ``rate`` equal to ``1 - D`` high first
+and ``D`` low first. No divide is needed per phase.
+
+The reciprocals of ``m1``, ``m2``, ``m1 T``, ``m2 T`` and ``H`` use the shared
+table-seeded Newton reciprocal (8 clocks), and ``1 / T`` comes from one that
+runs in the background on the committed period. ``1 / (m T)`` is the plant's
+inverse slope times ``1 / T``, which keeps the ramp bound exact over many
+cycles. The reciprocals of ``m1 T`` and ``m2 T`` serve only the slope ratios
+of the end condition. The square root has its own
+six-stage unit with the shared seed table and one Newton step of the inverse
+square root (relative error at most 1.1e-4), because the shared 15-clock root
+would delay the unlimited instants by nine clocks.
 
 .. list-table::
    :header-rows: 1
@@ -419,35 +663,52 @@ instants.
      - Work
    * - 1
      - ``delta``, ``vref - v``, ``tau``, ``m1``, ``m2``, the slope ``s`` of the
-       running interval, both margins ``H``, ``headroom_low``, ``C_eff ESR`` in
-       four partial products; the four reciprocals (``m1``, ``m2``, both ``H``)
-       start
-   * - 2
-     - ``C_eff (vref - v)``, ``delta tau``, ``s tau`` in two partial products,
-       ``tau^2``, ``H^2``, ``C_eff ESR``, ``k``
-   * - 3
-     - ``delta'``; part products of ``s tau^2``
-   * - 4 to 5
-     - ``s tau^2``, ``Q'``, ``delta'^2``
-   * - 6 to 8
+       running interval, ``headroom_low``, ``C_eff ESR`` in eight partial
+       products, carrier positions, ``origin``, ``takeover`` and ``now``; the
+       reciprocals of ``m1`` and ``m2`` start
+   * - 2 and 3
+     - ``C_eff (vref - v)`` (3), ``delta tau``, ``s tau`` in four partial
+       products, ``tau^2``, ``C_eff ESR``, ``k``, ``delta'`` (3); each position
+       in cycles,
+       ``origin - now`` and ``takeover - now`` (2) and in cycles (3); ``m1 T``,
+       ``m2 T`` and ``1 / (m T)`` from the plant's inverse slopes (3)
+   * - 4 to 9
+     - ``s tau^2`` (4), ``Q'`` summed (5) and saturated (6), ``delta'^2`` (6);
+       carrier phases at the origin and the takeover (4), ripple products (5
+       and 6), offsets normalized and in current (7), their extremes (8 and 9)
+   * - 7 to 9
      - ``k Q'`` and ``D delta'^2``
-   * - 9 to 10
-     - ``R_high`` and ``R_low``; reciprocals ready in stage 9
-   * - 11
+   * - 10 and 11
+     - ``R_high`` and ``R_low``; reciprocals of ``m1`` and ``m2`` ready (9);
+       ramp margins ``H_r`` and ``H_r + delta'``, ``H_r - delta'`` of both
+       sides (10); ramp bound in cycles (11 and 12)
+   * - 12 and 13
      - side of the curve, operands of the first interval, root normalization and
-       seed
-   * - 12
-     - limit test, inverse slopes and inverse margin in fixed point
-   * - 13 to 15
-     - limited ramps, ramp charges and the recomputed ``t_off`` of the minimum
-       on-time rule, in ticks; sum of both ramp charges; root ready
-   * - 16
-     - ``P`` and ``x + P``; charge left for the hold
-   * - 17 to 19
-     - unlimited instants in ticks; hold product and hold in ticks
-   * - 20
-     - limited or unlimited solution, ordered as high and low side; minimum
-       on-time rule; limits to the maxima, flags, result register
+       seed (12); ``H_r^2`` of both sides (12); limit test and the carrier edge
+       ``e_j`` of each phase at the ramp bound (13); inverse slopes in fixed
+       point (13), ``x^2 / m_first`` (to 15), low-side times of the minimum
+       on-time rule (to 15)
+   * - 14 to 19
+     - rate times edge and the ramp bound in ticks (15), ``u_j`` (16), the
+       start each phase allows (17), ``G`` in two steps (18 and 19); ``A``
+       (19); root ready (17); ``P`` (18), ``x + P`` (19) and the unlimited
+       instants (20 to 23)
+   * - 20 to 24
+     - ``m G`` and ``G T`` (20 and 21); ``H`` and the first ramp of the
+       limited solution (22), held to 23; early result register (24)
+   * - 24 to 37
+     - ``1 / H`` (24 to 31), ``H / (2 k)`` and ``H / m_second`` (25 to 27),
+       ``A / H`` (33 to 35), hold and last ramp (36 and 37)
+   * - 38
+     - limited or unlimited solution, ordered as high and low side, in ticks
+   * - 39
+     - minimum on-time rule; maxima, flags
+   * - 40 to 46
+     - end instant (40) and in cycles (41), each phase's part of its carrier
+       there (42), sums on each side of the carrier (43), terms (44 and 45),
+       change of each interval (46)
+   * - 47
+     - last interval moved, rounded and limited; result register
 
 The main word lengths, in the units above:
 
@@ -468,8 +729,18 @@ The main word lengths, in the units above:
      - Q9.20, Q0.24
    * - ``1 / m1``, ``1 / m2``
      - Q6.24
+   * - ``1 / T``, ``1 / (m T)``
+     - Q0.28, Q0.32
+   * - ``m1 T``, ``m2 T``
+     - Q16.8
+   * - carrier phases, ``e_j``, ``u_j``, ``G``
+     - Q0.20, signed Q2.20
+   * - ``o_max``, ``o_min``, ``H_r``, ``H``
+     - signed Q17.12
    * - ``1 / H``
      - Q0.30
+   * - instants before rounding
+     - signed Q15.4
 
 Accuracy
 ~~~~~~~~
@@ -483,15 +754,26 @@ terms' rounding can move a hold or an instant near the curve by more. Near the
 curve and near the thresholds of the minimum on-time rule a small difference can
 change the side or the rounding, so a check there compares with both outcomes.
 
+The end condition makes the last interval depend on the end instant. Between
+two carrier edges ``r_end`` moves with ``t_end`` at up to ``m1`` or ``m2`` per
+tick at one phase, so an error ``e`` in the other instants moves the last one
+by up to ``e m1 / m2`` (high first) or ``e m2 / m1`` (low first), about six
+times ``e`` at 0.8 V out of 5.5 V. A check of the last interval therefore takes
+``r_end`` at the end instant of the result under test (from its own ``t_on``,
+``t_hold`` and ``t_off`` before the end condition), or widens its limit by that
+ratio.
+
 Event sequencer
 ---------------
 
 The sequencer in ``ag_cbs`` owns each event from the trip to its record. It is a
-state machine (idle, solve, run, handback, settle, close) beside a copy of the
-DPWM's override sequencer, which tells it in every clock which interval runs,
-how many clocks of it remain and for how long its kind (high side, low side,
-hold or none) has run. An event opens on a trip that it accepts and closes with
-exactly one record to the event log.
+state machine (idle, solve, run, remove, handback, settle, close). The DPWM
+reports its override's progress in ``override_state_t``: the kind of the running
+interval (high side, low side, hold or none), whether it is the first or the
+last of the loaded sequence and how many clocks of it remain. The sequencer
+adds how long the running kind has run and which loaded intervals were cut. An
+event opens on a trip that it accepts and closes with exactly one record to the
+event log.
 
 .. list-table::
    :header-rows: 1
@@ -500,8 +782,8 @@ exactly one record to the event log.
      - Contents
    * - ``rtl/cbs/ag_cbs_seq.sv``
      - States, requests, results, fallbacks, record
-   * - ``rtl/cbs/ag_cbs_seq_track.sv``
-     - Copy of the DPWM's override sequencer
+   * - ``rtl/cbs/ag_cbs_seq_excess.sv``
+     - Current that the override has added, in ticks of the removing side
    * - ``rtl/cbs/ag_cbs_seq_load.sv``
      - Pre-event duty, duty by load, observed load mean, low-side refresh
 
@@ -554,18 +836,72 @@ estimate used and requests the first solve in the clock of the trip beat, from
 the trip sample. A result with ``radicand_neg`` is a fallback with
 ``FallbackRadicand``. Any other result is loaded into the override.
 
-The direction alone fixes the first interval, since a release is always low
-first and a step up always high first. At an accepted release (``dir_up`` low)
-the sequencer therefore loads a provisional override in the trip-beat clock:
-low side first, ``t_off = CbsLatency + 8``, no hold and no high side. No new
-high-side pulse starts, and a running one ends at its minimum on-time in the
-gate guard. The first request of a release is made with the interval
-``CbsSegLow``, that of a step up with ``CbsSegFree``. The projection of a
-release thus counts the low side from the sample on instead of from the
-provisional takeover, which overstates the fall by about 16 ticks of ``m2``.
-The re-solves of the first interval remove that error. The first result
-replaces the provisional override, and a fallback of the first result aborts
-it.
+Provisional override
+~~~~~~~~~~~~~~~~~~~~
+
+The direction alone fixes the first interval of a trip, since a step up is high
+first and a release low first. In the trip-beat clock the sequencer therefore
+loads a provisional override on every active phase: the high sides for
+``t_on = CbsLatency + 8`` after a step up, the low sides for
+``t_off = CbsLatency + 8`` after a release, with no hold and no second
+interval. Its gates follow three clocks after the trip beat.
+
+The first solve is made for the provisional's own takeover and treats the
+provisional as the head of the first interval. Its request carries
+``CbsSegFree`` and a takeover of the trip-beat clock plus ``OverrideLead``, plus
+``DPWM_DEAD`` low-to-high after a step up, when the last low side has made way
+for its high side.
+
+The solver answers this request twice. Its early result (``early_i``) carries
+the unlimited instants ``CbsEarlyLatency`` clocks after the request, and the
+full result follows ``CbsLatency`` clocks after it. Both count their first
+instant ``t_first`` from the provisional's takeover, so the first interval that
+the DPWM is given is the result's minus what the provisional has already run::
+
+  first = t_first - (L - dead_lh)   (step up)
+  first = t_first - L               (release)
+
+with ``L = CbsEarlyLatency`` for the early result and ``L = CbsLatency`` for
+the full one. The early result sets only where the provisional's first interval
+ends. It is loaded with its second instant and no hold, and the full result
+replaces it when it comes. An early result of the other order or with
+``radicand_neg`` is ignored, and the provisional runs on until the full result.
+Only the first request of an event has its early result used.
+
+A result whose first interval is covered already loads a first interval of
+zero, so the DPWM goes straight to its hold or second interval, and the
+sequencer asks for a re-solve from the next usable sample. When an early result
+has already ended the first interval, the DPWM is running the second one, and
+the full result's second interval is shortened by the clocks that lie past its
+own first instant, so that its end stays where the result put it. An early
+result whose first interval is covered is loaded the same way. The sequencer
+also asks for a re-solve when the first full result's order differs from the
+provisional's. The re-solves of the first interval then follow as for any
+result. The kind of interval does not change when a result replaces the
+provisional, so their projection counts the provisional as part of the running
+interval.
+
+At the trip the gate guards treat the provisional like any override request:
+
+- A phase inside its minimum on-time keeps its high side until that time has
+  run, so a release's first forced fall can come up to ``DPWM_MINTIME.MIN_ON``
+  clocks after the takeover.
+- A phase inside its minimum off-time drops its low side at once and raises its
+  high side when both the minimum off-time and the dead time have run. The
+  phase's current flows through the low-side diode meanwhile.
+- A kill turns every gate off as usual. The sequencer aborts the provisional
+  and closes the event with ``FallbackProtection`` and ``interrupted``.
+- An OC cut ends the cut phase's high side in its guard, and the event falls
+  back with ``FallbackProtection`` through the removal described under
+  Fallback during the override.
+- A ``second`` during the provisional updates ``i_work`` and the estimate used
+  as usual. The first result still loads, and the re-solve of the ``second``
+  follows from the next usable sample.
+
+Every request of the event carries the provisional's takeover as its
+``origin``. The solve after a second step that comes after the override
+(below) has no provisional, and it and the requests after it carry its own
+takeover instead.
 
 ``freeze_o`` is high from the clock of the trip beat until the handback.
 
@@ -586,14 +922,22 @@ Requests and results
 ~~~~~~~~~~~~~~~~~~~~
 
 Every request carries the sample's code, sum and strobe time, the reference,
-``i_work``, the active phase count, the running interval and ``second_half``
-(the override is in its last interval). A request made in clock ``c`` plans its
-takeover at ``c + CbsLatency + OverrideLead``. Its result comes in clock
-``c + 20``, is registered onto ``override_o`` in ``c + 21``, the DPWM's override
-sequencer takes it in ``c + 22`` and the gate guards' outputs follow in
-``c + 23``, so ``OverrideLead`` is 3.
+``i_work``, the active phase count, the running interval and ``second_half``.
+``second_half`` is set while the last interval runs, and also in the first
+interval of a sequence that a result loaded after a last interval had run,
+because such a sequence still ends the event. A request made in clock ``c``
+other than the first solve plans its takeover at ``c + CbsLatency +
+OverrideLead``. Its result comes in clock
+``c + CbsLatency`` and is registered onto ``override_o`` in the next clock. The
+DPWM's override sequencer takes it one clock later and the gate guards'
+outputs follow in the clock after that, so ``OverrideLead`` is 3.
 
-A re-solve is projected through one interval, so we ask for one only from a
+Every request is formed from the beat in its own clock, and only from a beat
+with a valid voltage sample and a valid summed current (``ok`` and
+``isum_ok``). This holds at the trip, for every re-solve, at ``chk``, at a
+``second``, at the end of a cut interval and for a fresh solve after a second
+step, and it is asserted at the solver's request. A re-solve is projected
+through one interval, so we ask for one only from a
 valid sample with a valid sum whose interval already ran at the sample's strobe
 and will still run when the result is loaded (at least ``CbsLatency + 2``
 clocks left). A re-solve result is stale, and is dropped, when the kind of the
@@ -607,7 +951,23 @@ The sequencer keeps a mark of every request in flight, and a second mark for
 the fresh solves (the first solve and a solve after a second step, below).
 Only a fresh solve's result is taken in the solve state, so a result of an
 earlier event or a late re-solve is never loaded there, and a dropped re-solve
-that a trigger asked for is asked again from the next usable sample.
+that a trigger asked for is asked again from the next usable sample. The same
+mark picks the early result (``early_i``) of the first request, which comes
+``CbsEarlyLatency`` clocks after it. Early results of every other request are
+ignored.
+
+The high interval of a low-first result loses the low-to-high dead time at its
+start, because the low sides' body diodes carry a positive phase current until
+the high sides rise. The sequencer therefore lengthens the ``t_on`` of every
+low-first result it loads, early results included, by ``dead_lh`` when the
+trough ``i_work - m1 t_on`` is above zero, that is when ``t_on`` is below
+``i_work`` times ``inv_m1``, a product registered two clocks after ``i_work``.
+A negative phase current flows through the high side's body diode in the dead
+time and already rises at the high-side slope, so a deeper trough needs
+nothing. Without the correction the short high-side pulse that ends a step up
+left the summed current about ``dead_lh m1`` below the load at the handback,
+9 A on eight phases from 12 V to 1 V. A second interval that is shortened to
+keep a result's end (Provisional override) is loaded without it.
 
 Re-solves
 ~~~~~~~~~
@@ -674,12 +1034,47 @@ dropped, and the linear loop takes the rest.
 Fallback during the override
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``chk`` with ``plaus_fault``: the override is aborted, ``FallbackPlausibility``.
-- Any ``oc_cut_i`` bit: the override is aborted, ``FallbackProtection``.
+- ``chk`` with ``plaus_fault``: ``FallbackPlausibility``, then the removal below.
+- Any ``oc_cut_i`` bit: ``FallbackProtection``, then the removal below.
+- A result with ``radicand_neg``: ``FallbackRadicand``, then the removal below.
 - ``kill_i`` or ``run_i`` low, or a commit applied while the event is open
   (which needs ``CTRL.ENABLE`` low): the override is aborted and the event
   closes at once with ``FallbackProtection``, without a handback or a settle
   phase. This holds in every state of an open event.
+
+These fallbacks can come after the provisional has started, a plausibility
+fault above all, and the linear loop must not inherit the current that the
+override added. The sequencer therefore first removes it. From each trip (and
+each fresh solve after a second step) it counts, in every clock in which the
+DPWM's override runs a high-side or low-side interval::
+
+  step up:  E = m1 / m2 (high-side clocks) - (low-side clocks)
+  release:  E = m2 / m1 (low-side clocks) - (high-side clocks)
+
+with ``m1 / m2`` and ``m2 / m1`` from the plant terms (``N slope_up inv_m2``
+and ``N slope_down inv_m1``, Q8.12). The hold keeps the current constant and
+counts nothing. After a real step the load has moved too, and only the current
+above it is surplus. So the sequencer also keeps the summed current's distance
+from the observed load in the same ticks. Every usable beat sets it to
+``(isum - load mean) / m2`` after a step up, or ``(load mean - isum) / m1``
+after a release, with the mean of the eight usable samples before the beat,
+and counts the clocks since that sample's strobe at the present rate. Between
+beats it counts like ``E``.
+
+At the fallback the sequencer loads the low sides after a step up, or the high
+sides after a release, for the smaller of the two, truncated to ticks and
+saturated at 8191. It is registered two clocks after the counts it is made
+from, and the load reaches the DPWM two clocks later, so the running interval
+is counted four clocks ahead. The event hands back when that interval ends.
+When the smaller count is zero or negative the override is aborted and the
+event hands back at once.
+During the removal ``freeze_o`` stays high, results and ``chk`` are ignored and
+a ``second`` only updates ``i_work`` and the ``second`` bit. A kill, ``run_i``
+low or a commit still closes the event at once.
+
+The timeout is the exception. It aborts the override and hands back at once,
+because an override that is still running at the timeout has already run for
+the programmed time and its current is mostly the load's own.
 
 The first reason recorded in an event is the one logged, and later reasons
 never replace it. Reasons that come in the same clock are taken in this order:
@@ -779,8 +1174,10 @@ At the close ``evt_o.valid`` is high for one clock with the record:
    * - ``interrupted``
      - closed by a kill, ``run_i`` low or a commit
 
-The provisional override counts in ``t_off`` and ``takeover``, so a release
-logs a takeover of about 24 clocks.
+The provisional override counts in ``t_on`` or ``t_off`` and in ``takeover``,
+so every accepted trip without a fallback at the trip logs a takeover of about
+24 clocks. The removal after a fallback counts in ``t_off`` after a step up and
+in ``t_on`` after a release.
 
 Override at the DPWM
 ~~~~~~~~~~~~~~~~~~~~
@@ -798,18 +1195,25 @@ Latency
 ~~~~~~~
 
 From the strobe of the first sample of the trip pair, the trip beat leaves the
-detector by clock 21. For a step up the first request goes out in that clock,
-its result comes by clock 21 + 20, and the gate guards' outputs follow the
-override 3 clocks later, 44 clocks in all against the requirement's 48 (three
-voltage sample periods plus 24 clocks). For a release the provisional override
-reaches the gate guards' outputs by clock 24, and a high-side pulse that is
-running keeps its minimum on-time, so the first forced fall comes by clock
-24 + ``DPWM_MINTIME.MIN_ON``, 34 with the default 10. The record's
-``takeover`` is 44 for a step up and 24 for a release. For a step up we measure
-to the first low-side fall or high-side rise that the override forces. For a
-release the end point is the first high-side fall it forces or, when no phase
-is high, the takeover that the event log records. ``make test
-TEST=tob_latency`` measured a worst case of 44 clocks over its ten steps.
+detector by clock 21. The provisional override is loaded in that clock and the
+gate guards' outputs follow it 3 clocks later, by clock 24, in both directions.
+After a step up every low side that is on falls then, which is the first forced
+edge, so a step up takes at most 24 clocks against the requirement's 48 (three
+voltage sample periods plus 24 clocks). After a release a high-side pulse that
+is running keeps its minimum on-time, so the first forced fall comes by clock
+24 + ``DPWM_MINTIME.MIN_ON``, 34 with the default 10. The early result follows
+the provisional ``CbsEarlyLatency`` clocks later and the full result
+``CbsLatency`` clocks later. Neither adds to the latency, but a first interval
+shorter than ``CbsEarlyLatency`` is overrun until the early result arrives. The
+record's ``takeover`` is 24 in both directions.
+
+For a step up we measure to the first low-side fall or high-side rise that the
+override forces. For a release the end point is the first high-side fall it
+forces or, when no phase is high, the takeover that the event log records.
+``make test TEST=tob_latency`` measured 24 clocks on each of its five steps up
+and a worst case of 28 clocks over its five releases. Over every step of 20% or
+more in the tests ``tob_.*`` (105 steps up and 95 releases) the worst cases were
+24 clocks up and 33 clocks on a release.
 
 Estimator
 ---------
@@ -846,7 +1250,13 @@ compares strobe times with a clock count of its own, which runs with the sense
 front end's timestamp from the same reset. The first interval is the run of
 clocks, from the first clock of the event in which the override is busy, during
 which it stays busy on the same side (high or low) without a hold. An override
-that begins with a hold has no first interval.
+that begins with a hold has no first interval. The provisional interval that the
+sequencer starts at the trip belongs to the first interval, and so does the
+rest of it that the first result loads, because the override stays busy on the
+same side across that load. When the first result finds its first interval
+already covered, the other side follows at once and the first interval ends after
+about 46 clocks. That leaves room for a single ramp sample, so such an event is
+ignored.
 
 A beat with a valid sum counts even when its voltage sample is suspect. Such a
 beat carries the deviation of the last valid voltage sample, and it cannot open
@@ -935,6 +1345,15 @@ The value sent to the plant terms is held while ``event_open_i`` is high, so a
 reload or an update reaches the solver only after the close, and the solver's
 terms never change under an override.
 
+``PEST_CTRL.RESET`` is held by the register file like a commit, from the clock
+of an accepted trip beat until the event closes, and the reload follows in the
+first clock after the close. The trip beat's own clock matters because the
+first solve is requested there and the event opens a clock later. A reset
+issued after the record cancels the update of the event that just closed, which
+is then counted as ignored, so the committed values stand after every reset.
+A reset before the trip beat reloads at once, and the event runs on the
+committed values.
+
 Plant terms
 -----------
 
@@ -984,13 +1403,21 @@ current loses its valid bit only when that sample grows older than
 Programming the window
 ----------------------
 
-The window bounds the average current of each phase, and each phase's ripple
-comes on top of it. Software therefore sets ``CBS_WINDOW.I_MAX`` at most the OC
-limit (``PROT_OC``) minus half the peak-to-peak ripple, ``(Vin - Vo) D / (2 L
-fsw)``, and ``I_MIN`` at least the sensed floor plus the same half ripple. The
-reset values (40 A and -32 A) suit the default plant, whose ripple is 7.6 A
-peak to peak against a 45 A limit. At 5 V to 1.5 V and 0.5 MHz the ripple is
-17.5 A, and ``I_MAX`` must come down to about 35 A.
+The window bounds each phase's own current, ripple included, on the ramps and
+in the hold (Current window, above). Software therefore sets
+``CBS_WINDOW.I_MAX`` at most the OC limit (``PROT_OC``) less the current a
+phase gains between two samples on its high side, because OC is judged on two
+consecutive samples, and ``I_MIN`` at least the sensed floor plus the same
+margin. The reset values (40 A and -32 A) suit the default plant, whose OC
+limit is 45 A.
+
+A window set below the OC limit by half the ripple, as for a window on the
+average, counts that ripple twice and can leave no current-limited solution.
+At 5 V in, 1.5 V out and 0.5 MHz with eight phases the ripple is 17.5 A peak
+to peak, and the hold bound allows a level of about 19.2 A a phase under an
+``I_MAX`` of 36.2 A, and about 25.4 A under 45 A, against the 25 A a phase of
+a full load. A full-load step at that point is then limited to a hold just
+above the load, or cut.
 
 The time maxima bound each solution. The re-solves of the first interval can
 keep extending it past its maximum, because every new result starts a new count,
@@ -1013,6 +1440,33 @@ targets as follows.
   leaves the band the design meets the settling target only if it never leaves
   it either.
 - The ideal response is the double-precision charge-balance solution of the
-  reference model, taking over at the design's own takeover instant with the
-  true plant state, integrating the actual output voltage and keeping the same
-  window (see Charge-balance model in the verification note).
+  reference model. It knows the true plant state, integrates the actual output
+  voltage and keeps the same per-phase current window (see Charge-balance model
+  in the verification note).
+
+The ideal takes over at the trip of the detector model, never at an instant
+taken from the design. The model runs on the voltage codes that the block
+received, with the block's detector settings and programmed plant, and trips
+by the rules under Trip. Its takeover is the clock in which the detector
+would issue that trip beat. The front end gives its verdict on the pair's
+second sample two clocks after the next strobe, and the detector adds three
+clocks, so at the nominal spacing the takeover comes 21 clocks after the
+pair's first strobe.
+The block's own solve and gate latency, and any lateness of its trip against
+the model's, therefore count against it.
+
+When the model does not trip on a step within 16 samples of it, the ideal takes
+over at the latest instant the latency target allows: the strobe of the first
+voltage sample after the step plus three sample periods plus 24 clocks. Such
+steps are small, and the requirement bounds the latency only from 20% of the
+rated current up. An ideal that acts at that bound is what a conforming
+controller could still do, and it needs nothing from the design. Scoring the
+design against a linear-loop response instead would reward a detector that
+misses small steps.
+
+The performance run draws 200 steps, 25 in each of eight shards, with sizes
+uniform from 10% to 100% of the rated current (20 A to 200 A) and the
+directions alternating. A step meets the target when its peak is within 1.15
+times the ideal's and its settling within 1.5 times the ideal's. At least 190
+of the 200 must meet both, so the shards are allowed 2, 2, 1, 1, 1, 1, 1 and 1
+misses, 10 in all.

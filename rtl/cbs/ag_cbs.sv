@@ -7,6 +7,7 @@ module ag_cbs
     input  cfg_cbs_t                       cfg_i,
     input  mode_e                          mode_i,
     input  logic            [MinTimeW-1:0] min_on_i,
+    input  logic            [   DeadW-1:0] dead_lh_i,
     input  logic                           commit_i,
     input  logic                           run_i,
     input  logic                           kill_i,
@@ -17,6 +18,9 @@ module ag_cbs
     input  vinsample_t                     vin_i,
     input  phase_cnt_t                     n_active_i,
     input  ts_t                            now_i,
+    input  phase_mask_t                    cstart_i,
+    input  phase_mask_t                    active_i,
+    input  period_t                        period_i,
     input  duty_t                          duty_i,
     input  override_state_t                override_state_i,
     output override_t                      override_o,
@@ -32,6 +36,7 @@ module ag_cbs
 
   cbs_req_t req;
   cbs_sol_t sol;
+  cbs_sol_t early;
   vincode_t vin_code;
 
   // EVENT SEQUENCER
@@ -50,8 +55,11 @@ module ag_cbs
       .n_active_i      (n_active_i),
       .now_i           (now_i),
       .duty_i          (duty_i),
+      .dead_lh_i       (dead_lh_i),
+      .terms_i         (terms_i),
       .override_state_i(override_state_i),
       .sol_i           (sol),
+      .early_i         (early),
       .req_o           (req),
       .vin_code_o      (vin_code),
       .override_o      (override_o),
@@ -71,7 +79,12 @@ module ag_cbs
       .min_on_i  (min_on_i),
       .terms_i   (terms_i),
       .vin_code_i(vin_code),
+      .now_i     (now_i),
+      .cstart_i  (cstart_i),
+      .active_i  (active_i),
+      .period_i  (period_i),
       .req_i     (req),
+      .early_o   (early),
       .sol_o     (sol)
   );
 

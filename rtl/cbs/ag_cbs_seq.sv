@@ -2,31 +2,34 @@
 module ag_cbs_seq
   import ag_pkg::*;
 (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  cfg_cbs_t        cfg_i,
-    input  mode_e           mode_i,
-    input  logic            commit_i,
-    input  logic            run_i,
-    input  logic            kill_i,
-    input  phase_mask_t     oc_cut_i,
-    input  tdet_t           tdet_i,
-    input  vcode_t          vref_i,
-    input  vinsample_t      vin_i,
-    input  phase_cnt_t      n_active_i,
-    input  ts_t             now_i,
-    input  duty_t           duty_i,
-    input  override_state_t override_state_i,
-    input  cbs_sol_t        sol_i,
-    output cbs_req_t        req_o,
-    output vincode_t        vin_code_o,
-    output override_t       override_o,
-    output logic            freeze_o,
-    output logic            preset_o,
-    output duty_t           preset_duty_o,
-    output logic            event_open_o,
-    output isum_val_t       i_work_o,
-    output evt_rec_t        evt_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  cfg_cbs_t                    cfg_i,
+    input  mode_e                       mode_i,
+    input  logic                        commit_i,
+    input  logic                        run_i,
+    input  logic                        kill_i,
+    input  phase_mask_t                 oc_cut_i,
+    input  tdet_t                       tdet_i,
+    input  vcode_t                      vref_i,
+    input  vinsample_t                  vin_i,
+    input  phase_cnt_t                  n_active_i,
+    input  ts_t                         now_i,
+    input  duty_t                       duty_i,
+    input  logic            [DeadW-1:0] dead_lh_i,
+    input  plant_terms_t                terms_i,
+    input  override_state_t             override_state_i,
+    input  cbs_sol_t                    sol_i,
+    input  cbs_sol_t                    early_i,
+    output cbs_req_t                    req_o,
+    output vincode_t                    vin_code_o,
+    output override_t                   override_o,
+    output logic                        freeze_o,
+    output logic                        preset_o,
+    output duty_t                       preset_duty_o,
+    output logic                        event_open_o,
+    output isum_val_t                   i_work_o,
+    output evt_rec_t                    evt_o
 );
 
   `include "ag_assert.svh"
@@ -46,13 +49,22 @@ module ag_cbs_seq
   localparam ts_t TakeoverLead = ts_t'(CbsLatency + OverrideLead);
   localparam logic [7:0] ResultAge = 8'(CbsLatency);
 
-  // The provisional low side of a release runs until the first result
-  // replaces it, which is loaded CbsLatency + 1 clocks after the trip beat.
-  localparam tick_t ProvisionalOff = tick_t'(CbsLatency + 8);
+  // The provisional interval runs until a result of the first request
+  // replaces it. It is long enough for the full result, in case the early one
+  // is ignored.
+  localparam tick_t ProvisionalLen = tick_t'(CbsLatency + 8);
+  localparam int unsigned ProvisionalRun = CbsLatency;
+  localparam int unsigned EarlyRun = CbsEarlyLatency;
+  localparam int unsigned InvPartW = 16;  // top bits of 1 / m1, Q4.12
+  localparam int unsigned InvPartFracW = InvPartW - 4;
+  localparam int unsigned RiseProdW = ISumW + InvPartW + 1;
+  localparam int unsigned AgeW = 8;
 
   typedef logic [ElapsedW-1:0] elapsed_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic signed [HeadroomW-1:0] headroom_t;
+  typedef logic [AgeW-1:0] age_t;
+  typedef logic signed [TickW+1:0] trim_t;
 
   typedef enum logic [2:0] {
     EvtIdle     = 3'd0,
@@ -60,7 +72,8 @@ module ag_cbs_seq
     EvtRun      = 3'd2,  // override loaded, re-solves
     EvtHandback = 3'd3,
     EvtSettle   = 3'd4,
-    EvtClose    = 3'd5
+    EvtClose    = 3'd5,
+    EvtRemove   = 3'd6   // removing the current of an override that fell back
   } evt_state_e;
 
   function automatic isum_val_t add_sat(input isum_val_t a, input isum_val_t b);
@@ -75,6 +88,18 @@ module ag_cbs_seq
 
   function automatic tick_t tick_bump(input tick_t value, input logic on);
     return value + tick_t'(on && value != '1);
+  endfunction
+
+  function automatic tick_t tick_add_sat(input tick_t a, input tick_t b);
+    logic [TickW:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[TickW] ? '1 : sum[TickW-1:0];
+  endfunction
+
+  function automatic tick_t trim_sat(input trim_t value);
+    if (value <= 0) return '0;
+    if (value[TickW+1:TickW] != '0) return '1;
+    return value[TickW-1:0];
   endfunction
 
   // STATE
@@ -104,6 +129,16 @@ module ag_cbs_seq
   logic                       pending_second_d;
   logic                       solve_wait_q;  // a fresh solve waits for the next usable sample
   logic                       solve_wait_d;
+  logic                       second_part_q;  // a last interval has run since the solve opened
+  logic                       provisional_q;  // the first result replaces a provisional interval
+  logic                       provisional_d;
+  logic                       early_loaded_q;  // an early result ended the provisional
+  logic                       early_loaded_d;
+  cbs_seg_e                   provisional_seg;
+  trim_t                      trim_q;  // clocks of the first interval that the provisional ran
+  trim_t                      trim_d;
+  ts_t                        origin_q;  // takeover of the event's first solve
+  ts_t                        origin_d;
   duty_t                      duty_hold_q;
   duty_t                      duty_hold_d;
   elapsed_t                   elapsed_q;
@@ -136,20 +171,19 @@ module ag_cbs_seq
   logic                       second_beat;
   dev_t                       dev_abs;
   logic                       in_band;
-  ts_t                        sample_age;
 
-  assign tob         = mode_i == ModeTob || mode_i == ModeTobAdaptive;
-  assign beat_ok     = tdet_i.beat && tdet_i.ok;
-  assign sample_ok   = beat_ok && tdet_i.isum_ok;
-  assign accept      = state_q == EvtIdle && tdet_i.beat && tdet_i.trip && tob && run_i;
-  assign interrupt   = kill_i || !run_i || commit_i;
-  assign timeout     = elapsed_q >= elapsed_t'({cfg_i.settle_timeout, 3'b000});
-  assign second_beat = tdet_i.beat && tdet_i.second;
-  assign chk_ok      = tdet_i.beat && tdet_i.chk && !tdet_i.plaus_fault && !second_beat;
-  assign chk_bad     = tdet_i.beat && tdet_i.chk && tdet_i.plaus_fault && !second_beat;
-  assign dev_abs     = tdet_i.dev[DevW-1] ? -tdet_i.dev : tdet_i.dev;
-  assign in_band     = dev_abs <= cfg_i.settle_band;
-  assign sample_age  = now_i - tdet_i.ts;
+  assign tob             = mode_i == ModeTob || mode_i == ModeTobAdaptive;
+  assign beat_ok         = tdet_i.beat && tdet_i.ok;
+  assign sample_ok       = beat_ok && tdet_i.isum_ok;
+  assign accept          = state_q == EvtIdle && tdet_i.beat && tdet_i.trip && tob && run_i;
+  assign interrupt       = kill_i || !run_i || commit_i;
+  assign timeout         = elapsed_q >= elapsed_t'({cfg_i.settle_timeout, 3'b000});
+  assign second_beat     = tdet_i.beat && tdet_i.second;
+  assign chk_ok          = tdet_i.beat && tdet_i.chk && !tdet_i.plaus_fault && !second_beat;
+  assign chk_bad         = tdet_i.beat && tdet_i.chk && tdet_i.plaus_fault && !second_beat;
+  assign dev_abs         = tdet_i.dev[DevW-1] ? -tdet_i.dev : tdet_i.dev;
+  assign in_band         = dev_abs <= cfg_i.settle_band;
+  assign provisional_seg = dir_up_q ? CbsSegHigh : CbsSegLow;
 
   // INPUT VOLTAGE AND HEADROOM
   vincode_t  vin_code_q;
@@ -215,32 +249,135 @@ module ag_cbs_seq
       .load_mean_o (load_mean)
   );
 
-  // OVERRIDE TRACKER
-  logic           track_busy;
-  cbs_seg_e       track_seg;
-  logic           track_first;
-  logic           track_last;
-  tick_t          track_remain;
-  logic     [7:0] track_age;
-  logic           track_cut_end;
-  logic           track_release;
+  // OVERRIDE PROGRESS
+  // The DPWM reports the running interval. The sequencer keeps only how long
+  // its kind has run and which of the loaded intervals were cut.
+  logic     track_busy;
+  cbs_seg_e track_seg;
+  logic     track_first;
+  logic     track_last;
+  tick_t    track_remain;
+  age_t     track_age;
+  logic     track_cut_end;
+  logic     kind_fresh;
+  logic     strobed_in_kind;
 
-  ag_cbs_seq_track u_track (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .override_i(override_q),
-      .cut_on_i  (cut_on_q),
-      .cut_off_i (cut_off_q),
-      .cut_hold_i(cut_hold_q),
-      .busy_o    (track_busy),
-      .seg_o     (track_seg),
-      .first_o   (track_first),
-      .last_o    (track_last),
-      .remain_o  (track_remain),
-      .age_o     (track_age),
-      .cut_end_o (track_cut_end),
-      .release_o (track_release)
+  assign track_busy   = override_state_i.busy;
+  assign track_seg    = override_state_i.seg;
+  assign track_first  = override_state_i.first;
+  assign track_last   = override_state_i.last;
+  assign track_remain = override_state_i.remain;
+
+  cbs_seg_e seg_prev_q;
+  age_t     age_next_q;
+  ts_t      kind_start_q;  // clock in which the running kind began
+  logic     first_cut_q;
+  logic     hold_cut_q;
+  logic     last_cut_q;
+  logic     part_cut;
+  logic     part_ends;
+  logic     loading;
+
+  assign kind_fresh = track_seg != seg_prev_q;
+  assign track_age  = kind_fresh ? '0 : age_next_q;
+
+  // A sample was strobed while the running kind ran when its strobe is not
+  // before the kind began. Comparing strobe times keeps the clock count out
+  // of this path.
+  ts_t since_start;
+
+  assign since_start = tdet_i.ts - kind_start_q;
+  assign strobed_in_kind = !kind_fresh && (age_next_q == '1 || !since_start[TsW-1]);
+
+  assign loading = override_q.load && !override_q.abort;
+  assign part_ends = track_busy && track_remain == tick_t'(1) && !override_q.load
+      && !override_q.abort;
+
+  always_comb begin
+    if (track_first) begin
+      part_cut = first_cut_q;
+    end else if (track_last) begin
+      part_cut = last_cut_q;
+    end else begin
+      part_cut = track_busy && hold_cut_q;
+    end
+  end
+
+  assign track_cut_end = part_ends && part_cut;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_prev_q   <= CbsSegFree;
+      age_next_q   <= age_t'(1);
+      kind_start_q <= '0;
+      first_cut_q  <= 1'b0;
+      hold_cut_q   <= 1'b0;
+      last_cut_q   <= 1'b0;
+    end else begin
+      seg_prev_q <= track_seg;
+      age_next_q <= track_age + age_t'(track_age != '1);
+      if (kind_fresh) begin
+        kind_start_q <= now_i;
+      end
+      if (loading) begin
+        first_cut_q <= override_q.high_first ? cut_on_q : cut_off_q;
+        hold_cut_q  <= cut_hold_q;
+        last_cut_q  <= override_q.high_first ? cut_off_q : cut_on_q;
+      end
+    end
+  end
+
+  // ADDED CURRENT
+  tick_t excess_ticks;
+  logic  excess;
+  logic  excess_clear;
+
+  // Counted from each trip and from each fresh solve after a second step. The
+  // override is idle when a fresh solve opens, so the clear may come a clock
+  // late there, which keeps the next state out of this path.
+  logic  reopen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reopen_q <= 1'b0;
+    end else begin
+      reopen_q <= state_q != EvtIdle && state_q != EvtSolve && state_d == EvtSolve;
+    end
+  end
+
+  assign excess_clear = accept || reopen_q;
+
+  // SECOND PART
+  // A result loaded while the last interval runs starts a new sequence, whose
+  // first interval still belongs to the second part of the event. Its requests
+  // keep the solver's rounding of high-side pulses below the minimum on-time,
+  // which the gate guards would otherwise stretch on every phase.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_part_q <= 1'b0;
+    end else if (accept || reopen_q) begin
+      second_part_q <= 1'b0;
+    end else if (state_q == EvtRun && track_last) begin
+      second_part_q <= 1'b1;
+    end
+  end
+
+  ag_cbs_seq_excess u_excess (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .terms_i         (terms_i),
+      .n_active_i      (n_active_i),
+      .clear_i         (excess_clear),
+      .dir_up_i        (dir_up_q),
+      .override_state_i(override_state_i),
+      .sample_i        (sample_ok),
+      .isum_i          (tdet_i.isum),
+      .age_i           (now_i - tdet_i.ts),
+      .load_i          (load_mean),
+      .ticks_o         (excess_ticks)
   );
+
+  assign excess = excess_ticks != '0;
 
   // SOLVER PIPE
   // Marks which requests are under way, so that a result can be told apart
@@ -253,13 +390,19 @@ module ag_cbs_seq
   logic                      req_trigger;
   logic                      req_fresh;
   cbs_seg_e                  req_seg;
+  ts_t                       req_takeover;
+  ts_t                       req_origin;
+  logic                      load_result;
   logic                      result;
   logic                      result_trigger;
   logic                      result_fresh;
+  logic                      early_result;
 
-  assign result         = pipe_valid_q[CbsLatency-1] && sol_i.valid;
+  assign result = pipe_valid_q[CbsLatency-1] && sol_i.valid;
+  assign early_result   = pipe_valid_q[CbsEarlyLatency-1] && pipe_fresh_q[CbsEarlyLatency-1]
+      && early_i.valid;
   assign result_trigger = pipe_trigger_q[CbsLatency-1];
-  assign result_fresh   = pipe_fresh_q[CbsLatency-1];
+  assign result_fresh = pipe_fresh_q[CbsLatency-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,7 +438,7 @@ module ag_cbs_seq
 
   // LOW-SIDE LOAD REFRESH
   assign low_side = state_q == EvtRun && track_busy && track_seg == CbsSegLow;
-  assign low_sample = low_side && sample_ok && ts_t'(track_age) >= sample_age;
+  assign low_sample = low_side && sample_ok && strobed_in_kind;
 
   // RE-SOLVE REQUEST
   logic      resolve_due;
@@ -308,7 +451,7 @@ module ag_cbs_seq
   // A second step opens a new solve only in an event that has not fallen back
   assign reenter_ok = fallback_q == FallbackNone || fallback_q == FallbackSaturated;
   assign resolve_fits = track_busy && !override_q.load && track_remain >= RequestRest
-      && ts_t'(track_age) >= sample_age;
+      && strobed_in_kind;
 
   always_comb begin
     if (second_beat) begin
@@ -320,6 +463,132 @@ module ag_cbs_seq
     end else begin
       i_work_next = i_work_q;
     end
+  end
+
+  // DEAD TIME BEFORE A HIGH SIDE
+  // The high interval of a low-first result loses the low-to-high dead time at
+  // its start, while the low sides' body diodes still carry a positive phase
+  // current. We add the dead time when the trough is above zero, which holds
+  // when t_on is shorter than the ramp from zero to i_work.
+  logic        [ InvPartW-1:0] inv_m1_q;
+  logic signed [RiseProdW-1:0] rise_prod_q;
+  tick_t                       rise_ticks_q;  // high-side clocks from zero to i_work
+  logic                        rise_after_low;
+  tick_t                       on_after_dead;
+  logic                        early_rise;
+  tick_t                       early_on_after_dead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_m1_q     <= '0;
+      rise_prod_q  <= '0;
+      rise_ticks_q <= '0;
+    end else begin
+      inv_m1_q    <= terms_i.inv_m1[InvMW-1-:InvPartW];
+      rise_prod_q <= RiseProdW'(i_work_q) * $signed({1'b0, inv_m1_q});
+      if (rise_prod_q < 0) begin
+        rise_ticks_q <= '0;
+      end else if (rise_prod_q[RiseProdW-2:TickW+InvPartFracW] != '0) begin
+        rise_ticks_q <= '1;
+      end else begin
+        rise_ticks_q <= rise_prod_q[TickW+InvPartFracW-1:InvPartFracW];
+      end
+    end
+  end
+
+  assign rise_after_low = !sol_i.high_first && sol_i.t_on != '0 && sol_i.t_on < rise_ticks_q;
+  assign on_after_dead = tick_add_sat(sol_i.t_on, tick_t'(dead_lh_i));
+  assign early_rise = !early_i.high_first && early_i.t_on != '0 && early_i.t_on < rise_ticks_q;
+  assign early_on_after_dead = tick_add_sat(early_i.t_on, tick_t'(dead_lh_i));
+
+  // FIRST RESULT AFTER A PROVISIONAL
+  // The first solve plans from the provisional's own takeover, so the first
+  // interval it returns already began with the provisional. The DPWM is given
+  // only what is left of it, and nothing when the provisional has run longer.
+  tick_t sol_first;
+  trim_t first_rest;
+  tick_t first_len;
+  logic  first_short;
+  tick_t load_on;
+  tick_t load_off;
+
+  assign sol_first   = sol_i.high_first ? sol_i.t_on : sol_i.t_off;
+  assign first_rest  = trim_t'({2'b00, sol_first}) - trim_q;
+  assign first_short = first_rest <= 0;
+
+  // When an early result has already ended the first interval, the DPWM runs
+  // the second one, which is shortened so that the full result's end holds.
+  logic  second_running;
+  tick_t sol_second;
+  tick_t load_on_rise;
+  trim_t end_rest;
+  tick_t second_len;
+
+  assign second_running = early_loaded_q && track_busy && track_seg != provisional_seg;
+  assign sol_second = sol_i.high_first ? sol_i.t_off : sol_i.t_on;
+  assign end_rest = trim_t'({2'b00, sol_first}) + trim_t'({2'b00, sol_second}) - trim_q;
+  assign load_on_rise = rise_after_low ? on_after_dead : sol_i.t_on;
+
+  always_comb begin
+    if (first_short) begin
+      first_len = '0;
+    end else if (first_rest[TickW+1:TickW] != '0) begin
+      first_len = '1;
+    end else begin
+      first_len = first_rest[TickW-1:0];
+    end
+
+    second_len = sol_i.high_first ? sol_i.t_off : load_on_rise;
+    if (first_short && second_running) second_len = trim_sat(end_rest);
+
+    load_on  = load_on_rise;
+    load_off = sol_i.t_off;
+    if (provisional_q && sol_i.high_first) begin
+      load_on  = first_len;
+      load_off = second_len;
+    end
+    if (provisional_q && !sol_i.high_first) begin
+      load_off = first_len;
+      load_on  = second_len;
+    end
+  end
+
+  // EARLY RESULT
+  // The unlimited instants of the first request come before the full result
+  // and only end the provisional's first interval. The full result replaces
+  // them, and an early result of the other order is left to it.
+  trim_t early_trim;
+  trim_t early_rest;
+  tick_t early_first;
+  tick_t early_second;
+  trim_t early_end_rest;
+  logic  early_load;
+
+  assign early_trim = trim_q - trim_t'(ProvisionalRun - EarlyRun);
+  assign early_first = early_i.high_first ? early_i.t_on : early_i.t_off;
+  assign early_rest = trim_t'({2'b00, early_first}) - early_trim;
+  assign early_end_rest = trim_t'({2'b00, early_i.t_on}) + trim_t'({2'b00, early_i.t_off})
+      - early_trim;
+  assign early_load = early_result && provisional_q && state_q == EvtSolve
+      && early_i.high_first == dir_up_q && !early_i.radicand_neg;
+
+  always_comb begin
+    early_second = early_i.high_first ? early_i.t_off : early_rise ? early_on_after_dead : early_i.t_on;
+    if (early_rest <= 0) early_second = trim_sat(early_end_rest);
+  end
+
+  // REMOVAL COMMAND
+  // After a fallback the override runs the other side for the ticks that take
+  // the added current away, or is aborted when it added none.
+  override_t removal;
+
+  always_comb begin
+    removal            = '0;
+    removal.load       = excess;
+    removal.abort      = !excess;
+    removal.high_first = !dir_up_q;
+    removal.t_on       = dir_up_q ? '0 : excess_ticks;
+    removal.t_off      = dir_up_q ? excess_ticks : '0;
   end
 
   // NEXT STATE
@@ -337,10 +606,15 @@ module ag_cbs_seq
     pending_d        = pending_q;
     pending_second_d = pending_second_q;
     solve_wait_d     = solve_wait_q;
+    provisional_d    = provisional_q;
+    early_loaded_d   = early_loaded_q;
+    trim_d           = trim_q;
+    origin_d         = origin_q;
     duty_hold_d      = duty_hold_q;
     elapsed_d        = elapsed_q + elapsed_t'(elapsed_q != '1);
     settle_d         = settle_q;
     override_d       = '0;
+    load_result      = 1'b0;
     cut_on_d         = 1'b0;
     cut_off_d        = 1'b0;
     cut_hold_d       = 1'b0;
@@ -348,6 +622,8 @@ module ag_cbs_seq
     req_trigger      = 1'b0;
     req_fresh        = 1'b0;
     req_seg          = (state_q == EvtRun) ? track_seg : CbsSegFree;
+    req_takeover     = now_i + TakeoverLead;
+    req_origin       = origin_q;
 
     case (state_q)
       EvtIdle: begin
@@ -365,6 +641,8 @@ module ag_cbs_seq
           pending_d        = 1'b0;
           pending_second_d = 1'b0;
           solve_wait_d     = 1'b0;
+          provisional_d    = 1'b0;
+          early_loaded_d   = 1'b0;
           duty_hold_d      = pre_duty;
           settle_d         = '0;
           state_d          = EvtHandback;
@@ -381,20 +659,29 @@ module ag_cbs_seq
           end else if (headroom_low_q) begin
             fallback_d = FallbackHeadroom;
           end else begin
-            di_est_d  = tdet_i.di_cur;
-            req_valid = 1'b1;
-            req_fresh = 1'b1;
-            state_d   = EvtSolve;
+            di_est_d              = tdet_i.di_cur;
+            req_valid             = 1'b1;
+            req_fresh             = 1'b1;
+            state_d               = EvtSolve;
 
-            // A release is always low first, so the low side starts at once
-            // and the first result replaces it.
-            if (!tdet_i.dir_up) begin
-              req_seg               = CbsSegLow;
-              override_d.load       = 1'b1;
-              override_d.high_first = 1'b0;
-              override_d.t_off      = ProvisionalOff;
-              override_d.hold_duty  = '0;
+            // The trip starts the first interval of its side at once: the
+            // high sides for a step up, the low sides for a release. The
+            // high sides wait for the dead time, so the solve plans from
+            // there.
+            provisional_d         = 1'b1;
+            override_d.load       = 1'b1;
+            override_d.high_first = tdet_i.dir_up;
+            override_d.t_on       = tdet_i.dir_up ? ProvisionalLen : '0;
+            override_d.t_off      = tdet_i.dir_up ? '0 : ProvisionalLen;
+            if (tdet_i.dir_up) begin
+              req_takeover = now_i + ts_t'(OverrideLead) + ts_t'(dead_lh_i);
+              trim_d       = trim_t'(ProvisionalRun) - trim_t'(dead_lh_i);
+            end else begin
+              req_takeover = now_i + ts_t'(OverrideLead);
+              trim_d       = trim_t'(ProvisionalRun);
             end
+            req_origin = req_takeover;
+            origin_d   = req_takeover;
           end
         end
       end
@@ -414,8 +701,8 @@ module ag_cbs_seq
           if (fallback_q == FallbackNone) begin
             fallback_d = (oc_cut_i != '0) ? FallbackProtection : FallbackPlausibility;
           end
-          override_d.abort = 1'b1;
-          state_d          = EvtHandback;
+          override_d = removal;
+          state_d    = excess ? EvtRemove : EvtHandback;
         end else begin
           // new estimates
           i_work_d = i_work_next;
@@ -439,29 +726,49 @@ module ag_cbs_seq
             if (result && result_fresh) begin
               if (sol_i.radicand_neg) begin
                 if (fallback_q == FallbackNone) fallback_d = FallbackRadicand;
-                override_d.abort = 1'b1;
-                state_d          = EvtHandback;
+                override_d = removal;
+                state_d    = excess ? EvtRemove : EvtHandback;
               end else begin
-                override_d.load = 1'b1;
-                state_d         = EvtRun;
+                load_result = 1'b1;
+                state_d     = EvtRun;
+
+                // A first interval that the provisional has already covered,
+                // or one of the other side, is re-solved from the next sample.
+                if (provisional_q && (first_short || sol_i.high_first != dir_up_q)) begin
+                  pending_d = 1'b1;
+                end
               end
+              provisional_d = 1'b0;
+            end else if (early_load) begin
+              override_d.load       = 1'b1;
+              override_d.high_first = dir_up_q;
+              override_d.hold_duty  = early_i.hold_duty;
+              if (dir_up_q) begin
+                override_d.t_on  = trim_sat(early_rest);
+                override_d.t_off = early_second;
+              end else begin
+                override_d.t_off = trim_sat(early_rest);
+                override_d.t_on  = early_second;
+              end
+              early_loaded_d = 1'b1;
             end
           end else if (result && result_stale) begin
             if (result_trigger) pending_d = 1'b1;
           end else if (result && sol_i.radicand_neg) begin
             if (fallback_q == FallbackNone) fallback_d = FallbackRadicand;
-            override_d.abort = 1'b1;
-            state_d          = EvtHandback;
+            override_d = removal;
+            state_d    = excess ? EvtRemove : EvtHandback;
           end else if (result && !result_cuts_high) begin
-            override_d.load = 1'b1;
+            load_result = 1'b1;
           end
 
-          if (override_d.load) begin
+          if (load_result) begin
+            override_d.load       = 1'b1;
             override_d.high_first = sol_i.high_first;
-            override_d.t_on       = sol_i.t_on;
+            override_d.t_on       = load_on;
             override_d.t_hold     = sol_i.t_hold;
             override_d.hold_duty  = sol_i.hold_duty;
-            override_d.t_off      = sol_i.t_off;
+            override_d.t_off      = load_off;
             cut_on_d              = result_cut_on;
             cut_off_d             = result_cut_off;
             cut_hold_d            = result_cut_hold;
@@ -470,7 +777,7 @@ module ag_cbs_seq
 
           // End of the override. A second step that is still waiting for its
           // re-solve opens a fresh solve, any other waiting trigger is dropped.
-          if (state_q == EvtRun && !track_busy && !override_q.load) begin
+          if (state_q == EvtRun && state_d == EvtRun && !track_busy && !override_q.load) begin
             if (pending_second_d && reenter_ok) begin
               duty_hold_d  = pre_duty;
               solve_wait_d = 1'b1;
@@ -496,7 +803,26 @@ module ag_cbs_seq
             req_valid    = 1'b1;
             req_fresh    = 1'b1;
             req_seg      = CbsSegFree;
+            req_origin   = req_takeover;
+            origin_d     = req_takeover;
             solve_wait_d = 1'b0;
+          end
+        end
+      end
+
+      EvtRemove: begin
+        if (interrupt) begin
+          if (fallback_q == FallbackNone) fallback_d = FallbackProtection;
+          interrupted_d    = 1'b1;
+          override_d.abort = 1'b1;
+          state_d          = EvtClose;
+        end else begin
+          if (second_beat) begin
+            i_work_d = i_work_next;
+            second_d = 1'b1;
+          end
+          if (!track_busy && !override_q.load) begin
+            state_d = EvtHandback;
           end
         end
       end
@@ -529,6 +855,8 @@ module ag_cbs_seq
             solve_wait_d = !sample_ok;
             req_valid    = sample_ok;
             req_fresh    = 1'b1;
+            req_origin   = req_takeover;
+            origin_d     = req_takeover;
             state_d      = EvtSolve;
           end
         end
@@ -546,6 +874,11 @@ module ag_cbs_seq
         state_d = EvtIdle;
       end
     endcase
+
+    if (state_d != EvtSolve) begin
+      provisional_d  = 1'b0;
+      early_loaded_d = 1'b0;
+    end
   end
 
   // RECORD COUNTERS
@@ -597,6 +930,10 @@ module ag_cbs_seq
       pending_q        <= 1'b0;
       pending_second_q <= 1'b0;
       solve_wait_q     <= 1'b0;
+      provisional_q    <= 1'b0;
+      early_loaded_q   <= 1'b0;
+      trim_q           <= '0;
+      origin_q         <= '0;
       duty_hold_q      <= '0;
       elapsed_q        <= '0;
       settle_q         <= '0;
@@ -618,6 +955,10 @@ module ag_cbs_seq
       pending_q        <= pending_d;
       pending_second_q <= pending_second_d;
       solve_wait_q     <= solve_wait_d;
+      provisional_q    <= provisional_d;
+      early_loaded_q   <= early_loaded_d;
+      trim_q           <= trim_d;
+      origin_q         <= origin_d;
       duty_hold_q      <= duty_hold_d;
       elapsed_q        <= elapsed_d;
       settle_q         <= settle_d;
@@ -632,10 +973,11 @@ module ag_cbs_seq
   always_comb begin
     req_o             = '0;
     req_o.valid       = req_valid;
-    req_o.second_half = state_q == EvtRun && track_last;
+    req_o.second_half = state_q == EvtRun && (track_last || second_part_q);
     req_o.seg         = req_seg;
     req_o.ts          = tdet_i.ts;
-    req_o.takeover    = now_i + TakeoverLead;
+    req_o.takeover    = req_takeover;
+    req_o.origin      = req_origin;
     req_o.code        = tdet_i.code;
     req_o.vref        = vref_i;
     req_o.isum        = tdet_i.isum;
@@ -646,7 +988,7 @@ module ag_cbs_seq
   // OUTPUTS
   assign vin_code_o    = vin_code_q;
   assign override_o    = override_q;
-  assign freeze_o      = accept || state_q == EvtSolve || state_q == EvtRun;
+  assign freeze_o      = accept || state_q == EvtSolve || state_q == EvtRun || state_q == EvtRemove;
   assign preset_o      = state_q == EvtHandback;
   assign preset_duty_o = preset_duty;
   assign event_open_o  = state_q != EvtIdle;
@@ -671,7 +1013,9 @@ module ag_cbs_seq
   logic unused_inputs;
   assign unused_inputs = ^{tdet_i.slope, tdet_i.di_cap, vin_i.why, vin_i.ts, cfg_i.i_max,
                            cfg_i.i_min, sol_i.limited, sol_i.headroom_low,
-                           override_state_i.release_edge, track_release};
+                           override_state_i.release_edge, override_state_i.high,
+                           override_state_i.hold, early_i.t_hold, early_i.limited, early_i.cut,
+                           early_i.headroom_low, early_i.takeover};
 
   // CHECKS
   `AG_ASSERT(OpenMatchesState, event_open_o == (state_q != EvtIdle))
@@ -679,19 +1023,29 @@ module ag_cbs_seq
   `AG_ASSERT(RecordClosesEvent, evt_o.valid |=> !event_open_o)
   `AG_ASSERT(CloseHasRecord, $fell(event_open_o) |-> $past(evt_o.valid))
   `AG_ASSERT(OpenFromTrip, $rose(event_open_o) |-> $past(accept))
-  `AG_ASSERT(LoadInsideEvent, override_o.load |-> state_q == EvtSolve || state_q == EvtRun)
+  `AG_ASSERT(LoadInsideEvent,
+             override_o.load |-> state_q == EvtSolve || state_q == EvtRun || state_q == EvtRemove)
   `AG_ASSERT_NEVER(LoadAndAbort, override_o.load && override_o.abort)
   `AG_ASSERT(PresetAtHandback, preset_o |-> state_q == EvtHandback && !freeze_o)
   `AG_ASSERT(RequestFromValidSample, req_o.valid |-> tdet_i.beat && tdet_i.ok && tdet_i.isum_ok)
   `AG_ASSERT(RequestInsideEvent, req_o.valid |-> accept || state_q != EvtIdle)
   `AG_ASSERT(SolverAnswers, pipe_valid_q[CbsLatency-1] |-> sol_i.valid)
   `AG_ASSERT(TakeoverAsPlanned,
-             override_d.load && !accept |-> sol_i.takeover == now_i + ts_t'(OverrideLead))
-  `AG_ASSERT(ProvisionalOnlyLow,
-             override_d.load && accept |-> !override_d.high_first && !tdet_i.dir_up)
-  `AG_ASSERT(TrackerFollowsDpwm, track_busy == override_state_i.busy)
-  `AG_ASSERT(TrackerHighMatches, track_busy |-> (track_seg == CbsSegHigh) == override_state_i.high)
-  `AG_ASSERT(TrackerHoldMatches, track_busy |-> (track_seg == CbsSegHold) == override_state_i.hold)
+             load_result && !provisional_q |-> sol_i.takeover == now_i + ts_t'(OverrideLead))
+  `AG_ASSERT(
+      ProvisionalTakeover,
+      load_result && provisional_q |-> sol_i.takeover - (now_i - ts_t'(CbsLatency)) == ts_t'(OverrideLead + ProvisionalRun) - ts_t'(trim_q))
+  `AG_ASSERT(ProvisionalFollowsTrip,
+             override_d.load && accept |-> override_d.high_first == tdet_i.dir_up)
+  `AG_ASSERT(
+      RemovalAfterFallback,
+      state_q != EvtRemove && state_d == EvtRemove |-> override_d.load && fallback_d != FallbackNone)
+  `AG_ASSERT(
+      RemovalOneSide,
+      override_d.load && state_d == EvtRemove |-> (override_d.t_on == '0) == dir_up_q && override_d.t_hold == '0 && override_d.high_first != dir_up_q)
+  `AG_ASSERT(
+      ProgressKinds,
+      track_busy |-> track_seg != CbsSegFree && (track_seg == CbsSegHigh) == override_state_i.high && (track_seg == CbsSegHold) == override_state_i.hold)
   `AG_ASSERT(NoOverrideOutsideEvent, override_state_i.busy |-> event_open_o)
   `AG_ASSERT(FallbackStays, event_open_o && $past(event_open_o) && $past(fallback_q)
                             != FallbackNone |-> fallback_q == $past(fallback_q))
@@ -702,7 +1056,11 @@ module ag_cbs_seq
   `AG_COVER(CoverStale, result && state_q == EvtRun && result_stale)
   `AG_COVER(CoverKeepHigh, result && state_q == EvtRun && !result_stale && result_cuts_high)
   `AG_COVER(CoverTimeout, state_q == EvtSettle && timeout)
-  `AG_COVER(CoverProvisional, override_d.load && accept)
+  `AG_COVER(CoverProvisionalUp, override_d.load && accept && tdet_i.dir_up)
+  `AG_COVER(CoverProvisionalDown, override_d.load && accept && !tdet_i.dir_up)
+  `AG_COVER(CoverProvisionalCovered, load_result && provisional_q && first_short)
+  `AG_COVER(CoverRemoval, state_q != EvtRemove && state_d == EvtRemove)
+  `AG_COVER(CoverCutEnds, track_cut_end)
   `AG_COVER(CoverReenterFromSettle, state_q == EvtSettle && state_d == EvtSolve)
   `AG_COVER(CoverReenterFromRun, state_q == EvtRun && state_d == EvtSolve)
 

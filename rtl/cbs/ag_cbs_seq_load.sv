@@ -200,6 +200,9 @@ module ag_cbs_seq_load
 
   // CHECKS
   `AG_ASSERT_KNOWN(MeanKnown, sum_q)
+  `AG_ASSERT(UsableIsValidBeat, sample_ok_i |-> beat_ok_i)
+  `AG_ASSERT(LearnFromUsable, learn_i |-> sample_ok_i)
+  `AG_ASSERT(LowSampleUsable, low_sample_i |-> sample_ok_i)
   `AG_ASSERT(RefreshOnLowSide, refresh_o |-> low_side_i)
   `AG_ASSERT_NEVER(CountPastFirst, low_count_q > RefreshFirst)
   `AG_COVER(CoverRefresh, refresh_o)

@@ -4,8 +4,13 @@ ${AG_ROOT}/rtl/cbs/ag_cbs_solver_sqrt.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver_terms.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver_state.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver_instants.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_carrier.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_offsets.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_window.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_hold.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_end.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver.sv
-${AG_ROOT}/rtl/cbs/ag_cbs_seq_track.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_excess.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_load.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs.sv

@@ -389,7 +389,8 @@ package ag_pkg;
   } tdet_t;
 
   // SOLVER REQUEST AND RESULT
-  localparam int unsigned CbsLatency = 20;  // request to result, clocks
+  localparam int unsigned CbsLatency = 47;  // request to result, clocks
+  localparam int unsigned CbsEarlyLatency = 24;  // request to the unlimited instants
   localparam int unsigned OverrideLead = 3;  // result to the gate-guard outputs
 
   typedef enum logic [2:0] {
@@ -405,6 +406,7 @@ package ag_pkg;
     cbs_seg_e   seg;          // interval that runs from the sample to takeover
     ts_t        ts;           // strobe time of the state's samples
     ts_t        takeover;     // planned takeover at the gate guards
+    ts_t        origin;       // provisional takeover, where the phase offsets are taken
     vcode_t     code;
     vcode_t     vref;
     isum_val_t  isum;         // aligned summed current
@@ -428,10 +430,14 @@ package ag_pkg;
 
   // Override progress seen by the event sequencer
   typedef struct packed {
-    logic busy;
-    logic high;
-    logic hold;
-    logic release_edge;  // the sequence ends at this edge
+    logic     busy;
+    logic     high;
+    logic     hold;
+    logic     release_edge;  // the sequence ends at this edge
+    cbs_seg_e seg;           // kind of the running interval
+    logic     first;         // the running interval is the first of the sequence
+    logic     last;          // the running interval is the last of the sequence
+    tick_t    remain;        // clocks of the running interval from this one on
   } override_state_t;
 
   // EVENT RECORD

@@ -47,11 +47,15 @@ module ag_dpwm
   );
 
   // OVERRIDE SEQUENCER
-  logic    override_busy;
-  logic    override_high;
-  logic    override_hold;
-  logic    override_release;
-  period_t hold_ticks;
+  logic     override_busy;
+  logic     override_high;
+  logic     override_hold;
+  logic     override_release;
+  period_t  hold_ticks;
+  cbs_seg_e override_seg;
+  logic     override_first;
+  logic     override_last;
+  tick_t    override_remain;
 
   ag_dpwm_override u_override (
       .clk_i       (clk_i),
@@ -62,7 +66,11 @@ module ag_dpwm
       .high_o      (override_high),
       .hold_o      (override_hold),
       .release_o   (override_release),
-      .hold_ticks_o(hold_ticks)
+      .hold_ticks_o(hold_ticks),
+      .seg_o       (override_seg),
+      .first_o     (override_first),
+      .last_o      (override_last),
+      .remain_o    (override_remain)
   );
 
   // PHASES
@@ -145,7 +153,11 @@ module ag_dpwm
           busy: override_busy,
           high: override_high,
           hold: override_hold,
-          release_edge: override_release
+          release_edge: override_release,
+          seg: override_seg,
+          first: override_first,
+          last: override_last,
+          remain: override_remain
       };
 
   // CHECKS

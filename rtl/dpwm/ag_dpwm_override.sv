@@ -7,10 +7,14 @@ module ag_dpwm_override
     input  override_t override_i,
     input  period_t   period_i,
     output logic      busy_o,
-    output logic      high_o,       // on interval
-    output logic      hold_o,       // hold interval, each phase on its own carrier
-    output logic      release_o,    // the sequence ends at this edge
-    output period_t   hold_ticks_o
+    output logic      high_o,        // on interval
+    output logic      hold_o,        // hold interval, each phase on its own carrier
+    output logic      release_o,     // the sequence ends at this edge
+    output period_t   hold_ticks_o,
+    output cbs_seg_e  seg_o,         // kind of the running interval
+    output logic      first_o,       // the running interval is the first of the sequence
+    output logic      last_o,        // the running interval is the last of the sequence
+    output tick_t     remain_o       // clocks of the running interval from this one on
 );
 
   `include "ag_assert.svh"
@@ -106,6 +110,21 @@ module ag_dpwm_override
   assign high_o       = (segment_q == SegFirst && high_first_q) || (segment_q == SegLast && !high_first_q);
   assign hold_o = segment_q == SegHold;
   assign hold_ticks_o = hold_ticks_q;
+  assign first_o = segment_q == SegFirst;
+  assign last_o = segment_q == SegLast;
+  assign remain_o = remain_q;
+
+  always_comb begin
+    if (hold_o) begin
+      seg_o = CbsSegHold;
+    end else if (high_o) begin
+      seg_o = CbsSegHigh;
+    end else if (busy_o) begin
+      seg_o = CbsSegLow;
+    end else begin
+      seg_o = CbsSegFree;
+    end
+  end
 
   // CHECKS
   `AG_ASSERT(BusyHasTicks, busy_o |-> remain_q != '0)

@@ -43,6 +43,7 @@ module tb_dpwm;
   phase_mask_t                 dut_blank;
   logic                        dut_switching;
   logic                        dut_busy;
+  override_state_t             dut_state;
 
   ag_dpwm u_dut (
       .clk_i          (clk),
@@ -64,7 +65,8 @@ module tb_dpwm;
       .cstart_o       (dut_cstart),
       .blank_o        (dut_blank),
       .switching_o    (dut_switching),
-      .override_busy_o(dut_busy)
+      .override_busy_o(dut_busy),
+      .override_state_o(dut_state)
   );
 
   // REFERENCE MODEL
@@ -75,6 +77,7 @@ module tb_dpwm;
   phase_mask_t model_blank;
   logic        model_switching;
   logic        model_busy;
+  override_state_t model_state;
   int          model_master;
   int          model_period;
 
@@ -98,6 +101,7 @@ module tb_dpwm;
       .blank_o        (model_blank),
       .switching_o    (model_switching),
       .override_busy_o(model_busy),
+      .override_state_o(model_state),
       .master_o       (model_master),
       .period_o       (model_period)
   );
@@ -190,6 +194,8 @@ module tb_dpwm;
       if (dut_switching !== model_switching) fail("switching differs from the model");
       if (dut_busy !== model_busy)
         fail($sformatf("override busy %b, model %b", dut_busy, model_busy));
+      if (dut_state !== model_state)
+        fail($sformatf("override state %p, model %p", dut_state, model_state));
       for (int p = 0; p < NumPhases; p++) begin
         if (dut_gate[p].high !== dut_pwmh[p] || dut_gate[p].low !== dut_pwml[p]) begin
           fail($sformatf("gate_o of phase %0d differs from the pins", p));

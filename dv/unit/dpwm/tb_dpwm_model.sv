@@ -21,6 +21,7 @@ module tb_dpwm_model
     output phase_mask_t                 blank_o,
     output logic                        switching_o,
     output logic                        override_busy_o,
+    output override_state_t             override_state_o,
     output int                          master_o,
     output int                          period_o
 );
@@ -49,6 +50,7 @@ module tb_dpwm_model
   int on_time[NumPhases];  // ticks x 16
   int on_ticks[NumPhases];
   int accumulator[NumPhases];
+  int skipped[NumPhases];
   int carrier[NumPhases];
   bit armed[NumPhases];
   bit started[NumPhases];  // a carrier start since the phase was enabled
@@ -57,6 +59,7 @@ module tb_dpwm_model
   int seq_count;  // intervals left, the current one first
   kind_e seq_kind[3];
   int seq_left[3];
+  int seq_place[3];  // 0 first, 1 hold, 2 last of the loaded order
   int hold_ticks;
 
   // REQUESTS THIS CYCLE
@@ -95,6 +98,7 @@ module tb_dpwm_model
     int    count;
     kind_e kinds[3];
     int    lengths[3];
+    int    places[3];
     kind_e order[3];
     int    order_length[3];
     bit    cstart_next;
@@ -117,6 +121,7 @@ module tb_dpwm_model
         on_time[p]         <= 0;
         on_ticks[p]        <= 0;
         accumulator[p]     <= 0;
+        skipped[p]         <= 0;
         carrier[p]         <= 0;
         armed[p]           <= 0;
         started[p]         <= 0;
@@ -158,6 +163,7 @@ module tb_dpwm_model
       count    = seq_count;
       kinds    = seq_kind;
       lengths  = seq_left;
+      places   = seq_place;
       if (override_i.abort) begin
         count = 0;
       end else if (override_i.load) begin
@@ -173,6 +179,7 @@ module tb_dpwm_model
           if (order_length[i] != 0) begin
             kinds[count]   = order[i];
             lengths[count] = order_length[i];
+            places[count]  = i;
             count++;
           end
         end
@@ -184,6 +191,8 @@ module tb_dpwm_model
           kinds[1]   = kinds[2];
           lengths[0] = lengths[1];
           lengths[1] = lengths[2];
+          places[0]  = places[1];
+          places[1]  = places[2];
           count--;
         end
       end
@@ -191,6 +200,7 @@ module tb_dpwm_model
       seq_count <= count;
       seq_kind  <= kinds;
       seq_left  <= lengths;
+      seq_place <= places;
 
       // phases
       for (int p = 0; p < NumPhases; p++) begin
@@ -208,6 +218,16 @@ module tb_dpwm_model
             next_ticks = on_time[p] / 16;
             accumulator[p] <= 0;
           end
+          skipped[p] <= 0;
+          if (next_ticks < int'(cfg_i.min_on)) begin
+            next_ticks += skipped[p];
+            if (next_ticks < int'(cfg_i.min_on)) begin
+              skipped[p] <= next_ticks;
+              next_ticks = 0;
+            end
+          end
+        end else if (!(run_i && active_i[p])) begin
+          skipped[p] <= 0;
         end
         on_ticks[p] <= next_ticks;
         carrier[p]  <= next_carrier;
@@ -262,6 +282,23 @@ module tb_dpwm_model
 
   assign switching_o     = run_i && !kill_i && (|active_i);
   assign override_busy_o = seq_count != 0;
+
+  always_comb begin
+    override_state_o = '0;
+    if (seq_count != 0) begin
+      override_state_o.busy   = 1'b1;
+      override_state_o.high   = seq_kind[0] == KindHigh;
+      override_state_o.hold   = seq_kind[0] == KindHold;
+      override_state_o.seg    = seq_kind[0] == KindHigh ? CbsSegHigh
+                              : seq_kind[0] == KindHold ? CbsSegHold : CbsSegLow;
+      override_state_o.first  = seq_place[0] == 0;
+      override_state_o.last   = seq_place[0] == 2;
+      override_state_o.remain = tick_t'(seq_left[0]);
+      override_state_o.release_edge = override_i.abort
+          || (override_i.load && override_i.t_on == 0 && override_i.t_hold == 0 && override_i.t_off == 0)
+          || (!override_i.load && seq_count == 1 && seq_left[0] == 1);
+    end
+  end
   assign master_o        = master;
   assign period_o        = period;
 

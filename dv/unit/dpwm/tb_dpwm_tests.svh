@@ -327,7 +327,8 @@
   endtask
 
   // OVERRIDE AT EVERY CARRIER POSITION
-  task automatic check_return(int first_idle, int previous_idle, phase_mask_t low_on_before);
+  task automatic check_return(int first_idle, int previous_idle, phase_mask_t low_on_before,
+                              int skip_below);
     int expect_rise [NumPhases];
     bit expect_none [NumPhases];
     int next_start [NumPhases];
@@ -345,6 +346,8 @@
       if (dut_cstart[p] || last_cstart[p] <= previous_idle) continue;
       since_start = first_idle - last_cstart[p];
       ticks = plain_ticks(int'(duty[p]), int'(cfg.period));
+      // a short on-time may have been skipped or carried
+      if (ticks < skip_below) continue;
       rest = ticks - since_start;
       if (rest < int'(cfg.min_on)) begin
         expect_none[p] = 1;
@@ -381,6 +384,7 @@
     int period;
     int first_idle;
     int previous_idle;
+    int min_on_before;
     period = 167;
     cfg.period    = period_t'(period);
     cfg.dither_en = 1'b0;
@@ -388,6 +392,7 @@
     for (int p = 0; p < NumPhases; p++) duty[p] = duty_t'(random_range('h2000, 'hD000));
     wait_wraps(2);
     first_idle = cycle;
+    min_on_before = int'(cfg.min_on);
 
     for (int position = 0; position < period; position++) begin
       bit high_first;
@@ -434,7 +439,9 @@
       previous_idle = first_idle;
       first_idle = cycle;
       low_on = dut_pwml;
-      check_return(first_idle, previous_idle, low_on);
+      check_return(first_idle, previous_idle, low_on,
+                   int'(cfg.min_on) > min_on_before ? int'(cfg.min_on) : min_on_before);
+      min_on_before = int'(cfg.min_on);
       step(random_range(0, period));
     end
   endtask

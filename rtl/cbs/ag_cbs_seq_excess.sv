@@ -1,0 +1,274 @@
+// Current the override has added to the event, in ticks of the side that removes it.
+module ag_cbs_seq_excess
+  import ag_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input plant_terms_t terms_i,
+    input phase_cnt_t n_active_i,
+    input logic clear_i,  // count from zero again
+    input logic dir_up_i,  // direction of the open event
+    input override_state_t override_state_i,
+    input logic sample_i,  // usable detector beat
+    input isum_val_t isum_i,  // its summed current
+    input ts_t age_i,  // clocks since its strobe
+    input isum_val_t load_i,  // observed load mean before this beat
+    output tick_t ticks_o  // low-side ticks after a step up, high-side after a release
+);
+
+  `include "ag_assert.svh"
+
+  // CONSTANTS
+  localparam int unsigned InvMFracW = 20;
+  localparam int unsigned InvPartW = 16;  // top bits of the inverse slopes
+  localparam int unsigned PartW = SlopeW + InvPartW;
+  localparam int unsigned ScaledW = PartW + PhaseCntW;
+  localparam int unsigned RatioFracW = 12;
+  localparam int unsigned RatioW = 8 + RatioFracW;  // unsigned slope ratio, Q8.12
+  localparam int unsigned RatioShift = SlopeFracW + InvMFracW - (InvMW - InvPartW) - RatioFracW;
+  localparam int unsigned ExcessW = TickW + 2 + RatioFracW;  // signed ticks, Q(TickW+1).12
+  localparam int unsigned WholeW = ExcessW - RatioFracW;
+  localparam int unsigned OverW = ISumW + 1;
+  localparam int unsigned OverProdW = OverW + InvPartW + 1;
+  localparam int unsigned AgeW = 8;
+  localparam int unsigned DriftW = ExcessW + AgeW;
+
+  // The removal time is registered two clocks after the counts it is made
+  // from, and the load it sets takes the DPWM two clocks after that, so the
+  // running interval is counted four clocks ahead.
+  localparam int unsigned LeadShift = 2;
+
+  typedef logic [RatioW-1:0] ratio_t;
+  typedef logic signed [ExcessW-1:0] excess_t;
+  typedef logic signed [OverW-1:0] over_t;
+  typedef logic [AgeW-1:0] short_age_t;
+  typedef logic [InvPartW-1:0] inv_part_t;
+
+  localparam excess_t ExcessMax = {1'b0, {(ExcessW - 1) {1'b1}}};
+  localparam excess_t ExcessMin = {1'b1, {(ExcessW - 1) {1'b0}}};
+  localparam excess_t OneTick = excess_t'(1) <<< RatioFracW;
+  localparam short_age_t AgeMax = short_age_t'(240);
+  localparam short_age_t AgeLead = short_age_t'(3);  // beat to the count it sets
+
+  function automatic ratio_t ratio_sat(input logic [ScaledW-1:0] scaled);
+    logic [ScaledW-1:0] shifted;
+    shifted = scaled >> RatioShift;
+    if (shifted[ScaledW-1:RatioW] != '0) begin
+      return '1;
+    end
+    return shifted[RatioW-1:0];
+  endfunction
+
+  function automatic excess_t add_sat(input excess_t a, input excess_t b);
+    logic signed [ExcessW:0] sum;
+    sum = {a[ExcessW-1], a} + {b[ExcessW-1], b};
+    if (sum[ExcessW] != sum[ExcessW-1]) begin
+      return sum[ExcessW] ? ExcessMin : ExcessMax;
+    end
+    return sum[ExcessW-1:0];
+  endfunction
+
+  function automatic excess_t excess_sat(input logic signed [DriftW-1:0] value);
+    if (value > DriftW'(ExcessMax)) return ExcessMax;
+    if (value < DriftW'(ExcessMin)) return ExcessMin;
+    return excess_t'(value);
+  endfunction
+
+  // SLOPE RATIOS
+  // m1 / m2 is N slope_up times 1 / m2, and m2 / m1 likewise. The terms stay
+  // put through an event, so the products take six registered stages. Each
+  // product is split in two and added a clock later to keep it off the clock's
+  // limit.
+  slope_t                   slope_up_q;
+  slope_t                   slope_down_q;
+  inv_part_t                inv_m1_q;
+  inv_part_t                inv_m2_q;
+  phase_cnt_t               n_active_q;
+  logic       [  PartW-1:0] up_inv_low_q;
+  logic       [  PartW-1:0] up_inv_high_q;
+  logic       [  PartW-1:0] down_inv_low_q;
+  logic       [  PartW-1:0] down_inv_high_q;
+  logic       [  PartW-1:0] up_part_q;
+  logic       [  PartW-1:0] down_part_q;
+  logic       [ScaledW-1:0] up_low_q;
+  logic       [ScaledW-1:0] up_high_q;
+  logic       [ScaledW-1:0] down_low_q;
+  logic       [ScaledW-1:0] down_high_q;
+  logic       [ScaledW-1:0] up_scaled_q;
+  logic       [ScaledW-1:0] down_scaled_q;
+  ratio_t                   ratio_up_q;
+  ratio_t                   ratio_down_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slope_up_q      <= '0;
+      slope_down_q    <= '0;
+      inv_m1_q        <= '0;
+      inv_m2_q        <= '0;
+      n_active_q      <= '0;
+      up_inv_low_q    <= '0;
+      up_inv_high_q   <= '0;
+      down_inv_low_q  <= '0;
+      down_inv_high_q <= '0;
+      up_part_q       <= '0;
+      down_part_q     <= '0;
+      up_low_q        <= '0;
+      up_high_q       <= '0;
+      down_low_q      <= '0;
+      down_high_q     <= '0;
+      up_scaled_q     <= '0;
+      down_scaled_q   <= '0;
+      ratio_up_q      <= '0;
+      ratio_down_q    <= '0;
+    end else begin
+      slope_up_q      <= terms_i.slope_up;
+      slope_down_q    <= terms_i.slope_down;
+      inv_m1_q        <= terms_i.inv_m1[InvMW-1-:InvPartW];
+      inv_m2_q        <= terms_i.inv_m2[InvMW-1-:InvPartW];
+      n_active_q      <= n_active_i;
+      up_inv_low_q    <= PartW'(slope_up_q) * PartW'(inv_m2_q[InvPartW/2-1:0]);
+      up_inv_high_q   <= PartW'(slope_up_q) * PartW'(inv_m2_q[InvPartW-1:InvPartW/2]);
+      down_inv_low_q  <= PartW'(slope_down_q) * PartW'(inv_m1_q[InvPartW/2-1:0]);
+      down_inv_high_q <= PartW'(slope_down_q) * PartW'(inv_m1_q[InvPartW-1:InvPartW/2]);
+      up_part_q       <= up_inv_low_q + (up_inv_high_q << (InvPartW / 2));
+      down_part_q     <= down_inv_low_q + (down_inv_high_q << (InvPartW / 2));
+      up_low_q        <= ScaledW'(up_part_q) * ScaledW'(n_active_q[1:0]);
+      up_high_q       <= ScaledW'(up_part_q) * ScaledW'(n_active_q[PhaseCntW-1:2]);
+      down_low_q      <= ScaledW'(down_part_q) * ScaledW'(n_active_q[1:0]);
+      down_high_q     <= ScaledW'(down_part_q) * ScaledW'(n_active_q[PhaseCntW-1:2]);
+      up_scaled_q     <= up_low_q + (up_high_q << 2);
+      down_scaled_q   <= down_low_q + (down_high_q << 2);
+      ratio_up_q      <= ratio_sat(up_scaled_q);
+      ratio_down_q    <= ratio_sat(down_scaled_q);
+    end
+  end
+
+  // NET ADDED CURRENT
+  // Kept in ticks of the removing side: a step up adds m1 / m2 of them for each
+  // high-side clock and takes one back for each low-side clock, a release the
+  // other way round. The hold keeps the current constant and counts nothing.
+  logic    run_high;
+  logic    run_low;
+  excess_t step;
+  excess_t step_q;
+  excess_t added_q;
+  excess_t added_d;
+
+  assign run_high = override_state_i.busy && override_state_i.seg == CbsSegHigh;
+  assign run_low  = override_state_i.busy && override_state_i.seg == CbsSegLow;
+
+  always_comb begin
+    step = '0;
+    if (dir_up_i) begin
+      if (run_high) step = excess_t'({1'b0, ratio_up_q});
+      if (run_low) step = -OneTick;
+    end else begin
+      if (run_low) step = excess_t'({1'b0, ratio_down_q});
+      if (run_high) step = -OneTick;
+    end
+  end
+
+  assign added_d = clear_i ? '0 : add_sat(added_q, step);
+
+  // CURRENT ABOVE THE OBSERVED LOAD
+  // After a real step the load has moved as well, and only the current above
+  // the observed load is surplus. Each usable beat gives it from its own sum,
+  // and the clocks since that sample's strobe are counted at the present rate.
+  // The products are registered before they are saturated.
+  over_t                       over_diff;
+  over_t                       over_a_q;
+  short_age_t                  age_a_q;
+  logic                        beat_a_q;
+  logic signed [OverProdW-1:0] over_b_q;
+  logic signed [   DriftW-1:0] drift_b_q;
+  logic                        beat_b_q;
+  excess_t                     over_c_q;
+  excess_t                     drift_c_q;
+  logic                        beat_c_q;
+  excess_t                     above_q;
+  excess_t                     above_d;
+  inv_part_t                   inv_removing;
+
+  assign over_diff = dir_up_i ? over_t'(isum_i) - over_t'(load_i) : over_t'(load_i) - over_t'(isum_i);
+  assign inv_removing = dir_up_i ? inv_m2_q : inv_m1_q;
+
+  always_comb begin
+    if (clear_i) begin
+      above_d = ExcessMax;
+    end else if (beat_c_q) begin
+      above_d = add_sat(over_c_q, drift_c_q);
+    end else begin
+      above_d = add_sat(above_q, step);
+    end
+  end
+
+  // REMOVAL TIME
+  // The removal takes the smaller of the two counts, so it never takes away
+  // more than the override added nor leaves less than the observed load.
+  excess_t                  smaller_q;
+  excess_t                  ahead;
+  logic signed [WholeW-1:0] whole;
+  tick_t                    ticks_q;
+
+  assign ahead = add_sat(smaller_q, step_q <<< LeadShift);
+  assign whole = ahead[ExcessW-1:RatioFracW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q    <= '0;
+      added_q   <= '0;
+      over_a_q  <= '0;
+      age_a_q   <= '0;
+      beat_a_q  <= 1'b0;
+      over_b_q  <= '0;
+      drift_b_q <= '0;
+      beat_b_q  <= 1'b0;
+      over_c_q  <= '0;
+      drift_c_q <= '0;
+      beat_c_q  <= 1'b0;
+      above_q   <= ExcessMax;
+      smaller_q <= '0;
+      ticks_q   <= '0;
+    end else begin
+      step_q    <= step;
+      added_q   <= added_d;
+      over_a_q  <= over_diff;
+      age_a_q   <= ((age_i > ts_t'(AgeMax)) ? AgeMax : short_age_t'(age_i)) + AgeLead;
+      beat_a_q  <= sample_i && !clear_i;
+      over_b_q  <= OverProdW'(over_a_q) * $signed({1'b0, inv_removing});
+      drift_b_q <= DriftW'(step_q) * $signed({1'b0, age_a_q});
+      beat_b_q  <= beat_a_q && !clear_i;
+      over_c_q  <= excess_sat(DriftW'(over_b_q));
+      drift_c_q <= excess_sat(drift_b_q);
+      beat_c_q  <= beat_b_q && !clear_i;
+      above_q   <= above_d;
+      smaller_q <= (above_q < added_q) ? above_q : added_q;
+      if (clear_i || whole <= 0) begin
+        ticks_q <= '0;
+      end else if (whole[WholeW-1:TickW] != '0) begin
+        ticks_q <= '1;
+      end else begin
+        ticks_q <= whole[TickW-1:0];
+      end
+    end
+  end
+
+  assign ticks_o = ticks_q;
+
+  // Fields the removal does not use, and the fraction it truncates
+  logic unused_terms;
+  assign unused_terms = ^{terms_i.valid, terms_i.inv_vin, terms_i.duty_ff, terms_i.inv_esr,
+                          terms_i.c_gain, terms_i.inv_c, terms_i.esr_gain, terms_i.inv_tau,
+                          terms_i.inv_m1[InvMW-InvPartW-1:0], terms_i.inv_m2[InvMW-InvPartW-1:0],
+                          override_state_i.high, override_state_i.hold,
+                          override_state_i.release_edge, override_state_i.first,
+                          override_state_i.last, override_state_i.remain,
+                          ahead[RatioFracW-1:0]};
+
+  // CHECKS
+  `AG_ASSERT_NEVER(HighAndLow, run_high && run_low)
+  `AG_ASSERT(ClearedAtEvent, clear_i |=> added_q == '0 && ticks_o == '0)
+  `AG_ASSERT(NeverAboveAdded, smaller_q <= $past(added_q))
+  `AG_ASSERT_KNOWN(TicksKnown, ticks_o)
+
+endmodule
