@@ -321,6 +321,14 @@ only the limits of the closed-loop tests: mean error within 3 mV and output
 ripple under 1% of Vout p-p. The first that passes is written to the table
 below a comment line of its own. The designs of the first tier are unchanged.
 
+With one phase the second tier also tries every rate with the second pole at a
+third of the switching frequency. The compensator updates the duty every 8R
+clocks, which is not locked to the switching period, so each carrier start
+latches the ripple in the duty at a drifting phase. At 0.5 MHz from 12 V to
+1.0 V that ripple is about 400 LSB, and the latched values wander by about a
+tick and add 2 to 3 mV p-p to the 4.7 mV of the stage. The lower pole takes
+most of the ripple out of the duty for a few degrees of phase margin.
+
 .. list-table::
    :header-rows: 1
 
@@ -345,25 +353,25 @@ below a comment line of its own. The designs of the first tier are unchanged.
      - 45.9 deg
      - 0.54 mV, 8.51 mV p-p
    * - 1 phase, 0.5 MHz, 12 V to 1.0 V
-     - 8
-     - 28.0 kHz
-     - 46.6 deg
-     - 2.75 mV, 9.52 mV p-p
+     - 16
+     - 38.4 kHz
+     - 47.8 deg
+     - 0.65 mV, 8.91 mV p-p
    * - 1 phase, 0.5 MHz, 12 V to 1.5 V
      - 16
-     - 31.6 kHz
-     - 49.8 deg
-     - 2.14 mV, 12.48 mV p-p
+     - 38.4 kHz
+     - 46.6 deg
+     - 0.40 mV, 10.87 mV p-p
    * - 1 phase, 1 MHz, 5 V to 1.0 V
      - 16
      - 32.1 kHz
-     - 54.0 deg
-     - 1.67 mV, 3.66 mV p-p
+     - 52.3 deg
+     - 2.16 mV, 3.87 mV p-p
    * - 1 phase, 1 MHz, 5 V to 1.5 V
      - 16
      - 32.1 kHz
-     - 52.8 deg
-     - 1.48 mV, 3.87 mV p-p
+     - 51.1 deg
+     - 1.87 mV, 4.00 mV p-p
    * - 4 phases, 0.5 MHz, 5 V to 1.0 V
      - 8
      - 56.7 kHz
@@ -452,7 +460,10 @@ rule as it is.
 The figures of this table were taken from the switching check of the first six
 candidates of each point. A full run of ``--table`` with the second tier was
 not repeated for lack of machine time, so the ten rows were written from the
-script's own candidate order and check. The script run alone for one phase
+script's own candidate order and check. After the lower pole was added, the
+seven one-phase points were designed again one by one. Four rows changed (both
+points at 0.5 MHz from 12 V and both at 1 MHz), and all four now have a second
+pole at a third of the switching frequency. The script run alone for one phase
 at 0.5 MHz from 12 V to 1.0 V gives the registers of that row exactly::
 
     python3 dv/scripts/comp_design.py --phases 1 --fsw 5e5 --vin 12 --vout 1.0

@@ -52,6 +52,10 @@ TEST_SETTLE = 240e-6
 TEST_ERROR_MAX = 3e-3
 TEST_RIPPLE_MAX = 0.01  # of vout, p-p including the ripple of the stage
 TEST_TRIALS = 6
+# With one phase the second tier also tries a second pole this far below the
+# switching frequency. Duty updates are not locked to the period, so the ripple
+# left in the duty is latched at a drifting phase and adds output ripple.
+TEST_POLE_RATIO = 3.0
 
 
 @dataclass
@@ -579,6 +583,13 @@ def design(plant, delay_periods=None, fixed_cross=None, rates=RATES_LOG2, simula
             row["good"] = True
             return row
     # Second tier: the least duty ripple first, at the margins' minimum
+    for rate_log2 in rates if simulate and plant.phases == 1 else ():
+        trial = replace(plant, rate_log2=rate_log2)
+        delay = loop_delay(trial) if delay_periods is None else delay_periods
+        for row in candidates(trial, plant.fsw / TEST_POLE_RATIO, delay, fixed_cross):
+            if row["stable"] and row["pm"] >= PM_MIN_DEG and row["gm"] >= GM_MIN_DB and \
+                    row["integrator"] <= INTEGRATOR_TOLERANCE:
+                second.append((row["ripple_duty"], -row["pm"], len(second), row))
     second.sort(key=lambda item: item[:3])
     for _, _, _, row in second[:TEST_TRIALS] if simulate else []:
         row["check"] = switching_check(row["plant"], row["b"], row["a"], test_limits=True)

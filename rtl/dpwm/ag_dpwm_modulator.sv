@@ -60,15 +60,46 @@ module ag_dpwm_modulator
   assign dither_sum   = dither_sum_t'(dither_acc_q) + dither_sum_t'(on_time_q[OnTimeFracW-1:0]);
   assign dither_carry = dither_en_i & dither_sum[OnTimeFracW];
   assign dither_acc_d = dither_en_i ? dither_sum[OnTimeFracW-1:0] : '0;
-  assign on_ticks_d   = carrier_t'(on_time_q[OnTimeW-1:OnTimeFracW]) + carrier_t'(dither_carry);
+
+  // PULSE SKIPPING
+  // An on-time below the minimum on-time is not started but carried into the
+  // next carrier start, because the guard would stretch it to the minimum and
+  // put a floor under the mean duty at light load. The carry is only added to
+  // another short on-time, so a pulse at or above the minimum is never changed.
+  carrier_t base_ticks;
+  carrier_t sum_ticks;
+  carrier_t skip_ticks_q;
+  carrier_t skip_ticks_d;
+  logic     base_short;
+  logic     sum_short;
+
+  assign base_ticks   = carrier_t'(on_time_q[OnTimeW-1:OnTimeFracW]) + carrier_t'(dither_carry);
+  assign sum_ticks    = base_ticks + skip_ticks_q;
+  assign base_short   = base_ticks < carrier_t'(min_on_i);
+  assign sum_short    = sum_ticks < carrier_t'(min_on_i);
+  assign skip_ticks_d = (base_short && sum_short) ? sum_ticks : '0;
+
+  always_comb begin
+    if (!base_short) begin
+      on_ticks_d = base_ticks;
+    end else if (sum_short) begin
+      on_ticks_d = '0;
+    end else begin
+      on_ticks_d = sum_ticks;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dither_acc_q <= '0;
       on_ticks_q   <= '0;
+      skip_ticks_q <= '0;
     end else if (cstart_next_i) begin
       dither_acc_q <= dither_acc_d;
       on_ticks_q   <= on_ticks_d;
+      skip_ticks_q <= skip_ticks_d;
+    end else if (!enable_i) begin
+      skip_ticks_q <= '0;
     end
   end
 
