@@ -11,11 +11,21 @@ base up by one. Without rotation the active set is therefore always phases
 
 Every change of the window is made at a switching-cycle boundary (the clock
 after ``wrap_i``), with three exceptions. A fast add is made in the clock after
-the ``oc_i`` or ``trip_i`` pulse, a commit is acted on in the clock after
+the ``oc_i`` or ``trip_i`` pulse, a commit is acted on two clocks after
 ``commit_i``, and the end of a rotation is timed against the next wrap (see
 Rotation). A phase is never cut while it carries current. A phase that leaves
 is handed over: it keeps switching while the balance loop takes its current to
 zero, and it is gated off only near zero.
+
+The committed limits (COUNT and MIN as clamped, the mode, the dwells and the
+rotation interval) are decoded into registers of their own in the clock after
+they change, and every decision reads only these registers. The commit is
+therefore acted on one clock later, in the clock when they first hold the new
+values, so that no decision mixes old and new fields. While the converter
+switches, a commit lands one clock after a wrap and the master period is at
+least 167 clocks, so the extra clock moves no other decision. An assertion
+checks that the registers match the configuration whenever it held still in
+the clock before.
 
 The unit is split into five modules.
 
@@ -278,6 +288,10 @@ after the carrier start of its own phase and never near the next one (the
 period is at least 167 clocks), so the DPWM latches a consistent pair at each
 carrier start. Idle phases show ``duty_i`` from the previous clock.
 
+The trim limit L is held in a register of the unit, so a committed change of
+L reaches the clamps and the integrator one clock after the configuration
+changes.
+
 Add and shed
 ------------
 
@@ -504,7 +518,7 @@ excursion now follows the join by 3 to 5 us, so the band is kept with a
 margin of under 2 mV at 1.5 V.
 
 One phase at 0.5 MHz (``rotate_500k_1ph``, 12 V to 1.5 V, 15 A, seed 7) leaves
-the band at -16.7 and +17.0 mV. Its compensator design leaves about 10 mV p-p
+the band at -16.1 and +16.3 mV. Its compensator design leaves about 10 mV p-p
 of ripple in steady state, so the handover has about 5 mV of the band left.
 The mean of the output samples rises by about 13 mV within 10 us of each join
 and returns over about 50 us, and it falls by about 6 mV when the leaving
@@ -513,10 +527,15 @@ LSB) take 11.3 A off the leaving phase one period apart, with the incoming
 phase's first pulse half a period after the first cut. After the join both
 phases run with their valley current below zero, where each low-to-high dead
 time adds about 4 / 667 of duty (393 LSB), and the compensator has to take
-300 to 400 LSB off the duty. With a crossover of 31.6 kHz it takes tens of
+300 to 400 LSB off the duty. With a crossover of 38.4 kHz it takes tens of
 microseconds to do so, and it has to put the duty back when the leaving phase
 drops out. This is a known issue. Compensating the dead time of a phase whose
-valley current is negative would remove the step.
+valley current is negative would remove the step. We tried it with the
+modulator shortening the latched on-time by ``dead_lh`` when any current sample
+of the phase's last cycle was below zero, and the output then stayed within
+-15.7 and +12.6 mV, still just outside the band. It needs the valley
+sign and the dead time at the modulator, and the on-time rule of the DPWM has
+to allow it, so it is not in the design yet.
 
 A handover is cancelled when more phases are wanted than remain after it: a
 commit that raises the count, a rise of v in LINEAR_SHED, or a fast add. The

@@ -87,6 +87,19 @@ module ag_pm_balance
     return n;
   endfunction
 
+  // COMMITTED TRIM LIMIT
+  // The limit is registered to keep the configuration off the output clamp, so
+  // a commit reaches the clamps one clock after the configuration changes.
+  wide_trim_t trim_max;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_max <= '0;
+    end else begin
+      trim_max <= wide_trim_t'(bal_trim_max_i);
+    end
+  end
+
   // LATEST CYCLE AVERAGES
   ival_t       [NumPhases-1:0] avg_q;
   phase_mask_t                 have_q;
@@ -291,7 +304,7 @@ module ag_pm_balance
     end else begin
       update_valid_q <= avg_valid_i && usable && !clear_i;
       update_phase_q <= avg_phase_i;
-      update_limit_q <= wide_range ? LeaveTrimMax : wide_trim_t'(bal_trim_max_i);
+      update_limit_q <= wide_range ? LeaveTrimMax : trim_max;
       increment_q    <= acc_t'(err) <<< shift;
       update_err_q   <= err;
       acc_sel_q      <= acc_q[avg_phase_i];
@@ -317,6 +330,7 @@ module ag_pm_balance
   trim_sum_t                  trim_sum;
   trim_sum_t                  trim_limit;
   wide_trim_t                 trim_next;
+  wide_trim_t [NumPhases-1:0] trim_d;
   wide_trim_t [NumPhases-1:0] trim_q;
 
   assign integral = trim_sum_t'(acc_next_q >>> TrimFracW);
@@ -334,6 +348,18 @@ module ag_pm_balance
     end
   end
 
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      if (clear_i || !carry_i[p]) begin
+        trim_d[p] = '0;
+      end else if (trim_valid_q && trim_phase_q == phase_idx_t'(p)) begin
+        trim_d[p] = trim_next;
+      end else begin
+        trim_d[p] = trim_q[p];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trim_valid_q <= 1'b0;
@@ -346,14 +372,7 @@ module ag_pm_balance
       trim_phase_q <= update_phase_q;
       trim_err_q   <= update_err_q;
       trim_limit_q <= update_limit_q;
-
-      for (int p = 0; p < NumPhases; p++) begin
-        if (clear_i || !carry_i[p]) begin
-          trim_q[p] <= '0;
-        end else if (trim_valid_q && trim_phase_q == phase_idx_t'(p)) begin
-          trim_q[p] <= trim_next;
-        end
-      end
+      trim_q       <= trim_d;
     end
   end
 
@@ -591,20 +610,58 @@ module ag_pm_balance
   // TRIMMED DUTIES
   // The output clamp repeats the trim clamp so that a lower limit from a
   // commit, or the end of a cancelled handover, holds at once rather than at
-  // the phase's next update.
-  wide_trim_t [NumPhases-1:0] limit;
+  // the phase's next update. The trim clamped to L is registered next to the
+  // trim, and both sums are formed before the handover masks pick one duty, to
+  // keep the limit and the masks off the adders.
+  function automatic wide_trim_t clamp_trim(wide_trim_t value, wide_trim_t limit);
+    if (value > limit) begin
+      return limit;
+    end else if (value < -limit) begin
+      return -limit;
+    end
+    return value;
+  endfunction
+
+  wide_trim_t [NumPhases-1:0] trim_normal_q;
+  wide_trim_t [NumPhases-1:0] trim_handover;
   wide_trim_t [NumPhases-1:0] trim;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_normal_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPhases; p++) begin
+        trim_normal_q[p] <= clamp_trim(trim_d[p], wide_trim_t'(bal_trim_max_i));
+      end
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
-      limit[p] = (leaving_i[p] || joining_i[p]) ? LeaveTrimMax : wide_trim_t'(bal_trim_max_i);
-      if (trim_q[p] > limit[p]) begin
-        trim[p] = limit[p];
-      end else if (trim_q[p] < -limit[p]) begin
-        trim[p] = -limit[p];
-      end else begin
-        trim[p] = trim_q[p];
-      end
+      trim_handover[p] = clamp_trim(trim_q[p], LeaveTrimMax);
+      trim[p] = (leaving_i[p] || joining_i[p]) ? trim_handover[p] : trim_normal_q[p];
+    end
+  end
+
+  function automatic duty_t trimmed_duty(duty_t duty, wide_trim_t trim_value, correct_t adjust);
+    duty_sum_t sum;
+    sum = duty_sum_t'({2'b00, duty}) + duty_sum_t'(trim_value);
+    sum = sum + duty_sum_t'(adjust);
+    if (sum < 0) begin
+      return '0;
+    end else if (sum > DutyTop) begin
+      return '1;
+    end
+    return duty_t'(sum);
+  endfunction
+
+  duty_t [NumPhases-1:0] duty_normal;
+  duty_t [NumPhases-1:0] duty_handover;
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      duty_normal[p]   = trimmed_duty(duty_i, trim_normal_q[p], adjust_q[p]);
+      duty_handover[p] = trimmed_duty(duty_i, trim_handover[p], adjust_q[p]);
     end
   end
 
@@ -613,26 +670,20 @@ module ag_pm_balance
       phase_duty_o <= '0;
     end else begin
       for (int p = 0; p < NumPhases; p++) begin
-        duty_sum_t sum;
-        sum = duty_sum_t'({2'b00, duty_i}) + duty_sum_t'(trim[p]);
-        sum = sum + duty_sum_t'(adjust_q[p]);
-        if (sum < 0) begin
-          phase_duty_o[p] <= '0;
-        end else if (sum > DutyTop) begin
-          phase_duty_o[p] <= '1;
-        end else begin
-          phase_duty_o[p] <= duty_t'(sum);
-        end
+        phase_duty_o[p] <= (leaving_i[p] || joining_i[p]) ? duty_handover[p] : duty_normal[p];
       end
     end
   end
 
   // CHECKS
+  `AG_ASSERT(TrimMaxFollowsConfig, $past(rst_ni) && $stable(bal_trim_max_i)
+                                   |-> trim_max == wide_trim_t'(bal_trim_max_i))
   for (genvar p = 0; p < NumPhases; p++) begin : g_checks
-    `AG_ASSERT(TrimInLimit, trim[p] <= limit[p] && trim[p] >= -limit[p])
+    wide_trim_t limit;
+    assign limit = (leaving_i[p] || joining_i[p]) ? LeaveTrimMax : trim_max;
+    `AG_ASSERT(TrimInLimit, trim[p] <= limit && trim[p] >= -limit)
     `AG_ASSERT(StayingTrimInLimit,
-               leaving_i[p] || joining_i[p] || (trim[p] <= wide_trim_t'(bal_trim_max_i)
-               && trim[p] >= -wide_trim_t'(bal_trim_max_i)))
+               leaving_i[p] || joining_i[p] || (trim[p] <= trim_max && trim[p] >= -trim_max))
     `AG_ASSERT(IdleTrimZero, $past(carry_i[p]) || (acc_q[p] == '0 && trim_q[p] == '0))
   end
   `AG_ASSERT(HaveOnlyCarry, (have_q & ~$past(carry_i)) == '0)

@@ -78,29 +78,59 @@ module ag_pm_set
   endfunction
 
   // COMMITTED LIMITS
+  // The limits are decoded into registers, so every decision sees them one
+  // clock after the configuration changes. A commit is acted on in that same
+  // clock, when the limits already hold the new values.
+  phase_cnt_t count_max_d;
+  phase_cnt_t count_min_d;
   phase_cnt_t count_max;
   phase_cnt_t count_min;
   logic       shed_mode;
+  dwell_t     add_count_top;  // count that the next counted wrap completes
+  dwell_t     shed_count_top;
+  rotate_t    rotate_cycles;
+  rotate_t    rotate_count_top;
+  logic       commit_q;
 
   always_comb begin
     if (cfg_core_i.phases == '0) begin
-      count_max = phase_cnt_t'(1);
+      count_max_d = phase_cnt_t'(1);
     end else if (cfg_core_i.phases > AllPhases) begin
-      count_max = AllPhases;
+      count_max_d = AllPhases;
     end else begin
-      count_max = cfg_core_i.phases;
+      count_max_d = cfg_core_i.phases;
     end
 
     if (cfg_core_i.phases_min == '0) begin
-      count_min = phase_cnt_t'(1);
-    end else if (cfg_core_i.phases_min > count_max) begin
-      count_min = count_max;
+      count_min_d = phase_cnt_t'(1);
+    end else if (cfg_core_i.phases_min > count_max_d) begin
+      count_min_d = count_max_d;
     end else begin
-      count_min = cfg_core_i.phases_min;
+      count_min_d = cfg_core_i.phases_min;
     end
   end
 
-  assign shed_mode = cfg_core_i.mode == ModeLinearShed;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_max        <= AllPhases;
+      count_min        <= phase_cnt_t'(1);
+      shed_mode        <= 1'b0;
+      add_count_top    <= '0;
+      shed_count_top   <= '0;
+      rotate_cycles    <= '0;
+      rotate_count_top <= '0;
+      commit_q         <= 1'b0;
+    end else begin
+      count_max        <= count_max_d;
+      count_min        <= count_min_d;
+      shed_mode        <= cfg_core_i.mode == ModeLinearShed;
+      add_count_top    <= add_dwell_i == '0 ? '0 : add_dwell_i - 1'b1;
+      shed_count_top   <= shed_dwell_i == '0 ? '0 : shed_dwell_i - 1'b1;
+      rotate_cycles    <= rotate_cycles_i;
+      rotate_count_top <= rotate_cycles_i - 1'b1;
+      commit_q         <= commit_i;
+    end
+  end
 
   // STATE
   phase_idx_t  base_q;
@@ -188,7 +218,6 @@ module ag_pm_set
 
   // DECISIONS
   phase_cnt_t stay;
-  phase_cnt_t level_now;
   phase_cnt_t wanted;
   logic       fast_request;
   logic       fast_now;
@@ -200,29 +229,33 @@ module ag_pm_set
   logic       rotate_due;
   logic       above;
   logic       below;
-  dwell_t     add_dwell;
-  dwell_t     shed_dwell;
+  logic       add_reached;
+  logic       shed_reached;
 
   assign stay = len_q - phase_cnt_t'(handover_q);
   assign fast_request = (oc_i & active_q) != '0 || trip_i;
   assign fast_now = !hold_i && (fast_request || (fast_q && wrap_i));
   assign counted_wrap = wrap_i && !hold_i;
-  assign decide = !hold_i && (wrap_i || commit_i);
+  assign decide = !hold_i && (wrap_i || commit_q);
   assign drain_start = !hold_i && handover_q && rotation_q && !drain_q && done_i;
   assign drain_end    = drain_q && drain_age_q == DrainAgeFull && wrap_soon_q && !fast_now
       && !(decide && wanted > stay);
   assign above = isum_val_t'(load_mean_i) > add_thresh_i;
   assign below = isum_val_t'(load_mean_i) < shed_thresh_i;
-  assign add_dwell = add_dwell_i == '0 ? dwell_t'(1) : add_dwell_i;
-  assign shed_dwell = shed_dwell_i == '0 ? dwell_t'(1) : shed_dwell_i;
+  assign add_reached = above && add_count_q >= add_count_top;
+  assign shed_reached = below && !handover_q && shed_count_q >= shed_count_top;
+
+  // The shed level is clamped to the limits of the next clock as it is
+  // stored, so that no compare against the limits sits ahead of the decisions.
+  phase_cnt_t level_held;
 
   always_comb begin
-    if (level_q < count_min) begin
-      level_now = count_min;
-    end else if (level_q > count_max) begin
-      level_now = count_max;
+    if (level_d < count_min_d) begin
+      level_held = count_min_d;
+    end else if (level_d > count_max_d) begin
+      level_held = count_max_d;
     end else begin
-      level_now = level_q;
+      level_held = level_d;
     end
   end
 
@@ -233,7 +266,7 @@ module ag_pm_set
     rotation_d     = rotation_q;
     drain_d        = drain_q;
     slot_d         = slot_q;
-    level_d        = level_now;
+    level_d        = level_q;
     add_count_d    = add_count_q;
     shed_count_d   = shed_count_q;
     rotate_count_d = rotate_count_q;
@@ -264,29 +297,30 @@ module ag_pm_set
       end else if (counted_wrap && load_ready_i) begin
         add_count_d  = above ? add_count_q + 1'b1 : '0;
         shed_count_d = (below && !handover_q) ? shed_count_q + 1'b1 : '0;
-        if (add_count_d >= add_dwell) begin
+        if (add_reached) begin
           add_count_d  = '0;
           shed_count_d = '0;
-          if (level_now < count_max) begin
-            level_d = level_now + 1'b1;
+          if (level_q < count_max) begin
+            level_d = level_q + 1'b1;
           end
-        end else if (shed_count_d >= shed_dwell) begin
+        end else if (shed_reached) begin
           shed_count_d = '0;
-          if (level_now > count_min) begin
-            level_d = level_now - 1'b1;
+          if (level_q > count_min) begin
+            level_d = level_q - 1'b1;
           end
         end
       end
       wanted = shed_mode ? level_d : count_max;
 
       // rotation interval, counted outside handovers
-      rotate_enabled = rotate_cycles_i != '0 && stay < AllPhases;
+      rotate_enabled = rotate_cycles != '0 && stay < AllPhases;
       if (!rotate_enabled) begin
         rotate_count_d = '0;
-      end else if (counted_wrap && !handover_q && rotate_count_q < rotate_cycles_i) begin
+      end else if (counted_wrap && !handover_q && rotate_count_q < rotate_cycles) begin
         rotate_count_d = rotate_count_q + 1'b1;
       end
-      rotate_due = rotate_enabled && rotate_count_d >= rotate_cycles_i;
+      rotate_due = rotate_enabled && (rotate_count_q >= rotate_cycles
+          || (counted_wrap && !handover_q && rotate_count_q == rotate_count_top));
 
       // window changes, one per clock
       if (fast_now) begin
@@ -397,7 +431,7 @@ module ag_pm_set
       rotation_q     <= rotation_d;
       drain_q        <= drain_d;
       slot_q         <= slot_d;
-      level_q        <= level_d;
+      level_q        <= level_held;
       add_count_q    <= add_count_d;
       shed_count_q   <= shed_count_d;
       rotate_count_q <= rotate_count_d;
@@ -458,6 +492,17 @@ module ag_pm_set
       `AG_ASSERT(SlotUnique, !(active_q[p] && active_q[q] && !drain_q) || slot_q[p] != slot_q[q])
     end
   end
+  logic limits_current;
+  assign limits_current = count_max == count_max_d && count_min == count_min_d
+      && shed_mode == (cfg_core_i.mode == ModeLinearShed) && rotate_cycles == rotate_cycles_i
+      && add_count_top == (add_dwell_i == '0 ? '0 : add_dwell_i - 1'b1)
+      && shed_count_top == (shed_dwell_i == '0 ? '0 : shed_dwell_i - 1'b1);
+  logic [2*DwellW+RotateW-1:0] limit_fields;
+  assign limit_fields = {add_dwell_i, shed_dwell_i, rotate_cycles_i};
+  `AG_ASSERT(LimitsFollowConfig, $past(rst_ni) && $stable(cfg_core_i) && $stable(limit_fields)
+                                 |-> limits_current)
+  `AG_ASSERT(CommitSeesLimits, commit_q |-> limits_current)
+  `AG_ASSERT(LevelInLimits, level_q >= count_min && level_q <= count_max)
   `AG_COVER(CoverRotation, start_q && rotation_q)
   `AG_COVER(CoverShed, start_q && !rotation_q)
   `AG_COVER(CoverFastAdd, fast_now && stay < count_max)
