@@ -440,7 +440,9 @@ module ag_pest_measure
   assign unused_inputs = ^{tdet_i.code, tdet_i.slope, tdet_i.win_ok, tdet_i.trip, tdet_i.dir_up,
                            tdet_i.trip_ts, tdet_i.i_base, tdet_i.di_cur, tdet_i.chk,
                            tdet_i.di_cap, tdet_i.plaus_fault, tdet_i.second, tdet_i.di_second,
-                           override_state_i.release_edge};
+                           override_state_i.release_edge, override_state_i.seg,
+                           override_state_i.first, override_state_i.last,
+                           override_state_i.remain};
 
   // CHECKS
   `AG_ASSERT_KNOWN(IntervalKnown, interval_q)

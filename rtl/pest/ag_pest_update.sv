@@ -154,7 +154,6 @@ module ag_pest_update
   logic        [ DivisorW-1:0] c_divisor_q;
   logic                        reject;
   eff_t                        l_target_q;
-  eff_t                        c_target;
 
   assign gain = (prod_q >>> GainShift) > ProdW'((1 << GainW) - 1) ? '1 :
       GainW'(prod_q >>> GainShift);
@@ -190,19 +189,43 @@ module ag_pest_update
   // Both values are moved in the last clock of StepWaitC, C straight from the
   // quotient, and bounded in StepApply.
   logic signed [DiffW-1:0] l_step;
-  logic signed [DiffW-1:0] c_step;
   logic signed [DiffW-1:0] l_moved;
   logic signed [DiffW-1:0] c_moved;
+  logic signed [DiffW-1:0] c_moved_fit;
+  logic signed [DiffW-1:0] c_hold;
+  logic signed [DiffW-1:0] c_keep;
+  logic signed [DiffW-1:0] c_top_rise;
+  logic signed [DiffW-1:0] c_keep_q;
+  logic signed [DiffW-1:0] c_keep_less_q;
+  logic signed [DiffW-1:0] c_moved_top_q;
+  logic        [ EffW-1:0] low_mask_q;
+  logic        [ EffW-1:0] c_low_q;
+  logic        [ EffW-1:0] quot_low;
+  logic        [ EffW-1:0] c_rise;
+  logic                    quot_over;
+  logic                    c_borrow;
   logic signed [DiffW-1:0] l_min;
   logic signed [DiffW-1:0] l_max;
   logic signed [DiffW-1:0] c_min;
   logic signed [DiffW-1:0] c_max;
 
   assign l_step = ($signed(DiffW'(l_target_q)) - $signed(DiffW'(l_q))) >>> cfg_q.gain_shift;
-  assign c_target = div_quot > RatioW'(EffTop) ? eff_t'(EffTop) : eff_t'(div_quot);
-  assign c_step = ($signed(DiffW'(c_target)) - $signed(DiffW'(c_q))) >>> cfg_q.gain_shift;
   assign l_moved = $signed(DiffW'(l_q)) + l_step;
-  assign c_moved = c_active_q && div_done ? $signed(DiffW'(c_q)) + c_step : $signed(DiffW'(c_q));
+
+  // C is moved in the clock the quotient is done, too late for a subtract,
+  // shift and add in a row. The damped step is therefore split as
+  // c + ((t - c) >>> s) = (c - (c >> s)) + (t >> s) - (t mod 2^s < c mod 2^s),
+  // with the terms of c formed at the start and the borrow selecting one of
+  // two sums. A saturated quotient takes a sum formed at the start as well.
+  assign quot_over = |div_quot[RatioW-1:EffW];
+  assign quot_low = div_quot[EffW-1:0];
+  assign c_rise = quot_low >> cfg_q.gain_shift;
+  assign c_borrow = (quot_low & low_mask_q) < c_low_q;
+  assign c_moved_fit = (c_borrow ? c_keep_less_q : c_keep_q) + $signed(DiffW'(c_rise));
+  assign c_moved = c_active_q && div_done ? (quot_over ? c_moved_top_q : c_moved_fit) : c_hold;
+  assign c_hold = $signed(DiffW'(c_q));
+  assign c_keep = c_hold - $signed(DiffW'(c_q >> cfg_q.gain_shift));
+  assign c_top_rise = $signed(DiffW'(EffTop[EffW-1:0] >> cfg_q.gain_shift));
   assign l_min = $signed(DiffW'(cfg_q.l_min_nh)) <<< EffFracW;
   assign l_max = $signed(DiffW'(cfg_q.l_max_nh)) <<< EffFracW;
   assign c_min = $signed(DiffW'(cfg_q.c_min_uf)) <<< EffFracW;
@@ -333,6 +356,11 @@ module ag_pest_update
       l_target_q    <= '0;
       l_moved_q     <= '0;
       c_moved_q     <= '0;
+      c_keep_q      <= '0;
+      c_keep_less_q <= '0;
+      c_moved_top_q <= '0;
+      low_mask_q    <= '0;
+      c_low_q       <= '0;
       meas_q        <= '0;
       n_q           <= '0;
       slope_up_q    <= '0;
@@ -371,6 +399,11 @@ module ag_pest_update
       end
       if (step_q == StepGain) begin
         n_slope_q <= NProdW'(n_q) * NProdW'(meas_q.first_high ? slope_up_q : slope_down_q);
+        c_keep_q <= c_keep;
+        c_keep_less_q <= c_keep - 1'b1;
+        c_moved_top_q <= c_keep + c_top_rise;
+        low_mask_q <= ~(EffW'('1) << cfg_q.gain_shift);
+        c_low_q <= c_q & ~(EffW'('1) << cfg_q.gain_shift);
       end
       if (step_q == StepEsr) begin
         n_gain_q <= NProdW'(n_q) * NProdW'(gain);

@@ -253,6 +253,7 @@ module ag_regs
       .log_status_i     (log_status_i),
       .pest_reset_o     (pest_reset_o),
       .pest_status_i    (pest_status_i),
+      .event_open_i     (event_open_i),
       .cfg_cap_o        (cfg_cap_o),
       .cap_arm_o        (cap_arm_o),
       .cap_sw_trigger_o (cap_sw_trigger_o),

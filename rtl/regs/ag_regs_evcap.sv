@@ -23,6 +23,7 @@ module ag_regs_evcap
     input  log_status_t                log_status_i,
     output logic                       pest_reset_o,
     input  pest_status_t               pest_status_i,
+    input  logic                       event_open_i,   // the commit hold, trip beat included
 
     // CAPTURE
     output cfg_cap_t                   cfg_cap_o,
@@ -176,7 +177,10 @@ module ag_regs_evcap
 
   // EVENT LOG AND ESTIMATOR
   // An EVT_INDEX write latches the snapshot in the next clock with the new
-  // age, whatever the age written.
+  // age, whatever the age written. An estimator reset waits like a commit
+  // while an event is open or its trip beat is taken, because a reload there
+  // would change L and C under the first solve. It is issued in the first
+  // clock after the hold.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_age_q    <= '0;
@@ -187,7 +191,7 @@ module ag_regs_evcap
         evt_age_q <= LogIdxW'(merge_bytes(RegW'(evt_age_q), wmask_i, wdata_i));
       end
       log_latch_q  <= write_evt_index && wmask_i[0];
-      pest_reset_q <= write_pest_ctrl && wbits[PestResetBit];
+      pest_reset_q <= (pest_reset_q && event_open_i) || (write_pest_ctrl && wbits[PestResetBit]);
     end
   end
 
@@ -238,7 +242,7 @@ module ag_regs_evcap
   // OUTPUTS
   assign log_latch_o       = log_latch_q;
   assign log_age_o         = evt_age_q;
-  assign pest_reset_o      = pest_reset_q;
+  assign pest_reset_o      = pest_reset_q && !event_open_i;
   assign cfg_cap_o.trigger = cap_trigger_e'(cap_trigger_q);
   assign cfg_cap_o.pre     = cap_pre_q;
   assign cfg_cap_o.post    = cap_post_q;
