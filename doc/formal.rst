@@ -3,10 +3,14 @@ Formal proofs
 
 We prove the safety rules of the two units that turn the gates on and off: the
 gate guard with the whole DPWM around it, and the protection supervisor that
-owns the kill. These are the rules that simulation is most likely to miss,
-because a break needs a rare line-up of requests, kills, cuts and configuration
-changes. Every proof runs on the RTL as it is, at its full size (eight phases,
-8-bit guard timers, the 26-bit hiccup timer), so no reduced build is needed.
+owns the kill. On the transient path we prove the event sequencer's ordering
+and progress, the commit hold around events, the event log's order and
+snapshot, and the ownership of the capture RAM. These are the rules that
+simulation is most likely to miss, because a break needs a rare line-up of
+requests, kills, cuts, trips, reads and configuration changes. Every proof
+runs on the RTL as it is, at its full size (eight phases, 8-bit guard timers,
+the 26-bit hiccup timer, the 46-clock solver pipe, sixteen log entries), so no
+reduced build is needed.
 
 The proofs use SymbiYosys with the SystemVerilog front end of Yosys. That front
 end takes immediate assertions and clocked ``assert property`` statements of a
@@ -21,6 +25,13 @@ Setup
 
 - The property modules are bound into the unit (``bind``), so they see its ports
   and, for the proof lemmas, a few of its registers.
+- Where a rule spans units, a small harness in ``formal/`` wires the units as
+  the top level does, and the properties are bound into the harness. The
+  transient harness holds the event sequencer, the DPWM's override sequencer
+  and the register file's shadow bank, with the commit hold formed as in the
+  top level. The capture harness holds the capture engine and the register
+  file's APB front end. The capture RAM is replaced by a port of the same shape
+  whose read data is free, because its contents play no part in who owns it.
 - The first cycle of every trace has ``rst_ni`` low. From then on the reset is a
   free input, so a reset may fall in any cycle of any sequence.
 - The asynchronous reset is modelled as acting in the cycle in which it is low.
@@ -60,6 +71,21 @@ fails, is undecided or times out.
      - ``ag_prot_props.sv``
      - k-induction, depth 6
      - BMC, depth 16
+   * - ``transient``
+     - ``ag_cbs_seq`` with ``ag_dpwm_override`` and ``ag_regs_shadow``
+     - ``ag_transient_props.sv``
+     - k-induction, depth 4
+     - BMC, depth 14
+   * - ``evcap_log``
+     - ``ag_evcap_log``
+     - ``ag_evcap_log_props.sv``
+     - k-induction, depth 4
+     - BMC, depth 24
+   * - ``capture``
+     - ``ag_evcap_cap`` with ``ag_regs_apb``
+     - ``ag_capture_props.sv``
+     - k-induction, depth 4
+     - BMC, depth 12
 
 All tasks use the ``smtbmc`` engine with Bitwuzla. We tried ABC's PDR on the
 guard first. It was still unrolling at frame 134 after five minutes, because it
@@ -199,6 +225,104 @@ low, or when a ``clear_i`` releases the latch in the same clock.
      - ``oc_cut_o[p]`` follows the cut start and end rules exactly, and
        ``oc_event_o[p]`` marks every cut start.
 
+Transient path
+--------------
+
+The transient job checks the event sequencer with the DPWM's override
+sequencer answering it and the shadow bank committing its configuration, so
+the settle timeout and the mode change only at a commit, as in the chip. The
+detector stream, the solver result, the converter inputs, the register writes,
+the commit requests, enable and the carrier wrap are free. The solver result is
+free in every field, its valid flag included, which covers every answer the
+solver can give. Two rules of the detector's output are assumed, and the
+detector asserts both itself: a trip, check, second step or plausibility fault
+comes only with a valid voltage sample, and a valid sample only with a beat.
+
+An accepted trip beat is a detector beat with ``trip`` set, in TOB or
+TOB_ADAPTIVE, with ``run_i`` high and no event open. The bound on an event is
+the settle timeout (``CBS_TIMEOUT`` x 8 clocks, the largest value committed
+while the event is open) plus 8,199 clocks. The longest case is a removal of
+the full 13-bit tick range that starts just before the timeout, after which a
+second step can reopen the solve.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``OpenOnTrip``
+     - An event opens in the clock after an accepted trip beat, and at no
+       other time.
+   * - ``RecordOnce``, ``RecordCloses``, ``CloseHasRecord``
+     - Every event writes exactly one record, in its last open clock. A record
+       comes only while an event is open that has not written one, the event
+       is closed in the next clock, and every close follows a record.
+   * - ``CloseInTime``
+     - An event closes within the bound above.
+   * - ``BusyInEvent``
+     - The override is busy only while an event is open.
+   * - ``CommitOutsideEvent``
+     - A commit with ``enable_i`` high in the clock before never lands in a
+       clock in which an event is open or was open in the clock before. The
+       register file holds the commit from the trip beat on, so the sequencer
+       never sees one in the clock in which its event opens.
+   * - ``RequestValidSample``
+     - A solver request carries a detector beat with a valid voltage sample
+       and a valid summed current.
+
+Event log
+---------
+
+The log job checks ``ag_evcap_log`` under any record, trip, latch and age.
+A reference log in the property file keeps the last sixteen records with their
+sequence numbers. The peak and the settle time are measured by the log itself
+and are left to the unit bench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``LogTotal``, ``LogHeld``, ``LogLost``
+     - ``TOTAL``, ``HELD`` and ``LOST`` equal the reference counts: every
+       record counted once, at most sixteen held, and the rest counted as
+       lost, saturating.
+   * - ``LogOnePerRecord``
+     - ``logged_o`` pulses exactly once for every record, in the next clock.
+   * - ``LatchShowsAge``
+     - In a latch clock the entry shown is the record with sequence number
+       ``TOTAL - AGE`` with every field it copies, or zero when no more than
+       ``AGE`` entries are held. No record is lost, repeated or out of order.
+   * - ``SnapshotHolds``
+     - Outside a latch clock the entry shown does not change, whatever records
+       arrive.
+
+Capture RAM
+-----------
+
+The capture job checks ``ag_evcap_cap`` with the APB front end that reads its
+RAM, under any APB traffic, arm, trigger and sample. The RAM has one port,
+which the capture engine owns while a capture runs and an APB read of
+``CAP_DATA_LO`` may use otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``RamOneOwner``
+     - A capture write and an APB read request never meet in one clock.
+   * - ``ReadGetsPort``, ``PortOnlyOnDemand``
+     - An APB read request gets the port as a read at its own address, and
+       the port is used only by a write or a read request.
+   * - ``WriteWhileArmed``
+     - The capture engine writes only while armed, and armed in the clock
+       before.
+   * - ``ReadWhileIdle``
+     - A read request follows a setup clock in which no capture ran.
+   * - ``ReadReturns``
+     - Read data is marked valid exactly one clock after each request.
+
 Lemmas
 ------
 
@@ -214,6 +338,19 @@ assertions like any other and are proved with the rest.
   kill or cut has been on for the whole of it.
 - ``RunMatches`` ties each phase's escalation run to the model, and
   ``TimerMatches`` ties the hiccup timer to the clocks left in the hiccup.
+- ``ElapsedCounts`` ties the sequencer's event clock to the clocks since the
+  event opened, and ``OpenMatchesState`` ties ``event_open_o`` to its state.
+- ``SolveInTime``, ``RemovalLoadInTime`` and ``RemovalInTime`` bound the event
+  clock in the solve and run states, when a removal is loaded, and, together
+  with the override's remaining ticks, while it runs. ``RemovalOneInterval``
+  states that a removal is a single interval.
+- ``IdleNoOverride``, ``WindDownNoLoad`` and ``SettleNoOverride`` state which
+  states may still hold a loaded or running override, ``OverrideTicks`` ties
+  the override's busy flag to its remaining ticks, and ``RecordedClosed``
+  states that a recorded event is closed.
+- ``LogMatchesModel`` and ``PointerMatches`` tie every log entry and the write
+  pointer to the reference log.
+- ``DoneNotArmed`` states that a capture is never armed and done together.
 
 Covers
 ------
@@ -250,11 +387,39 @@ The covers show that the proofs are not vacuous. Every one is reached.
    * - ``prot``
      - ``RetriesLatch``: a fault latches on the retry count alone
      - 7
+   * - ``transient``
+     - ``CommitAfterClose``: a commit in the clock after a close
+     - 4
+   * - ``transient``
+     - ``EventRecorded``: an event of more than four clocks closes on its
+       record
+     - 9
+   * - ``transient``
+     - ``RemovalRuns``: a removal runs on the override after a fallback
+     - 9
+   * - ``transient``
+     - ``TimeoutClose``: an event records after a committed, non-zero
+       timeout
+     - 13
+   * - ``evcap_log``
+     - ``SnapshotOverWrite``: a snapshot held while a record is logged
+     - 6
+   * - ``evcap_log``
+     - ``LogFullAndLost``: the oldest of sixteen entries read with two lost
+     - 21
+   * - ``capture``
+     - ``ReadBeforeArm``: a read granted in setup is served after an arm
+     - 3
+   * - ``capture``
+     - ``ReadAfterCapture``: a read of a finished capture
+     - 6
 
 Results
 -------
 
-Run with Yosys 0.69, SBY 0.68 and Bitwuzla 0.8.2 on one machine of the team.
+Run with Yosys 0.69, SBY 0.68 and Bitwuzla 0.8.2 by ``make formal`` on one
+machine of the team, shared with other jobs at the time. The tasks of a job run
+side by side, and the jobs one after another.
 
 .. list-table::
    :header-rows: 1
@@ -264,56 +429,73 @@ Run with Yosys 0.69, SBY 0.68 and Bitwuzla 0.8.2 on one machine of the team.
      - Time
    * - ``gate_guard`` prove
      - Every property proved
-     - under 1 s
+     - 3 s
    * - ``gate_guard`` cover
      - 3 of 3 reached
-     - under 1 s
+     - 3 s
    * - ``dpwm`` prove
      - Every property proved, all eight phases
-     - 5 to 6 s
+     - 15 s
    * - ``dpwm`` cover
      - 2 of 2 reached
-     - 9 to 10 s
+     - 20 s
    * - ``prot`` prove
-     - ``LatchedOrHiccup`` fails at step 5, see below
-     - 2 s
+     - Every property proved
+     - 5 s
    * - ``prot`` cover
      - 3 of 3 reached
-     - 1 to 2 s
+     - 4 s
+   * - ``transient`` prove
+     - Every property proved
+     - 37 s
+   * - ``transient`` cover
+     - 4 of 4 reached
+     - 101 s
+   * - ``evcap_log`` prove
+     - Every property proved
+     - 28 s
+   * - ``evcap_log`` cover
+     - 2 of 2 reached
+     - 31 s
+   * - ``capture`` prove
+     - Every property proved
+     - 1 s
+   * - ``capture`` cover
+     - 2 of 2 reached
+     - 1 s
    * - ``make formal``
-     - Fails on ``prot``
-     - 15 s
-
-With ``LatchedOrHiccup`` removed from the ``prot`` job (``chformal -remove`` of
-that one assertion after ``prep``), every other protection property is proved
-by k-induction at depth 6 in 2 s.
-
-The counterexample of ``LatchedOrHiccup`` is a sensor fault that latches,
-``enable_i`` low for one clock, and ``enable_i`` high again in a clock with a
-driver fault, whose class hiccups. ``kill_o`` is low in that clock, so the
-driver fault counts as new. The unit then holds the latch and a hiccup
-together, pulses ``fault_new_o`` and raises the retry count. The kill itself
-stays high, but ``FAULT_STATUS`` shows a hiccup in progress under a latched
-fault, and the unit's own ``LatchedAndHiccup`` assertion fails. The protection
-document's rules allow this reading, while its status description and the
-assertion do not, so the design or the document must change.
-``props_relatch`` repeats the case in simulation and is listed as a known
-issue until then.
+     - Passes
+     - 2 min 46 s
 
 To check that the properties can fail, we applied 18 one-line faults to copies
-of the three units (a dropped interlock, a swapped dead time, a cut wired to
-the wrong phase, a kill without the hiccup, a hiccup one clock short and the
-like), with ``LatchedOrHiccup`` removed for the protection faults. Each one
-failed a proof. The hiccup that is one clock short is left
-undecided rather than failed, because its counterexample lies more than 1,024
-clocks deep, and an undecided proof fails the target as well.
+of the gate guard, the DPWM and the protection supervisor (a dropped interlock,
+a swapped dead time, a cut wired to the wrong phase, a kill without the hiccup,
+a hiccup one clock short and the like). Each one failed a proof. The hiccup
+that is one clock short is left undecided rather than failed, because its
+counterexample lies more than 1,024 clocks deep, and an undecided proof fails
+the target as well.
+
+The same check on the transient path used six faults: the APB front end
+granting a capture read without the busy refusal (``ReadWhileIdle``), the
+shadow bank applying at a wrap inside an event (``CommitOutsideEvent``), the
+log reading one entry off its age (``LatchShowsAge``), the settle state without
+its timeout (``SolveInTime``), ``event_open_o`` low in the close state
+(``OpenOnTrip``, ``RecordOnce``) and a solve request from a suspect voltage
+sample (``RequestValidSample``). Each one left its proof undecided at depth 4,
+which fails the target. The first and the last also fail their assertions in
+the simulation form. With the event bound set to 8,194 or 8,197 clocks in place
+of 8,199, the proof does not close.
 
 Simulation
 ----------
 
-The concurrent form of every property runs in the simulator and in Verilator
-from the ``dv/unit/props`` bench, with the three property files bound into
-every guard, the DPWM and the protection supervisor.
+The concurrent form of every property runs in the simulator and in Verilator.
+The ``dv/unit/props`` bench binds the first three property files into every guard,
+the DPWM and the protection supervisor, and the ``dv/unit/transient_props``
+bench binds the other three into the two harnesses and the event log. Its
+solver stand-in answers every request after the solver's latency with the
+request's own takeover, so the sequencer's checks on its results hold, and its
+detector stream keeps the detector's output rules.
 
 .. list-table::
    :header-rows: 1
@@ -331,8 +513,25 @@ every guard, the DPWM and the protection supervisor.
        good and configuration, with hiccups of one and 1,024 clocks
      - Pass
    * - ``props_relatch``
-     - The ``LatchedOrHiccup`` counterexample
-     - Fails until the case above is resolved
+     - A latched fault, enable low for two clocks, and enable high again in a
+       clock with a driver fault that hiccups
+     - Pass
+   * - ``props_transient``
+     - 100,000 clocks of random detector beats with trips, checks,
+       plausibility faults and second steps, solver results, kills, cuts,
+       ``run_i``, enable, commits of the mode, timeout, settle rule and
+       headroom, and resets between clock edges (81 events with seed 1)
+     - Pass
+   * - ``props_evcap_log``
+     - 100,000 clocks of events from 1 to 80 clocks long, latches at random
+       ages in 3% of clocks, and resets between events (1,544 records with
+       seed 1)
+     - Pass
+   * - ``props_capture``
+     - 100,000 clocks of arms, triggers of every source, limits up to 1,100
+       entries, and back-to-back APB reads of ``CAP_DATA_LO`` and
+       ``CAP_STATUS`` (4,749 reads served and 7,902 refused with seed 1)
+     - Pass
 
 Not proved
 ----------
@@ -349,3 +548,12 @@ Not proved
   inside the supervisor and the guard's bound, and the top-level fault tests
   measure the whole chain.
 - A reset edge between clock edges is not modelled, as noted in Setup.
+- The solver's result timing is not proved with the sequencer. The transient
+  job takes any result, valid or not, in any clock, and the sequencer's own
+  checks on a result's takeover run in simulation only.
+- The estimator reset's hold around the trip beat is not proved. It is one
+  gate in the register file, and ``pest_reset_race`` lands the reset on every
+  clock from six before the trip beat to eight after it.
+- The content of the capture RAM and the log's peak and settle figures are
+  not proved. The capture and log unit benches check them against their
+  models.

@@ -1,0 +1,40 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 14
+timeout 600
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -I . ag_pkg.sv ag_regs_pkg.sv ag_regs_shadow.sv ag_cbs_seq_load.sv ag_cbs_seq_excess.sv ag_cbs_seq.sv ag_dpwm_override.sv ag_transient_formal.sv ag_transient_props.sv bind.sv --top ag_transient_formal
+prep -top ag_transient_formal
+
+[files]
+../rtl/common/ag_pkg.sv
+../rtl/common/ag_assert.svh
+../rtl/regs/ag_regs_pkg.sv
+../rtl/regs/ag_regs_shadow.sv
+../rtl/cbs/ag_cbs_seq_load.sv
+../rtl/cbs/ag_cbs_seq_excess.sv
+../rtl/cbs/ag_cbs_seq.sv
+../rtl/dpwm/ag_dpwm_override.sv
+ag_transient_formal.sv
+ag_transient_props.sv
+
+[file bind.sv]
+bind ag_transient_formal ag_transient_props u_props (
+    .*,
+    .mode       (cfg_core.mode),
+    .seq_state  (u_seq.state_q),
+    .seq_elapsed(u_seq.elapsed_q),
+    .hold_len   (u_override.hold_len_q),
+    .last_len   (u_override.last_len_q)
+);
