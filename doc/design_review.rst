@@ -6,9 +6,12 @@ They worked concrete cases through it with the default plant and reported only
 faults they could show. A second reading of the plan added five cases (R2),
 a review of the finished main-path RTL added the CR cases, and a review of the
 transient path's specification, by a reviewer who read only the requirements
-and that specification, added eight more (R3). The table keeps each failing
-case, its severity, the fix or the reason for none, and the test or run that
-covers it.
+and that specification, added eight more (R3). A later review of the
+transient path's changes (the provisional override, the per-phase current
+bounds and the start of the ideal response) added DR-14 to DR-19, and the
+defects found while closing the targets are kept as the F cases. The table
+keeps each failing case, its severity, the fix or the reason for none, and the
+test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +31,8 @@ covers it.
        LSB). The solver keeps the phase currents inside a programmed window.
      - Range: ``sense_saturated``. Window: ``cbs_solve_limited`` (unit).
        Full-load releases: ``tob_dr01_release_1v0`` and
-       ``tob_dr01_release_0v5`` (the second is a known issue), 0 to 100% at 5 V:
-       ``tob_dr01_step_5v`` (a known issue).
+       ``tob_dr01_release_0v5`` (F-2), 0 to 100% at 5 V:
+       ``tob_dr01_step_5v`` (a known issue, DR-16).
    * - DR-02
      - A cut t_off followed by the solved t_on leaves about 195 A flowing into
        a 0 A load.
@@ -102,8 +105,7 @@ covers it.
        phase is gated off near zero current.
      - ``pm_rotate``, ``pm_handover_dead``, ``pm_handover_timeout`` (unit),
        ``commit_shed_load`` (8 to 6 at 150 A, within -4.9 / +2.6 mV),
-       ``rotate_load``, ``shed_ramp``. ``rotate_500k`` fails the 1% band at
-       0.5 MHz and is a known issue.
+       ``rotate_load``, ``shed_ramp``, ``rotate_500k``.
    * - DR-11
      - Unaligned current strobes leave the sum 7.7 A behind during t_on.
      - serious
@@ -115,13 +117,66 @@ covers it.
        entry twice.
      - minor
      - Each entry carries a sequence number.
-     - ``evcap_log`` (unit), ``evcap_log_latch`` (a known issue)
+     - ``evcap_log`` (unit), ``evcap_log_latch``, and the formal proofs
+       ``LogLost`` and ``SnapshotHolds`` (``make formal``)
    * - DR-13
      - The false-trigger target needs about 24 million clocks.
      - risk
      - A make target of its own if it cannot fit in CI.
-     - ``make false-triggers`` (eight shards of 500,000 samples, 81 s, in CI),
-       and ``false_trig_short``
+     - ``make false-triggers`` (eight shards of 500,000 samples), which runs
+       outside CI because it no longer fits, and ``false_trig_short`` in CI
+   * - DR-14
+     - The first solve, projected to its own takeover, did not see the
+       provisional high sides that had been on since the trip. A 20% step
+       peaked at 31.6 mV against the ideal's 15.0 mV.
+     - serious
+     - A trip starts a provisional override on every active phase in both
+       directions. The first solve is made for the provisional's own takeover
+       and sets only where the first interval ends. An early result of the
+       unlimited instants, 24 clocks after the request, sets that end before
+       the full result comes.
+     - ``tob_latency`` (steps up now reach the gates 24 clocks after the first
+       strobe), ``tob_perf_0`` to ``tob_perf_7``, ``props_transient``
+   * - DR-15
+     - A per-phase trim of the last interval needed up to 306 ticks on a
+       112-tick interval and left 0.9 to 5.8 A of total current error.
+     - serious
+     - No per-phase trim. The total ripple at the end instant enters the end
+       condition, and the last interval moves by that ripple over its slope.
+     - ``tob_handback_1ph`` and ``tob_handback_8ph`` (the second is a known
+       issue), ``cbs_solve_random``
+   * - DR-16
+     - A window on the average current let a phase reach 57.7 A in the hold at
+       5 V in, 1.5 V out, 0.5 MHz.
+     - serious
+     - The window bounds each phase's own peak: on the ramps from its offset at
+       the solve's origin, in the hold from its carrier edge as well. The C
+       ideal applies the same bounds.
+     - ``cbs_solve_limited`` (unit, a known issue on two results in 5,695),
+       ``tob_dr01_step_5v`` and ``tob_limited_12v_1v5`` (both known issues)
+   * - DR-17
+     - An ideal that starts at the design's own takeover moves with the design
+       and takes an expected value from it.
+     - serious
+     - The ideal takes over at the trip of the C detector model on the same
+       converter codes, with the true plant state and the per-phase bounds.
+       A step the model does not trip on is scored against an ideal that takes
+       over at the latest instant the latency target allows.
+     - ``tob_perf_0`` to ``tob_perf_7`` print the design's and the ideal's
+       figures and the trip delay of every step
+   * - DR-18
+     - A false trip with the provisional override on leaves about 18 A of
+       added current to the linear loop.
+     - minor
+     - A fallback after the provisional started first removes the added
+       current, then hands back.
+     - ``tob_fb_false_trip`` (a known issue)
+   * - DR-19
+     - Steps of about 25.5 to 26.5 A stay inside the 1% band in the ideal but
+       leave it in the design.
+     - risk
+     - None. They count among the misses of the performance run.
+     - ``tob_perf_0`` to ``tob_perf_7``
    * - R2-1
      - A 200 A release with m2 taken at the reference ends 0.25 V low, because
        the output rises during t_off and the current falls faster.
@@ -197,7 +252,7 @@ covers it.
        times the move, and the leaving phase drops out just ahead of a wrap.
      - ``rotate_500k`` (-8.4 to -10.4 / +12.2 to +13.3 mV over four seeds),
        ``rotate_500k_4ph_1v0``, ``rotate_load``, ``pm_rotate``.
-       ``rotate_500k_1ph`` fails at -16.2 / +16.8 mV and is a known issue.
+       ``rotate_500k_1ph`` still leaves the band and is a known issue.
    * - CR-6
      - The coverage script merged, filtered and rewrote the coverage
        databases itself, with exclusions kept in a list away from the RTL.
@@ -221,7 +276,8 @@ covers it.
        from 12 V to 0.5 V and eight phases at 0.5 MHz from 5 V to 1.5 V have
        none.
      - ``steady_1ph_500k_*``, ``steady_1ph_5v_*``, ``steady_4ph_500k_*``,
-       ``steady_8ph_500k_5v_1v0``, of which four fail (see Known issues)
+       ``steady_8ph_500k_5v_1v0`` (F-1); the two points without a design are
+       known issues
    * - R3-1
      - A second step after the last usable re-solve was never solved. A
        +100 A step 20 clocks after a 100 A event's override ended met the
@@ -254,11 +310,10 @@ covers it.
        45 A OC limit, and after an override each phase keeps an offset from
        its carrier.
      - risk
-     - Software sets the window below the OC limit by half the ripple
-       (transient path note, Programming the window). The offsets after the
-       override are not corrected.
-     - ``tob_dr01_step_5v``, which still reaches 46.8 A with the window so
-       set, and is a known issue
+     - The window now bounds each phase's own peak (DR-16). The offsets after
+       the override are not trimmed (DR-15).
+     - ``cbs_solve_limited`` (unit); ``tob_dr01_step_5v`` and
+       ``tob_limited_12v_1v5`` are known issues
    * - R3-5
      - The held duty could already contain the compensator's answer to the
        trip pair, so the handback preset was not the pre-event duty.
@@ -280,11 +335,65 @@ covers it.
      - minor
      - Commits wait from the trip beat, and the estimator applies a reload
        only after the close.
-     - ``tob_commit_in_event`` (a commit during an event) and ``pest_reload``.
-       No test places a commit exactly in the trip-beat clock, and a
-       ``PEST_CTRL.RESET`` in that clock is not held (a known issue).
+     - ``tob_commit_in_event`` (a commit during an event), ``pest_reload``,
+       ``pest_reset_race`` (a reset swept across the trip-beat clock, F-5) and
+       the formal proof ``CommitOutsideEvent`` (``make formal``).
    * - R3-8
      - After reset ``CAP_DATA_LO`` returned whatever the RAM held.
      - minor
      - An index at or beyond the entries held reads as zero.
      - ``apb_cap_wait``
+   * - F-1
+     - With the slower second-tier designs the output lags the soft-start ramp
+       by 150 to 300 mV. Power good armed UV below its threshold, so UV
+       tripped at the end of the ramp (4 phases at 5 V, 1 phase at 0.5 V) or
+       on the first load step (8 phases at 5 V, shown as a -20 V output once
+       the gates were off).
+     - serious
+     - Power good waits until a 16-sample average of the output is within
+       target / 32 + 4 mV of the target.
+     - ``steady_8ph_500k_5v_1v0``, ``steady_4ph_500k_5v_1v0``,
+       ``steady_1ph_500k_5v_0v5``, ``steady_1ph_500k_1v5``, ``seq_cold``,
+       ``seq_prebias``
+   * - F-2
+     - After a full release at 0.5 V out, the loop asks for about 7.6 ticks of
+       on-time. The guard stretches every pulse to the 10-tick minimum and the
+       dead time adds 4 more, so the output settles near 0.504 V, outside the
+       1% band.
+     - serious
+     - The modulator skips a pulse shorter than the minimum on-time and
+       carries its ticks to the next short one, so every pulse that starts
+       still meets the minimum.
+     - ``tob_dr01_release_0v5``, ``dpwm_random`` against the bench's model
+   * - F-3
+     - The detector's window sums took up to 6 clocks to follow a new
+       ``TDET_RELEASE.WINDOW``, and 1/ESR was taken from two clocks in the
+       observer. The slope of the first window after a change, and the first
+       load current after reset, depended on the simulator's event order.
+     - serious
+     - W is taken at each push and applies from the next valid sample. Both
+       observer products use 1/ESR latched at the previous push, which is
+       reset.
+     - ``tdet_windows`` and ``tdet_thresholds`` in both simulators
+   * - F-4
+     - The capacitor estimate fitted samples on the load edge, and large steps
+       tripped 4 to 5 samples late because their second sample fell outside
+       the confirmation tolerance. Clean steps fell back on plausibility, and
+       a 60 A release on the true plant fell back and then tripped OV.
+     - serious
+     - The fit starts two valid samples after the trip sample and is compared
+       with the observer over its own first two samples. Confirmation reaches
+       further by the first sample's own deviation in the step's direction,
+       so a step with a finite edge confirms on its first two samples. A pair
+       of outliers that grows in one direction by less than that reach now
+       confirms like a step, and the pair test of the sense bench probes
+       beyond it.
+     - ``tdet_tob_plaus_true``, ``tdet_steps``, ``sense_pairs``; the ESR case
+       (``tob_fb_plausibility``) is still a known issue
+   * - F-5
+     - A ``PEST_CTRL.RESET`` in the trip-beat clock reloaded L and C under the
+       first solve.
+     - minor
+     - The reset is held like a commit while an event is open or a trip beat
+       is accepted, and issued in the first clock after the hold.
+     - ``pest_reset_race``

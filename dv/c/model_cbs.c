@@ -34,6 +34,20 @@ static double limit_instant(double t_s, double max_s, int *cut) {
   return t;
 }
 
+/* CARRIERS
+   Ripple of one phase about its own average, in summed-current units, at a
+   carrier position q (s) with the high side in the first D T. */
+static double carrier_wrap(double q, double period) {
+  double r = fmod(q, period);
+  return r < 0.0 ? r + period : r;
+}
+
+static double carrier_ripple(double q, double period, double duty, double m1, double m2,
+                             double k) {
+  if (q < duty * period) return m1 * q - k * period / 2.0;
+  return k * period / 2.0 - m2 * (q - duty * period);
+}
+
 void model_cbs_options_init(model_cbs_options_t *options) {
   memset(options, 0, sizeof(*options));
   options->force_side = -1;
@@ -106,17 +120,68 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   /* the interval that vanishes on the curve, on either side */
   detail->curve_s = dp >= 0.0 ? t_off : t_on;
 
+  /* phase offsets at the origin move the window of the sum */
+  if (options->carriers > 0) {
+    double k = m1 * m2 / (m1 + m2);
+    double period = options->period_s;
+    double offset_max = -HUGE_VAL, offset_min = HUGE_VAL;
+    for (int j = 0; j < options->carriers; j++) {
+      double q = carrier_wrap(options->position_s[j] + options->origin_s, period);
+      double offset = carrier_ripple(q, period, duty, m1, m2, k);
+      if (offset > offset_max) offset_max = offset;
+      if (offset < offset_min) offset_min = offset;
+    }
+    i_hi -= offset_max;
+    i_lo -= offset_min;
+    detail->offset_max_a = offset_max;
+    detail->offset_min_a = offset_min;
+  }
+
   /* current window */
   if (high_first) {
     head = i_hi - state->iload_a;
     limited = state->iload_a + root > i_hi;
-    if (head > 0.0)
-      detail->window_s =
-          (qp - (head * head - dp * dp) / (2.0 * m1) - head * head / (2.0 * m2)) / head;
   } else {
     head = state->iload_a - i_lo;
     limited = state->iload_a - root < i_lo;
-    if (head > 0.0)
+  }
+  detail->ramp_margin_a = head;
+
+  /* hold bound: an earlier hold for a phase whose carrier would carry it out */
+  if (options->carriers > 0 && head > 0.0) {
+    double k = m1 * m2 / (m1 + m2);
+    double period = options->period_s;
+    double edge_at = duty * period;
+    double ramp = high_first ? (head + dp) / m1 : (head - dp) / m2;
+    double offset_max = detail->offset_max_a, offset_min = detail->offset_min_a;
+    double shift = 0.0;
+    for (int j = 0; j < options->carriers; j++) {
+      double o = carrier_ripple(carrier_wrap(options->position_s[j] + options->origin_s, period),
+                                period, duty, m1, m2, k);
+      double q = carrier_wrap(options->position_s[j] + ramp, period);
+      double edge, excess;
+      if (high_first) {
+        edge = q < edge_at ? -q : period - q;
+        excess = (o - offset_max) + m1 * edge + k * period;
+      } else {
+        edge = edge_at - q;
+        excess = (offset_min - o) + m2 * edge + k * period;
+      }
+      if (excess > (m1 + m2) * (edge > 0.0 ? edge : 0.0)) {
+        double start = edge - (excess > 0.0 ? excess : 0.0) / (m1 + m2);
+        if (start < shift) shift = start;
+      }
+    }
+    if (shift < 0.0) shift += options->hold_shift_extra_s;
+    if (shift > 0.0) shift = 0.0;
+    detail->hold_shift_s = shift;
+    head += (high_first ? m1 : m2) * shift;
+  }
+  if (head > 0.0) {
+    if (high_first)
+      detail->window_s =
+          (qp - (head * head - dp * dp) / (2.0 * m1) - head * head / (2.0 * m2)) / head;
+    else
       detail->window_s =
           (-qp - (head * head - dp * dp) / (2.0 * m2) - head * head / (2.0 * m1)) / head;
   }
@@ -165,6 +230,35 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   out->t_on_s = limit_instant(t_on, plant->t_on_max_s, &out->cut);
   out->t_off_s = limit_instant(t_off, plant->t_off_max_s, &out->cut);
   out->t_hold_s = limit_instant(t_hold, plant->t_hold_max_s, &out->cut);
+
+  /* end condition: the sum ends at the load plus the summed ripple there */
+  detail->last_before_s = high_first ? out->t_off_s : out->t_on_s;
+  if (options->carriers > 0) {
+    double ripple = model_cbs_end_ripple(plant, options,
+                                         out->t_on_s + out->t_hold_s + out->t_off_s);
+    detail->end_ripple_a = ripple;
+    if (high_first)
+      out->t_off_s = limit_instant(out->t_off_s - ripple / m2, plant->t_off_max_s, &out->cut);
+    else
+      out->t_on_s = limit_instant(out->t_on_s + ripple / m1, plant->t_on_max_s, &out->cut);
+  }
+}
+
+double model_cbs_end_ripple(const model_cbs_plant_t *plant, const model_cbs_options_t *options,
+                            double end_s) {
+  double m1 = model_cbs_m1(plant);
+  double m2 = model_cbs_m2(plant);
+  double k = m1 * m2 / (m1 + m2);
+  double duty = plant->vref_v / plant->vin_v;
+  double ripple = 0.0;
+  for (int j = 0; j < options->carriers; j++)
+    ripple += carrier_ripple(carrier_wrap(options->position_s[j] + end_s, options->period_s),
+                             options->period_s, duty, m1, m2, k);
+  return ripple / plant->phases;
+}
+
+double model_cbs_limit_instant(double t_s, double max_s, int *cut) {
+  return limit_instant(t_s, max_s, cut);
 }
 
 void model_cbs_solve(const model_cbs_plant_t *plant, const model_cbs_state_t *state,
@@ -181,6 +275,9 @@ typedef struct {
   uint16_t high_word;
   uint16_t low_word;
   double vref_v;
+  int period;                   /* carrier period in ticks, 0 without carriers */
+  int position[PLANT_PHASES];   /* carrier position of each phase */
+  double carry[PLANT_PHASES];   /* fraction of the edge tick still owed */
 } ideal_rig_t;
 
 static double rig_isum(const plant_t *plant) {
@@ -189,9 +286,71 @@ static double rig_isum(const plant_t *plant) {
   return sum;
 }
 
-static void rig_step(ideal_rig_t *rig, int high) {
-  uint16_t word = high ? rig->high_word : rig->low_word;
+static void rig_advance(ideal_rig_t *rig) {
+  if (rig->period <= 0) return;
+  for (int k = 0; k < rig->phases; k++) rig->position[k] = (rig->position[k] + 1) % rig->period;
+}
+
+static void rig_step_word(ideal_rig_t *rig, uint16_t word) {
   plant_step(&rig->plant, &word, 1);
+  rig_advance(rig);
+}
+
+static void rig_step(ideal_rig_t *rig, int high) {
+  rig_step_word(rig, high ? rig->high_word : rig->low_word);
+}
+
+/* Duty that holds a phase's current at the present output voltage */
+static double rig_hold_duty(const ideal_rig_t *rig, int k) {
+  return (rig->plant.vout_v + rig->plant.dcr_ohm[k] * rig->plant.i_a[k]) / rig->plant.vin_v;
+}
+
+/* Gates of one tick with every phase on its own carrier at the duty, or at
+   its holding duty when duty is negative. The tick that holds the edge is
+   high when the owed fractions add up to a tick, so that the average duty is
+   exact and a long hold does not creep. */
+static uint16_t rig_carrier_word(ideal_rig_t *rig, double duty) {
+  uint16_t word = 0;
+  for (int k = 0; k < rig->phases; k++) {
+    double edge = (duty < 0.0 ? rig_hold_duty(rig, k) : duty) * rig->period;
+    double q = rig->position[k];
+    int high = q + 1.0 <= edge;
+    if (!high && q < edge) {
+      rig->carry[k] += edge - q;
+      if (rig->carry[k] >= 1.0) {
+        rig->carry[k] -= 1.0;
+        high = 1;
+      }
+    }
+    word |= (uint16_t)(high ? 1u << k : 1u << (PLANT_PHASES + k));
+  }
+  return word;
+}
+
+/* Extreme of one phase if a hold on its carrier began now: the peak for a
+   high-first sequence, the trough for a low-first one. */
+static double rig_hold_extreme(const ideal_rig_t *rig, int k, int high_first) {
+  double i = rig->plant.i_a[k];
+  double drop = rig->plant.vout_v + rig->plant.dcr_ohm[k] * i;
+  double rise = (rig->plant.vin_v - drop) / rig->plant.l_h[k] * TICK_S;
+  double fall = drop / rig->plant.l_h[k] * TICK_S;
+  double edge = rig_hold_duty(rig, k) * rig->period;
+  double q = rig->position[k];
+  if (high_first) return q < edge ? i + rise * (edge - q) : i + fall * (q - edge);
+  return q < edge ? i - rise * q : i - fall * (rig->period - q);
+}
+
+/* A hold started after one more tick of the first ramp keeps every phase
+   inside the window */
+static int rig_hold_fits_after(const ideal_rig_t *rig, int high_first, double i_max,
+                               double i_min) {
+  ideal_rig_t copy = *rig;
+  rig_step(&copy, high_first);
+  for (int k = 0; k < copy.phases; k++) {
+    double extreme = rig_hold_extreme(&copy, k, high_first);
+    if (high_first ? extreme > i_max : extreme < i_min) return 0;
+  }
+  return 1;
 }
 
 /* Summed current after one tick with the given gates, without stepping */
@@ -256,10 +415,14 @@ static int rig_hold_gate(const ideal_rig_t *rig, int high_first, double i_hi, do
 }
 
 /* Error of the balance with one tick of the given gates first */
-static double rig_predict_after(const ideal_rig_t *rig, int high, int high_first) {
+static double rig_predict_after_word(const ideal_rig_t *rig, uint16_t word, int high_first) {
   ideal_rig_t copy = *rig;
-  rig_step(&copy, high);
+  rig_step_word(&copy, word);
   return rig_predict(&copy, high_first);
+}
+
+static double rig_predict_after(const ideal_rig_t *rig, int high, int high_first) {
+  return rig_predict_after_word(rig, high ? rig->high_word : rig->low_word, high_first);
 }
 
 /* Runs the sequence from the present state of the rig, then holds the load.
@@ -295,14 +458,27 @@ static int ideal_sequence(ideal_rig_t *rig, const model_cbs_plant_t *cfg, double
     double iload = plant_load_current(&rig->plant);
     int high = 0;
 
+    uint16_t word = 0;
+    int carriers = 0;
+
     if (phase == IDEAL_FIRST) {
-      double next = rig_peek(rig, high_first);
-      if (high_first ? next > i_hi : next < i_lo) phase = IDEAL_HOLD;
+      if (rig->period > 0) {
+        if (!rig_hold_fits_after(rig, high_first, cfg->i_max_a, cfg->i_min_a)) phase = IDEAL_HOLD;
+      } else {
+        double next = rig_peek(rig, high_first);
+        if (high_first ? next > i_hi : next < i_lo) phase = IDEAL_HOLD;
+      }
     }
     if (phase == IDEAL_FIRST || phase == IDEAL_HOLD) {
-      int gate = phase == IDEAL_FIRST ? high_first : rig_hold_gate(rig, high_first, i_hi, i_lo);
-      if (rig_predict_after(rig, gate, high_first) >= 0.0) phase = IDEAL_SECOND;
-      high = gate;
+      if (phase == IDEAL_HOLD && rig->period > 0) {
+        word = rig_carrier_word(rig, -1.0);
+        carriers = 1;
+        if (rig_predict_after_word(rig, word, high_first) >= 0.0) phase = IDEAL_SECOND;
+      } else {
+        int gate = phase == IDEAL_FIRST ? high_first : rig_hold_gate(rig, high_first, i_hi, i_lo);
+        if (rig_predict_after(rig, gate, high_first) >= 0.0) phase = IDEAL_SECOND;
+        high = gate;
+      }
     }
     if (phase == IDEAL_SECOND && (high_first ? isum <= iload : isum >= iload)) {
       out->end_dev_v = rig->plant.vc_v - rig->vref_v;
@@ -339,7 +515,10 @@ static int ideal_sequence(ideal_rig_t *rig, const model_cbs_plant_t *cfg, double
         off++;
       }
     }
-    rig_step(rig, high);
+    if (phase == IDEAL_HOLD && carriers)
+      rig_step_word(rig, word);
+    else
+      rig_step(rig, high);
     track(tr, rig, band_v);
     if (phase != IDEAL_LOAD) {
       for (int k = 0; k < rig->phases; k++) {
@@ -380,6 +559,52 @@ int model_ideal_step(const model_cbs_plant_t *plant, double dcr_ohm, double i_fr
     high = acc >= 1.0;
     if (high) acc -= 1.0;
     rig_step(&rig, high);
+    track(&tr, &rig, band_v);
+  }
+  return ideal_sequence(&rig, plant, band_v, &tr, out);
+}
+
+/* Steady ripple of one phase about its average at a carrier position */
+static double rig_ripple(const ideal_rig_t *rig, int k, double duty) {
+  double swing = (rig->plant.vin_v - rig->vref_v) / rig->plant.l_h[k] * duty * rig->period * TICK_S;
+  double edge = duty * rig->period;
+  double q = rig->position[k];
+  if (q < edge) return swing * (q / edge - 0.5);
+  return swing * (0.5 - (q - edge) / (rig->period - edge));
+}
+
+int model_ideal_step_carriers(const model_cbs_plant_t *plant, double dcr_ohm, double i_from_a,
+                              double i_to_a, double edge_s, double delay_s, double band_v,
+                              int period_ticks, const int *positions, model_ideal_t *out) {
+  ideal_rig_t rig;
+  ideal_track_t tr = {0.0, -1, 0};
+  long long delay = (long long)floor(delay_s / TICK_S + 0.5);
+  double i_each, duty, isum = 0.0;
+
+  if (period_ticks <= 0)
+    return model_ideal_step(plant, dcr_ohm, i_from_a, i_to_a, edge_s, delay_s, band_v, out);
+  memset(out, 0, sizeof(*out));
+  rig_setup(&rig, plant, dcr_ohm);
+  rig.period = period_ticks;
+  for (int k = 0; k < rig.phases; k++) {
+    int position = positions[k] % period_ticks;
+    rig.position[k] = position < 0 ? position + period_ticks : position;
+  }
+  i_each = i_from_a / rig.phases;
+  duty = (plant->vref_v + dcr_ohm * i_each) / plant->vin_v;
+
+  /* steady state on the carriers before the step */
+  rig_state(&rig, plant->vref_v, i_from_a, i_from_a);
+  for (int k = 0; k < rig.phases; k++) {
+    rig.plant.i_a[k] = i_each + rig_ripple(&rig, k, duty);
+    isum += rig.plant.i_a[k];
+  }
+  rig.plant.vout_v = rig.plant.vc_v + rig.plant.esr_ohm * (isum - i_from_a);
+  plant_set_load(&rig.plant, i_to_a, edge_s);
+
+  /* no action before the takeover */
+  for (long long n = 0; n < delay; n++) {
+    rig_step_word(&rig, rig_carrier_word(&rig, duty));
     track(&tr, &rig, band_v);
   }
   return ideal_sequence(&rig, plant, band_v, &tr, out);

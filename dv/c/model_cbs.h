@@ -48,10 +48,10 @@ void model_cbs_solve(const model_cbs_plant_t *plant, const model_cbs_state_t *st
 /* IDEAL RESPONSE
    A load step from i_from_a to i_to_a with a linear edge of edge_s, applied to
    the plant in its steady state at i_from_a. The ideal controller takes over
-   delay_s after the step starts (the testbench passes the design's own
-   takeover, so both have the same detection delay), knows the true state, and
-   switches
-   every phase together at the instants that restore the capacitor charge,
+   delay_s after the step starts (the testbench passes the trip of the
+   detector model, so both have the same detection delay), knows the true
+   state, and switches every phase together at the instants that restore the
+   capacitor charge,
    integrating the actual output voltage (not the reference) and keeping the
    per-phase current inside the window. Afterwards it holds the new load
    current exactly. Peak and settling are taken from the step start against
@@ -81,6 +81,19 @@ int model_ideal_step(const model_cbs_plant_t *plant, double dcr_ohm, double i_fr
    output ends within a few uV of vref. The load is then held with a slow
    charge term (5 us) against the tick ripple. */
 
+/* The same step with every phase on its own carrier of period_ticks, each at
+   its position at the step (positions[k] ticks after its last carrier start,
+   high side first in the carrier). The phases start from the steady ripple
+   at those positions and switch on their carriers at the old steady duty
+   until delay_s. The window then bounds each phase's own current. The first
+   ramp ends at the last tick from which a hold keeps every phase inside it,
+   and in the hold every phase runs its carrier at the duty that holds its
+   current at the present output voltage. A period of zero gives
+   model_ideal_step. */
+int model_ideal_step_carriers(const model_cbs_plant_t *plant, double dcr_ohm, double i_from_a,
+                              double i_to_a, double edge_s, double delay_s, double band_v,
+                              int period_ticks, const int *positions, model_ideal_t *out);
+
 /* OPTIONS AND DETAIL
    second_half applies the minimum on-time rule of the second interval to an
    unlimited solution. The force fields take a decision away from the state,
@@ -92,6 +105,13 @@ typedef struct {
   int force_side;     /* 0 low side first, 1 high side first */
   int force_limited;  /* 0 never limited, 1 always limited */
   int force_round;    /* 0 to zero, 1 to the minimum on-time, 2 kept */
+
+  /* carriers of the phases that take part in the window and the end condition */
+  int carriers;                       /* number of such phases, 0 for none */
+  double period_s;
+  double position_s[8];               /* each one's carrier position at the takeover */
+  double origin_s;                    /* origin less the takeover */
+  double hold_shift_extra_s;          /* added to a hold shift G below zero */
 } model_cbs_options_t;
 
 typedef struct {
@@ -105,12 +125,24 @@ typedef struct {
   double t_off_raw_s;
   int rounded;        /* 0 to zero, 1 to the minimum on-time, 2 kept, -1 rule not applied */
   int hold_cut;       /* limited with the load alone outside the window */
+  double offset_max_a; /* largest and smallest phase offset at the origin, summed units */
+  double offset_min_a;
+  double ramp_margin_a; /* H_r */
+  double hold_shift_s;  /* G, zero or negative */
+  double end_ripple_a;  /* r_end */
+  double last_before_s; /* last interval before the end condition moved it */
 } model_cbs_detail_t;
 
 void model_cbs_options_init(model_cbs_options_t *options);
 void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t *state,
                         const model_cbs_options_t *options, model_cbs_solution_t *out,
                         model_cbs_detail_t *detail);
+
+/* Summed ripple r_end of the phases that take part, end_s after the
+   takeover, and the rounding and maximum of an instant as the solver has them */
+double model_cbs_end_ripple(const model_cbs_plant_t *plant, const model_cbs_options_t *options,
+                            double end_s);
+double model_cbs_limit_instant(double t_s, double max_s, int *cut);
 
 /* Summed-current slopes of the plant, A/s */
 double model_cbs_m1(const model_cbs_plant_t *plant);

@@ -36,9 +36,6 @@ static struct {
   int prev_valid;
   int prev_dev;
   int prev_ts;
-  int prev_code;
-  int prev_isum;
-  int prev_isum_ok;
   int armed;
   int band_run;
   int run_prev;
@@ -58,6 +55,7 @@ static struct {
 
   /* capacitor fit */
   int fit_on;
+  int fit_skip; /* valid samples still to pass over after the trip */
   int fit_n;
   int fit_trip_ts;
   int fit_first_ts;
@@ -68,13 +66,13 @@ static struct {
   i64 fit_sum; /* S */
   i64 fit_t[TDET_WIN_MAX];
   i64 fit_z[TDET_WIN_MAX];
-  int fit_di_cur;
+  int fit_i_load[2]; /* observer at the first two samples of the fit */
 
   /* chk waiting for its beat */
   int chk_pending;
   int chk_wait;
   int chk_di_cap;
-  int chk_di_cur;
+  int chk_di_fit;
   long chk_fit_last_seq;
 
   /* second step */
@@ -276,11 +274,11 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   if (trip || second) st.chk_pending = 0;
   if (st.chk_pending && --st.chk_wait == 0) {
     st.chk_pending = 0;
-    int larger = abs(st.chk_di_cap) > abs(st.chk_di_cur) ? abs(st.chk_di_cap) : abs(st.chk_di_cur);
+    int larger = abs(st.chk_di_cap) > abs(st.chk_di_fit) ? abs(st.chk_di_cap) : abs(st.chk_di_fit);
     int allowed = cfg.plaus_abs + (int)floor_div((i64)cfg.plaus_rel * larger, 256);
     out->chk = 1;
     out->di_cap = st.chk_di_cap;
-    out->plaus_margin = abs(st.chk_di_cap - st.chk_di_cur) - allowed;
+    out->plaus_margin = abs(st.chk_di_cap - st.chk_di_fit) - allowed;
     out->plaus_held = st.sec_run > 0 && st.sec_start_seq <= st.chk_fit_last_seq;
     out->plaus_fault = out->plaus_margin > 0 && !out->plaus_held;
   }
@@ -288,11 +286,19 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   /* CAPACITOR FIT */
   i64 tau_esr = (i64)floor_div((i128)terms.c_gain * terms.esr_gain, 1 << 20);
   if (second || trip) st.fit_on = 0;
-  if (st.fit_on && in->isum_ok) {
+  if (st.fit_on && st.fit_skip > 0) {
+    st.fit_skip--;
+  } else if (st.fit_on && in->isum_ok) {
     if (ts_diff(in->ts, st.fit_trip_ts) > 16 * w) {
       st.fit_on = 0;
     } else {
-      st.fit_sum += (i64)(st.fit_last_isum + in->isum) * ts_diff(in->ts, st.fit_last_ts);
+      if (st.fit_n == 0) {
+        st.fit_first_ts = in->ts;
+        st.fit_first_code = in->code;
+      } else {
+        st.fit_sum += (i64)(st.fit_last_isum + in->isum) * ts_diff(in->ts, st.fit_last_ts);
+      }
+      if (st.fit_n < 2) st.fit_i_load[st.fit_n] = st.i_load;
       st.fit_last_ts = in->ts;
       st.fit_last_isum = in->isum;
       st.fit_last_seq = st.seq;
@@ -302,37 +308,15 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       st.fit_n++;
     }
   }
+
+  /* Skip the pair and the two valid samples after it, whatever their sums,
+     because the load edge is often still moving across them. */
   if (trip) {
+    st.fit_on = 1;
+    st.fit_skip = 2;
     st.fit_n = 0;
     st.fit_sum = 0;
     st.fit_trip_ts = st.prev_ts;
-    st.fit_di_cur = st.di_cur;
-    if (st.prev_isum_ok) {
-      st.fit_first_ts = st.prev_ts;
-      st.fit_first_code = st.prev_code;
-      st.fit_last_ts = st.prev_ts;
-      st.fit_last_isum = st.prev_isum;
-      st.fit_last_seq = st.seq - 1;
-      st.fit_t[0] = 0;
-      st.fit_z[0] = -tau_esr * st.prev_isum;
-      st.fit_n = 1;
-    }
-    if (in->isum_ok) {
-      if (st.fit_n == 0) {
-        st.fit_first_ts = in->ts;
-        st.fit_first_code = in->code;
-      } else {
-        st.fit_sum += (i64)(st.fit_last_isum + in->isum) * ts_diff(in->ts, st.fit_last_ts);
-      }
-      st.fit_last_ts = in->ts;
-      st.fit_last_isum = in->isum;
-      st.fit_last_seq = st.seq;
-      st.fit_t[st.fit_n] = ts_diff(in->ts, st.fit_first_ts);
-      st.fit_z[st.fit_n] = terms.c_gain * (in->code - st.fit_first_code) - tau_esr * in->isum -
-                           128 * st.fit_sum;
-      st.fit_n++;
-    }
-    st.fit_on = st.fit_n > 0;
   }
   if (st.fit_on && st.fit_n >= fit_w) {
     i128 fit_num, fit_den;
@@ -342,7 +326,8 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.chk_pending = 1;
     st.chk_wait = TDET_CHK_DELAY;
     st.chk_di_cap = sat((i64)quotient - st.i_base, TDET_ISUM_MAX);
-    st.chk_di_cur = st.fit_di_cur;
+    st.chk_di_fit =
+        sat(floor_div((i64)st.fit_i_load[0] + st.fit_i_load[1], 2) - st.i_base, TDET_ISUM_MAX);
     st.chk_fit_last_seq = st.fit_last_seq;
   }
 
@@ -354,9 +339,6 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   st.prev_valid = 1;
   st.prev_dev = dev;
   st.prev_ts = in->ts;
-  st.prev_code = in->code;
-  st.prev_isum = in->isum;
-  st.prev_isum_ok = in->isum_ok;
 }
 
 /* RESET VALUES */
@@ -490,38 +472,47 @@ int tm_selftest(void) {
   }
   int ramp_slope = out.slope;
 
-  /* 1000 LSB load step on 500 LSB of summed current */
+  /* 1000 LSB load step on 500 LSB of summed current, then again with the sum
+     lost on a sample the fit passes over and on the fit's first sample */
   double c = plant.c_gain / 256.0;
   double esr = plant.esr_gain / 1048576.0;
-  double v_c = 2000.0;
   int step_at = 40;
-  int tripped = 0, chk = 0, di_cur = 0, di_cap = 0;
-  model_tdet_init();
-  model_tdet_config(&config);
-  model_tdet_terms(&plant);
-  for (int k = 0; k < 60; k++) {
-    double load = k >= step_at ? 1500.0 : 500.0;
-    if (k > step_at) v_c += (500.0 - 1500.0) * 8.0 / c;
-    in.ts = 8 * k;
-    in.isum = 500;
-    in.code = (int)lround(v_c + esr * (500.0 - load));
-    in.vref = 2000;
-    model_tdet_beat(&in, &out);
-    if (out.trip && !tripped) {
-      tripped = 1;
-      failures += selftest_check(k == step_at + 1 && out.dir_up && out.trip_ts == 8 * step_at,
-                                 "trip sample", k, step_at + 1);
-      di_cur = out.di_cur;
+  const int lost_at[3] = {-1, step_at + 2, step_at + 4};
+  const int chk_at[3] = {step_at + 14, step_at + 14, step_at + 15};
+  int di_cur = 0, di_cap = 0;
+  for (int pass = 0; pass < 3; pass++) {
+    double v_c = 2000.0;
+    int tripped = 0, chk = 0;
+    model_tdet_init();
+    model_tdet_config(&config);
+    model_tdet_terms(&plant);
+    for (int k = 0; k < 60; k++) {
+      double load = k >= step_at ? 1500.0 : 500.0;
+      if (k > step_at) v_c += (500.0 - 1500.0) * 8.0 / c;
+      in.ts = 8 * k;
+      in.isum = 500;
+      in.isum_ok = k != lost_at[pass];
+      in.code = (int)lround(v_c + esr * (500.0 - load));
+      in.vref = 2000;
+      model_tdet_beat(&in, &out);
+      if (out.trip && !tripped) {
+        tripped = 1;
+        failures += selftest_check(k == step_at + 1 && out.dir_up && out.trip_ts == 8 * step_at,
+                                   "trip sample", k, step_at + 1);
+        if (pass == 0) di_cur = out.di_cur;
+      }
+      if (out.chk && !chk) {
+        chk = 1;
+        if (pass == 0) di_cap = out.di_cap;
+        failures += selftest_check(k == chk_at[pass], "chk beat", k, chk_at[pass]);
+        failures += selftest_check(!out.plaus_fault, "plausibility fault", 1.0, 0.0);
+        failures += selftest_check(abs(out.di_cap - 1000) < 50, "di_cap", out.di_cap, 1000.0);
+      }
     }
-    if (out.chk && !chk) {
-      chk = 1;
-      di_cap = out.di_cap;
-      failures += selftest_check(k == step_at + 7 + 3, "chk beat", k, step_at + 10);
-      failures += selftest_check(!out.plaus_fault, "plausibility fault", 1.0, 0.0);
-    }
+    failures += selftest_check(tripped, "trip", 0.0, 1.0);
+    failures += selftest_check(chk, "chk", 0.0, 1.0);
   }
-  failures += selftest_check(tripped && abs(di_cur - 1000) < 100, "di_cur", di_cur, 1000.0);
-  failures += selftest_check(chk && abs(di_cap - 1000) < 50, "di_cap", di_cap, 1000.0);
+  failures += selftest_check(abs(di_cur - 1000) < 100, "di_cur", di_cur, 1000.0);
   printf("model closed-form cases: ramp slope %d, step di_cur %d, di_cap %d, %d wrong\n",
          ramp_slope, di_cur, di_cap, failures);
   return failures;

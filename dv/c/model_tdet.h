@@ -60,7 +60,7 @@ typedef struct {
   int chk;
   int di_cap;
   int plaus_fault;
-  int plaus_margin;   /* |di_cap - di_cur| minus the allowed margin */
+  int plaus_margin;   /* |di_cap - di_fit| minus the allowed margin */
   int plaus_held;     /* the fault was held back by a running second-step count */
 
   int second;

@@ -55,6 +55,10 @@ void tb_iadc_drop(int phase, int strobes);
 void tb_vinadc_config(double noise_lsb);
 long long tb_adc_outliers(void);
 void tb_iadc_pairs(int phase, double pair_fraction);
+void tb_vadc_outlier_sizes(int min_lsb, int max_lsb);
+void tb_vadc_inject(int offset_lsb, int samples);
+void tb_iadc_inject(int phase, int offset_code, int samples);
+void tb_vadc_print_outliers(int within);
 
 void tb_drv_fault(int phase, int on);
 int tb_drv_overlaps(void);
@@ -283,3 +287,21 @@ long long tb_drv_first_overlap(void) { return first_overlap; }
 
 /* OUTLIER PAIRS ON A CURRENT CHANNEL */
 void tb_iadc_pairs(int phase, double pair_fraction) { iadc[phase].pair_fraction = pair_fraction; }
+
+/* SIZES AND PLACED OUTLIERS */
+void tb_vadc_outlier_sizes(int min_lsb, int max_lsb) {
+  vadc.outlier_lsb = min_lsb;
+  vadc.outlier_lsb_max = max_lsb;
+}
+
+void tb_vadc_inject(int offset_lsb, int samples) {
+  vadc.inject_offset = offset_lsb;
+  vadc.inject_left = samples;
+}
+
+void tb_iadc_inject(int phase, int offset_code, int samples) {
+  iadc[phase].inject_offset = offset_code;
+  iadc[phase].inject_left = samples;
+}
+
+void tb_vadc_print_outliers(int within) { adc_print_recent(&vadc, "voltage", (uint64_t)within); }

@@ -41,6 +41,11 @@ module ag_coverage
   localparam real LoadedAmps = 1.0;
   localparam real PrebiasVolts = 0.05;
   localparam real ClockNs = 3.0;
+  localparam real MediumStepAmps = 40.0;  // judged against the latency limit from here
+  localparam real LargeStepAmps = 150.0;
+  localparam int StepSmall = 0;
+  localparam int StepMedium = 1;
+  localparam int StepLarge = 2;
 
   typedef enum int {
     ImpairSingle,
@@ -218,6 +223,49 @@ module ag_coverage
     channel_x_impairment: cross channel_kind, impairment_kind;
   endgroup
 
+  // TRANSIENT PATH
+  covergroup step_cg with function sample (
+      bit up,
+      int size
+  );
+    direction: coverpoint up {
+      bins step_down = {0};
+      bins step_up = {1};
+    }
+    size_class: coverpoint size {
+      bins small_step = {StepSmall};
+      bins medium_step = {StepMedium};
+      bins large_step = {StepLarge};
+    }
+    direction_x_size: cross direction, size_class;
+  endgroup
+
+  covergroup event_cg with function sample (int fallback);
+    reason: coverpoint fallback {
+      bins none = {FallbackNone};
+      bins volt_invalid = {FallbackVoltInvalid};
+      bins sum_invalid = {FallbackSumInvalid};
+      bins plausibility = {FallbackPlausibility};
+      bins headroom = {FallbackHeadroom};
+      bins radicand = {FallbackRadicand};
+      bins protection = {FallbackProtection};
+      bins saturated = {FallbackSaturated};
+      bins not_settled = {FallbackNotSettled};
+    }
+  endgroup
+
+  covergroup capture_cg with function sample (int trigger);
+    source: coverpoint trigger {
+      bins transient = {0};
+      bins fault = {1};
+      bins software = {[2 : 3]};
+    }
+  endgroup
+
+  covergroup log_cg with function sample (bit wrapped);
+    overwritten: coverpoint wrapped {bins wrapped = {1};}
+  endgroup
+
   commit_cg       commit_cover = new();
   fault_cg        fault_cover = new();
   gate_cg         gate_cover = new();
@@ -227,6 +275,10 @@ module ag_coverage
   start_cg        start_cover = new();
   first_access_cg first_access_cover = new();
   sensor_cg       sensor_cover = new();
+  step_cg         step_cover = new();
+  event_cg        event_cover = new();
+  capture_cg      capture_cover = new();
+  log_cg          log_cover = new();
 
   // REGISTER OFFSETS
   int unsigned ctrl_addr;
@@ -240,6 +292,11 @@ module ag_coverage
   int unsigned period_addr;
   int unsigned dead_addr;
   int unsigned mintime_addr;
+  int unsigned evt_info_addr;
+  int unsigned evt_count_addr;
+  int unsigned cap_ctrl_addr;
+  int unsigned cap_cmd_addr;
+  int unsigned cap_status_addr;
 
   initial begin
     ctrl_addr = tb_reg_offset("CTRL");
@@ -253,6 +310,11 @@ module ag_coverage
     period_addr = tb_reg_offset("DPWM_PERIOD");
     dead_addr = tb_reg_offset("DPWM_DEAD");
     mintime_addr = tb_reg_offset("DPWM_MINTIME");
+    evt_info_addr = tb_reg_offset("EVT_INFO");
+    evt_count_addr = tb_reg_offset("EVT_COUNT");
+    cap_ctrl_addr = tb_reg_offset("CAP_CTRL");
+    cap_cmd_addr = tb_reg_offset("CAP_CMD");
+    cap_status_addr = tb_reg_offset("CAP_STATUS");
   end
 
   // PROGRAMMED VALUES
@@ -270,6 +332,9 @@ module ag_coverage
   int unsigned period_committed;
   int unsigned dead_committed;
   int unsigned mintime_committed;
+  int unsigned mode_committed;
+  int unsigned cap_ctrl_word;
+  bit          capture_open;
   longint      cycle;
   longint      ramp_until;
 
@@ -286,6 +351,9 @@ module ag_coverage
     period_committed = period_written;
     dead_committed = dead_written;
     mintime_committed = mintime_written;
+    mode_committed = mode_written;
+    cap_ctrl_word = 0;
+    capture_open = 1'b0;
     ramp_until = 0;
   endfunction
 
@@ -326,6 +394,7 @@ module ag_coverage
     period_committed = period_written;
     dead_committed = dead_written;
     mintime_committed = mintime_written;
+    mode_committed = mode_written;
   endfunction
 
   function automatic void note_write(input int unsigned addr, input int unsigned data,
@@ -343,6 +412,11 @@ module ag_coverage
     else if (addr == dead_addr) dead_written = merge(dead_written, data, strobes);
     else if (addr == mintime_addr) mintime_written = merge(mintime_written, data, strobes);
     else if (addr == vref_target_addr) note_target(merge(target_word, data, strobes));
+    else if (addr == cap_ctrl_addr) cap_ctrl_word = merge(cap_ctrl_word, data, strobes);
+    else if (addr == cap_cmd_addr) begin
+      word = merge(0, data, strobes);
+      if (word[0]) capture_open = 1'b1;
+    end
     else if (addr == commit_addr) begin
       word = merge(0, data, strobes);
       if (word[0]) note_commit();
@@ -353,6 +427,12 @@ module ag_coverage
     if (addr == fault_first_addr && data[0]) fault_cover.sample(int'(data[6:4]), 1'b1);
     if (addr == fault_status_addr)
       for (int k = 0; k <= FaultDriver; k++) if (data[k]) fault_cover.sample(k, 1'b0);
+    if (addr == evt_info_addr && data[0]) event_cover.sample(int'(data[7:4]));
+    if (addr == evt_count_addr) log_cover.sample(data[31:16] != 0);
+    if (addr == cap_status_addr && data[2] && capture_open) begin
+      capture_cover.sample(int'(cap_ctrl_word[1:0]));
+      capture_open = 1'b0;
+    end
   endfunction
 
   // BUS
@@ -361,10 +441,18 @@ module ag_coverage
 
   initial reset_records();
 
+  // The bench drops PSEL in the same time step as it asserts reset, so the bus
+  // phase is kept from before that step.
+  bus_phase_e bus_before_reset;
+
+  always @(apb_psel_i, apb_penable_i) begin
+    if (rst_ni === 1'b1)
+      bus_before_reset = !apb_psel_i ? BusIdle : (apb_penable_i ? BusAccess : BusSetup);
+  end
+
   always @(negedge rst_ni) begin
-    bus_phase_e bus;
-    bus = !apb_psel_i ? BusIdle : (apb_penable_i ? BusAccess : BusSetup);
-    reset_cover.sample(bus, tb_iload() > LoadedAmps, ctrl_word[0]);
+    reset_cover.sample(bus_before_reset, tb_iload() > LoadedAmps, ctrl_word[0]);
+    bus_before_reset = BusIdle;
     reset_records();
   end
 
@@ -425,6 +513,13 @@ module ag_coverage
     load_direction = 0;
   end
 
+  // Fast steps in TOB and TOB_ADAPTIVE, where the transient path takes them
+  function automatic void note_step(input bit up, input bit fast, input real amps);
+    if (!fast || !ctrl_word[0] || mode_committed[1:0] < 2) return;
+    step_cover.sample(up, amps >= LargeStepAmps ? StepLarge :
+                      (amps >= MediumStepAmps ? StepMedium : StepSmall));
+  endfunction
+
   always @(negedge clk_i) begin
     real amps;
     real change;
@@ -435,9 +530,12 @@ module ag_coverage
       direction = change > LoadSlewAmps ? 1 : (change < -LoadSlewAmps ? -1 : 0);
       if (direction != load_direction) begin
         if (load_direction != 0 &&
-            (load_last - load_start > LoadStepAmps || load_start - load_last > LoadStepAmps))
+            (load_last - load_start > LoadStepAmps || load_start - load_last > LoadStepAmps)) begin
           load_cover.sample(load_direction > 0, load_samples <= FastEdgeSamples,
                             cycle < ramp_until);
+          note_step(load_direction > 0, load_samples <= FastEdgeSamples,
+                    load_direction > 0 ? load_last - load_start : load_start - load_last);
+        end
         load_start = load_last;
         load_samples = 0;
       end

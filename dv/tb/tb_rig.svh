@@ -63,6 +63,10 @@ import "DPI-C" function void tb_iadc_drop(input int phase, input int strobes);
 import "DPI-C" function void tb_vinadc_config(input real noise_lsb);
 import "DPI-C" function longint tb_adc_outliers();
 import "DPI-C" function void tb_iadc_pairs(input int phase, input real pair_fraction);
+import "DPI-C" function void tb_vadc_outlier_sizes(input int min_lsb, input int max_lsb);
+import "DPI-C" function void tb_vadc_inject(input int offset_lsb, input int samples);
+import "DPI-C" function void tb_iadc_inject(input int phase, input int offset_code, input int samples);
+import "DPI-C" function void tb_vadc_print_outliers(input int samples_back);
 
 // DRIVERS
 import "DPI-C" function void tb_drv_fault(input int phase, input int on);

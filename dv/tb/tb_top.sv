@@ -291,6 +291,8 @@ module tb_top;
   `include "tests/bank_swap.svh"
   `include "tests/faults.svh"
   `include "tests/reset_alone.svh"
+  `include "tests/cover_config.svh"
+  `include "tests/cover_converters.svh"
   `include "tests/random_traffic.svh"
   `include "tests/outlier_cases.svh"
   `include "tests/comp_freq_drive.svh"
@@ -307,13 +309,17 @@ module tb_top;
   `include "tests/tob_lib.svh"
   `include "tests/tob_sequence.svh"
   `include "tests/tob_targets.svh"
+  `include "tests/tob_handback.svh"
   `include "tests/tob_fallback.svh"
   `include "tests/tob_corners.svh"
   `include "tests/tob_modes.svh"
   `include "tests/tob_smoke.svh"
+  `include "tests/gls_tob.svh"
   `include "tests/evcap_log.svh"
   `include "tests/evcap_capture.svh"
   `include "tests/pest_adapt.svh"
+  `include "tests/tob_suspect.svh"
+  `include "tests/tob_cover.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -365,6 +371,8 @@ module tb_top;
   `TB_TEST("latch_clear", test_latch_clear())
   `TB_TEST("short_soft_start", test_short_soft_start())
   `TB_TEST("reset_alone", test_reset_alone())
+  `TB_TEST("cover_commit", test_cover_commit())
+  `TB_TEST("cover_converters", test_cover_converters())
   `TB_TEST("random_traffic", test_random_traffic())
   `TB_TEST("oc_outliers", test_oc_outliers())
   `TB_TEST("isum_single_reject", test_isum_single_reject())
@@ -415,6 +423,10 @@ module tb_top;
   `TB_TEST("tob_dr01_release_0v5", test_tob_dr01_release_0v5())
   `TB_TEST("tob_dr01_step_5v", test_tob_dr01_step_5v())
   `TB_TEST("tob_dr02_cut", test_tob_dr02_cut())
+  `TB_TEST("tob_handback_1ph", test_tob_handback(1, 0.0, 1.0))
+  `TB_TEST("tob_handback_8ph", test_tob_handback(8, 0.2, 0.8))
+  `TB_TEST("tob_limited_12v_1v5", test_tob_limited_12v_1v5())
+  `TB_TEST("tob_observer", test_tob_observer())
   `TB_TEST("tob_fb_volt_invalid", test_tob_fb_volt_invalid())
   `TB_TEST("tob_fb_sum_invalid", test_tob_fb_sum_invalid())
   `TB_TEST("tob_fb_headroom", test_tob_fb_headroom())
@@ -422,6 +434,7 @@ module tb_top;
   `TB_TEST("tob_fb_oc_cut", test_tob_fb_oc_cut())
   `TB_TEST("tob_fb_protection", test_tob_fb_protection())
   `TB_TEST("tob_fb_not_settled", test_tob_fb_not_settled())
+  `TB_TEST("tob_fb_false_trip", test_tob_fb_false_trip())
   `TB_TEST("tob_step_in_ramp", test_tob_step_in_ramp())
   `TB_TEST("tob_release_5v", test_tob_release_5v())
   `TB_TEST("tob_second_step", test_tob_second_step())
@@ -430,6 +443,7 @@ module tb_top;
   `TB_TEST("tob_sat_stuck_event", test_tob_sat_stuck_event())
   `TB_TEST("tob_mode_pairs", test_tob_mode_pairs())
   `TB_TEST("tob_smoke", test_tob_smoke())
+  `TB_TEST("gls_tob_step", test_gls_tob_step())
   `TB_TEST("evcap_log_wrap", test_evcap_log_wrap())
   `TB_TEST("evcap_log_latch", test_evcap_log_latch())
   `TB_TEST("evcap_cap_limits", test_evcap_cap_limits())
@@ -441,6 +455,14 @@ module tb_top;
   `TB_TEST("pest_bounds", test_pest_bounds())
   `TB_TEST("pest_ignored", test_pest_ignored())
   `TB_TEST("pest_reload", test_pest_reload())
+  `TB_TEST("pest_reset_race", test_pest_reset_race())
+  `TB_TEST("tob_suspect_outlier", test_tob_suspect_volt(TsuOutlier))
+  `TB_TEST("tob_suspect_missing", test_tob_suspect_volt(TsuMissing))
+  `TB_TEST("tob_suspect_sum", test_tob_suspect_sum())
+  `TB_TEST("tob_suspect_close", test_tob_suspect_close())
+  `TB_TEST("tob_suspect_second", test_tob_suspect_second())
+  `TB_TEST("tob_suspect_kill", test_tob_suspect_kill())
+  `TB_TEST("tob_cover_steps", test_tob_cover_steps())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its

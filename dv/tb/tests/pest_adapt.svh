@@ -434,3 +434,132 @@ task automatic test_pest_reload();
   pest_step(real_op, 1'b0, "event 7", error, step);
   tob_expect_recovered(1.0, "pest_reload");
 endtask
+
+// RESET AGAINST THE TRIP
+// PEST_CTRL.RESET is held like a commit from the trip beat on, so a reset
+// whose pulse lands in the trip-beat clock or later must leave the values
+// that the plant terms use alone until the event closes, and take effect
+// then. A reset before the beat reloads at once, and the event then runs on
+// the committed values. The trip beat is internal, so the write is aimed at
+// the beat that the detector's latency gives for a trip on samples 0 and 1
+// (21 clocks after the strobe of sample 0), and the aim follows the error of
+// the last event until every clock of the window has been hit.
+localparam int PrrFirst = -6;
+localparam int PrrLast = 8;
+localparam int PrrEventsMax = 60;
+localparam int PrrTripLatency = 21;  // strobe of the pair's first sample to the trip beat
+
+task automatic prr_event(input real to_amps, output tob_step_t step);
+  tob_step_begin(to_amps, 0.0, 1.0, step, 1'b0);
+  tob_step_end(1.0, NumPhases, 200.0, step);
+endtask
+
+task automatic test_pest_reset_race();
+  tb_op_t given;
+  tb_op_t real_op;
+  pest_state_t state;
+  pest_state_t during;
+  tob_step_t step;
+  longint start;
+  longint latency;
+  bit up;
+  bit hit[PrrFirst:PrrLast];
+  int error;
+  int committed_l16;
+  int committed_c16;
+  tb_watchdog(80_000_000);
+  given = tb_op_default();
+  real_op = given;
+  real_op.l_nh = 150;
+  real_op.c_uf = 1250;
+  committed_l16 = given.l_nh * 16;
+  committed_c16 = given.c_uf * 16;
+  pest_start(given, real_op, TOB_ADAPTIVE);
+
+  // clocks from the start of a write to its pulse; a zero writes nothing
+  start = tb_clock();
+  ag_reg_write(ag_reg("PEST_CTRL"), 0);
+  latency = evw_last_edge - start;
+  $display("pest_reset_race: a register write pulses %0d clocks after it starts", latency);
+
+  up = 1'b1;
+  error = 0;
+  foreach (hit[offset]) hit[offset] = 1'b0;
+  for (int events = 0; events < PrrEventsMax; events++) begin
+    pest_state_t old;
+    longint target;
+    longint pulse;
+    longint trip_beat;
+    int unsigned status;
+    int aim;
+    int landed;
+    bit seen_open;
+    string name;
+
+    // next clock of the window not yet hit
+    aim = PrrLast + 1;
+    for (int offset = PrrLast; offset >= PrrFirst; offset--) if (!hit[offset]) aim = offset;
+    if (aim > PrrLast) break;
+
+    // estimates away from the committed values
+    pest_read(old);
+    for (int i = 0; i < 4 && old.l16 == committed_l16 && old.c16 == committed_c16; i++) begin
+      prr_event(up ? PestBase + PestStep : PestBase, step);
+      up = !up;
+      pest_read(old);
+    end
+    if (old.l16 == committed_l16 && old.c16 == committed_c16) begin
+      tb_fail($sformatf("pest_reset_race: estimates still at the committed values, %s",
+                        pest_text(old)));
+      break;
+    end
+
+    // step with the reset aimed at the clock
+    tob_step_begin(up ? PestBase + PestStep : PestBase, 0.0, 1.0, step, 1'b0);
+    target = step.step_clock + NominalSpacing - 1 + PrrTripLatency + aim - error;
+    while (tb_clock() < target - latency) @(posedge clk);
+    ag_reg_write(ag_reg("PEST_CTRL"), 1);
+    pulse = evw_last_edge;
+    seen_open = 1'b0;
+    start = tb_clock();
+    while (!seen_open && tb_clock() - start < 400) begin
+      tob_status(status);
+      seen_open = status[StatusEventOpen];
+    end
+    if (seen_open) pest_read(during);
+    tob_step_end(1.0, NumPhases, 200.0, step);
+    tb_wait_clocks(200);
+    pest_read(state);
+    up = !up;
+
+    trip_beat = step.trip_clock + PrrTripLatency;
+    landed = int'(pulse - trip_beat);
+    name = $sformatf("pest_reset_race: reset %0d clocks from the trip beat", landed);
+    $display("%s: before %s, in the event %s, after %s, %s", name, pest_text(old),
+             pest_text(during), pest_text(state), tb_event_text(step.entry));
+    if (!step.entry.valid || step.trip_clock < 0 || !seen_open) begin
+      tb_fail($sformatf("%s: no event seen", name));
+      continue;
+    end
+    error += landed - aim;
+    if (landed >= PrrFirst && landed <= PrrLast) hit[landed] = 1'b1;
+
+    // before the beat the reload is at once, from the beat on it waits for the close
+    if (landed < 0) begin
+      tb_check(during.l16 == committed_l16 && during.c16 == committed_c16,
+               $sformatf("%s: the event runs on %s, the reset came before it", name,
+                         pest_text(during)));
+    end else begin
+      tb_check(during.l16 == old.l16 && during.c16 == old.c16,
+               $sformatf("%s: the event runs on %s, before it %s", name, pest_text(during),
+                         pest_text(old)));
+      tb_check(state.l16 == committed_l16 && state.c16 == committed_c16,
+               $sformatf("%s: after the close %s, the committed values are %0d and %0d", name,
+                         pest_text(state), committed_l16, committed_c16));
+    end
+  end
+  foreach (hit[offset])
+    tb_check(hit[offset], $sformatf("pest_reset_race: no reset landed %0d clocks from a trip beat",
+                                    offset));
+  tob_expect_recovered(1.0, "pest_reset_race");
+endtask

@@ -207,3 +207,129 @@ task automatic test_tob_fb_not_settled();
   tb_check(vref_now == 2020, $sformatf("VREF_NOW %0d after the ramp, expected 2020", vref_now));
   tob_expect_recovered(1.01, "tob_fb_not_settled");
 endtask
+
+// FALSE TRIP
+// The voltage converter reads TffOffsetLsb low for TffSamples samples while
+// the load stays at FbBase. The detector trips on a droop of about 15 mV,
+// which the observer reads as a step of some 50 A, while the capacitor fit
+// sees no change, so the check at W post-step samples fails. The override
+// has added current by then, and it must be taken off again, on the low
+// sides at m2, before the handback. The output may then move by no more than
+// the added current gives through the ESR plus the charge of its rise and
+// fall on C, with the ripple seen before the trip on top. Without the
+// removal the excess stays and the output climbs at I / C until the linear
+// loop answers (18 mV/us for 18 A).
+localparam int TffOffsetLsb = -30;
+localparam int TffSamples = 14;
+localparam int TffDepth = 16_384;  // clocks of excess current kept
+localparam real TffLeftAmps = 5.0;  // excess left once the removal is over
+
+real    tff_excess[TffDepth];
+bit     tff_on = 1'b0;
+longint tff_start;
+
+always @(posedge clk) begin
+  if (tff_on && tb_clock() - tff_start < TffDepth) begin
+    real amps;
+    amps = 0.0;
+    for (int k = 0; k < NumPhases; k++) amps += tb_iph(k);
+    tff_excess[tb_clock() - tff_start] = amps - tb_iload();
+  end
+end
+
+task automatic test_tob_fb_false_trip();
+  tb_op_t op;
+  tob_step_t step;
+  tb_window_t quiet;
+  real ripple_v;
+  real m1;
+  real m2;
+  real peak_amps;
+  longint peak_at;
+  longint override_end;
+  longint left_from;
+  real left_amps;
+  real bound_v;
+  real deviation_v;
+  int total;
+  int lost;
+  tb_watchdog(2_000_000);
+  op = tb_op_default();
+  tob_start(op, TOB);
+  tob_load_slow(FbBase);
+  tb_measure(10.0, quiet);
+  ripple_v = quiet.vmax - 1.0 > 1.0 - quiet.vmin ? quiet.vmax - 1.0 : 1.0 - quiet.vmin;
+
+  // offset run on an unchanged load
+  tff_start = tb_clock();
+  tff_on = 1'b1;
+  tob_step_begin(FbBase, 0.0, 1.0, step, 1'b0);
+  ag_capture_arm(TRANSIENT, 4, 400);
+  tb_vadc_inject(TffOffsetLsb, TffSamples);
+  tob_step_follow(step);
+  tb_wait_us(20.0);
+  tff_on = 1'b0;
+  deviation_v = tb_stats_vmax() - 1.0 > 1.0 - tb_stats_vmin() ? tb_stats_vmax() - 1.0
+                                                              : 1.0 - tb_stats_vmin();
+  ag_event_count(total, lost);
+  if (total != step.total_before) ag_event_read((total - step.total_before - 1) & 15, step.entry);
+  $display("tob_fb_false_trip: %0d events, the first: %s", total - step.total_before,
+           tb_event_text(step.entry));
+  tb_check(total > step.total_before, "no event for the false trip");
+  tb_check(step.entry.valid && step.entry.dir && step.entry.fallback_reason == TbFallbackPlausibility,
+           $sformatf("tob_fb_false_trip: logged %s, expected a step up with Plausibility",
+                     tb_event_text(step.entry)));
+  tb_check(step.entry.takeover != 0, "tob_fb_false_trip: no override ran before the check");
+
+  // excess current while the override ran, and what is left at the handback
+  tff_override_end(step, override_end);
+  peak_amps = 0.0;
+  peak_at = 0;
+  for (longint c = 0; c < TffDepth && c <= override_end - tff_start; c++) begin
+    if (tff_excess[c] > peak_amps) begin
+      peak_amps = tff_excess[c];
+      peak_at = c;
+    end
+  end
+  m1 = op.phases * (op.vin_mv - op.vout_mv) / 1000.0 / (op.l_nh * 1e-9) * 3e-9;  // A a tick
+  m2 = op.phases * op.vout_mv / 1000.0 / (op.l_nh * 1e-9) * 3e-9;
+  left_from = override_end - tff_start + 16;
+  left_amps = 0.0;
+  for (longint c = left_from; c < left_from + watch_period && c < TffDepth; c++)
+    left_amps += tff_excess[c] / watch_period;
+  bound_v = op.esr_uohm * 1e-6 * peak_amps +
+            peak_amps * peak_amps / 2.0 * (1.0 / m1 + 1.0 / m2) * 3e-9 / (op.c_uf * 1e-6) +
+            ripple_v;
+  $display("tob_fb_false_trip: override ran to %0d clocks, excess current up to %0.1f A at %0d clocks, %0.1f A over the period after it (limit %0.1f A)",
+           override_end - tff_start, peak_amps, peak_at, left_amps, TffLeftAmps);
+  $display("tob_fb_false_trip: output moved %0.2f mV against a bound of %0.2f mV (ripple before %0.2f mV)",
+           1000.0 * deviation_v, 1000.0 * bound_v, 1000.0 * ripple_v);
+  tb_check(override_end > tff_start, "tob_fb_false_trip: no override in the capture");
+  tb_check(left_amps < TffLeftAmps && left_amps > -TffLeftAmps,
+           $sformatf("tob_fb_false_trip: %0.1f A against the load after the override, %0.1f A were added",
+                     left_amps, peak_amps));
+  tb_check(deviation_v <= bound_v,
+           $sformatf("tob_fb_false_trip: output moved %0.2f mV, bound %0.2f mV", 1000.0 * deviation_v,
+                     1000.0 * bound_v));
+  tob_expect_recovered(1.0, "tob_fb_false_trip");
+endtask
+
+// The rig clock of the last captured beat with the override running, read
+// once the capture is done. The entries are printed for the record.
+task automatic tff_override_end(inout tob_step_t step, output longint last);
+  tb_cap_entry_t entries[$];
+  int unsigned status;
+  last = -1;
+  ag_reg_read(ag_reg("CAP_STATUS"), status);
+  if (!status[2]) return;
+  ag_capture_dump(entries, 40_000);
+  foreach (entries[i]) begin
+    if (entries[i].override_run)
+      last = tob_ts_clock_after(entries[i].ts, step.step_clock - 4096);
+    if (i % 4 == 0 || i < 24)
+      $display("tob_fb_false_trip: beat %0d: code %0d%s, isum %0d%s, high 0x%02h, event %0d, override %0d, duty %0d",
+               i, entries[i].code, entries[i].v_ok ? "" : " suspect", entries[i].isum,
+               entries[i].isum_ok ? "" : " invalid", entries[i].high, entries[i].event_open,
+               entries[i].override_run, entries[i].duty_high);
+  end
+endtask

@@ -25,6 +25,18 @@ import "DPI-C" function int tb_tob_ideal(
   output int high_first
 );
 
+import "DPI-C" function void tb_tob_ideal_carriers(
+  input int period,
+  input int position0,
+  input int position1,
+  input int position2,
+  input int position3,
+  input int position4,
+  input int position5,
+  input int position6,
+  input int position7
+);
+
 // TRANSIENT SETTINGS
 // Reset values of the transient registers, as the register map gives them.
 localparam int TobLatencyLimit = 48;  // three voltage samples plus 24 clocks
@@ -148,6 +160,58 @@ task automatic tob_wait_override_edge(input longint limit, output longint edge_a
   end
 endtask
 
+// PLANT RECORD
+// The rig steps the plant once per voltage-sample interval, at clocks that are
+// multiples of NominalSpacing, so the summed inductor current, the load and the
+// output are kept once per interval over the last 32,768 intervals.
+localparam int PlantRingDepth = 1 << 15;
+
+bit     tob_ring_on = 1'b0;
+longint plant_ring_count = 0;
+longint plant_clock_ring[PlantRingDepth];
+real    plant_isum_ring[PlantRingDepth];
+real    plant_iload_ring[PlantRingDepth];
+real    plant_vout_ring[PlantRingDepth];
+
+always @(posedge clk) begin
+  if (tob_ring_on && tb_clock() % NominalSpacing == 0) begin
+    int slot;
+    real amps;
+    slot = int'(plant_ring_count % PlantRingDepth);
+    amps = 0.0;
+    for (int k = 0; k < NumPhases; k++) amps += tb_iph(k);
+    plant_clock_ring[slot] = tb_clock();
+    plant_isum_ring[slot] = amps;
+    plant_iload_ring[slot] = tb_iload();
+    plant_vout_ring[slot] = tb_vout();
+    plant_ring_count++;
+  end
+end
+
+// Plant values at a past clock, interpolated between the two records around
+// it. Returns 0 when the record no longer holds that clock.
+function automatic bit plant_at(input longint clock, output real isum, output real iload,
+                                output real vout);
+  longint first;
+  first = plant_ring_count > PlantRingDepth ? plant_ring_count - PlantRingDepth : 0;
+  for (longint i = plant_ring_count - 1; i > first; i--) begin
+    int now;
+    int earlier;
+    now = int'(i % PlantRingDepth);
+    earlier = int'((i - 1) % PlantRingDepth);
+    if (plant_clock_ring[earlier] <= clock && plant_clock_ring[now] >= clock) begin
+      real weight;
+      weight = real'(clock - plant_clock_ring[earlier]) /
+               real'(plant_clock_ring[now] - plant_clock_ring[earlier]);
+      isum = plant_isum_ring[earlier] + weight * (plant_isum_ring[now] - plant_isum_ring[earlier]);
+      iload = plant_iload_ring[earlier] + weight * (plant_iload_ring[now] - plant_iload_ring[earlier]);
+      vout = plant_vout_ring[earlier] + weight * (plant_vout_ring[now] - plant_vout_ring[earlier]);
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
 function automatic int tob_mask(input int phases);
   return (1 << phases) - 1;
 endfunction
@@ -165,6 +229,8 @@ task automatic tob_start(input tb_op_t op, input int mode, input int coef_fsw_kh
                          input int coef_vin_mv = 0);
   longint pgood_clocks;
   watch_period = tb_period_ticks(op.fsw_khz);
+  tob_model_c_uf = op.c_uf;
+  tob_model_esr_uohm = op.esr_uohm;
   tob_t_off_max = TobTimeMax;
   tob_t_on_max = TobTimeMax;
   if (coef_fsw_khz != 0) begin
@@ -262,6 +328,14 @@ typedef struct {
   int     code_min[NumPhases];
   int     code_max[NumPhases];
   string  trip_window;  // verdicts around the trigger, from a small capture
+  bit     model_tripped;
+  longint model_trip_clock;  // strobe of the first sample of the model's trip pair
+  longint model_beat_clock;  // clock of the model's trip beat, the ideal's takeover
+  longint handback_clock;  // takeover plus the logged intervals, -1 without an override
+  real    handback_isum;  // plant's summed inductor current there
+  real    handback_iload;
+  real    handback_dev_v;
+  real    after_peak_v;  // largest output deviation from the handback on
 } tob_step_t;
 
 // current codes seen during a step, per phase
@@ -306,11 +380,16 @@ task automatic tob_step_begin(input real amps, input real edge_ns, input real vr
   step.latency = -1;
   step.t0 = -1;
   step.entry.valid = 0;
+  step.model_tripped = 1'b0;
+  step.model_trip_clock = -1;
+  step.model_beat_clock = -1;
+  step.handback_clock = -1;
   @(posedge clk);
   while (vout_stb !== 1'b1) @(posedge clk);
   tb_stats_clear();
   tob_codes_clear();
   tb_track_start(vref_v, 0.01 * vref_v);
+  tob_ring_on = 1'b1;
   tb_load(amps, edge_ns);
   step.step_clock = tb_clock();
 endtask
@@ -389,6 +468,8 @@ task automatic tob_step_finish(input real vref_v, input int phases, input real s
     if (step.entry.takeover != 0) step.takeover_clock = step.trip_clock + step.entry.takeover;
   end
   tob_end_point(phases, step);
+  tob_model_trip(vref_v, step);
+  tob_handback(vref_v, step);
 endtask
 
 // Reads the small trip capture, if it completed, as code and verdict of each
@@ -405,6 +486,95 @@ task automatic tob_trip_window(inout tob_step_t step);
                                                     tob_ts_clock_after(entries[i].ts, step.step_clock - 4096) - step.t0,
                                                     entries[i].code, entries[i].v_ok ? "" : "!")};
 endtask
+
+// MODEL DETECTOR
+// The detector model runs on the codes the rig sent, from 40 samples before
+// the step, with the reset settings and the programmed plant. Every strobe
+// enters as valid, because the scored steps inject no outlier, stuck code or
+// missing strobe. The front end gives its verdict on the pair's second sample
+// two clocks after the next strobe, and the detector adds three, which places
+// the model's trip beat.
+localparam int TobModelLead = 40;  // samples before the step
+localparam int TobModelSpan = 16;  // samples after the first one in which a trip counts
+localparam int TobBeatAfterStrobe = 5;
+
+real tob_model_c_uf = 1000.0;
+real tob_model_esr_uohm = 300.0;
+
+function automatic void tob_model_trip(input real vref_v, inout tob_step_t step);
+  longint first;
+  int vref_code;
+  step.model_tripped = 1'b0;
+  step.model_trip_clock = -1;
+  step.model_beat_clock = -1;
+  if (step.t0 < 0) return;
+  vref_code = $rtoi(vref_v * 2000.0 + 0.5);
+  tm_init();
+  tm_config(tm_reset("TDET_THRESH.HIGH"), tm_reset("TDET_THRESH.LOW"), tm_reset("TDET_SLOPE.MIN"),
+            tm_reset("TDET_RELEASE.BAND"), tm_reset("TDET_RELEASE.COUNT"),
+            tm_reset("TDET_RELEASE.WINDOW"), tm_reset("TDET_PLAUS.REL"), tm_reset("TDET_PLAUS.ABS"),
+            tm_reset("TDET_SECOND.STEP"), tm_reset("TDET_SECOND.COUNT"));
+  tm_plant(tob_model_c_uf, tob_model_esr_uohm);
+  first = vlog_at_or_after(step.step_clock - TobModelLead * NominalSpacing);
+  for (longint i = first; i >= 0 && i < vlog_count; i++) begin
+    longint clock;
+    int dev, slope, win_ok, i_load, trip, dir_up, trip_ts, i_base, di_cur, chk, di_cap;
+    int plaus, margin, held, second, di_second;
+    real slope_exact;
+    clock = vlog_clock[i % VlogDepth];
+    if (clock > step.t0 + TobModelSpan * NominalSpacing) break;
+    tm_beat(1, 1, vlog_code[i % VlogDepth], int'(clock % 65536), vref_code,
+            $rtoi(vlog_amps[i % VlogDepth] / AmpsPerLsb), 1, 0, 0, dev, slope, win_ok, i_load,
+            trip, dir_up, trip_ts, i_base, di_cur, chk, di_cap, plaus, margin, held, second,
+            di_second, slope_exact);
+    if (trip && clock >= step.step_clock) begin
+      step.model_tripped = 1'b1;
+      step.model_trip_clock = clock - ((longint'(clock % 65536) - trip_ts + 65536) % 65536);
+      step.model_beat_clock = (i + 1 < vlog_count ? vlog_clock[(i + 1) % VlogDepth]
+                                                  : clock + NominalSpacing) + TobBeatAfterStrobe;
+      break;
+    end
+  end
+endfunction
+
+// The ideal's takeover: the model's trip beat, or the latest instant that the
+// latency target allows when the model does not trip on the step.
+function automatic longint tob_ideal_takeover(input tob_step_t step);
+  return step.model_tripped ? step.model_beat_clock : step.t0 + TobLatencyLimit;
+endfunction
+
+// HANDBACK
+// The override ends after the logged intervals, counted from the takeover.
+function automatic void tob_handback(input real vref_v, inout tob_step_t step);
+  real vout;
+  step.handback_clock = -1;
+  if (!step.entry.valid || step.takeover_clock < 0) return;
+  step.handback_clock = step.takeover_clock + step.entry.t_on_ticks + step.entry.t_off_ticks +
+                        step.entry.t_hold;
+  if (!plant_at(step.handback_clock, step.handback_isum, step.handback_iload, vout)) begin
+    step.handback_clock = -1;
+    return;
+  end
+  step.handback_dev_v = vout - vref_v;
+  step.after_peak_v = 0.0;
+  for (longint i = plant_ring_count - 1; i >= 0 && i > plant_ring_count - PlantRingDepth; i--) begin
+    real dev;
+    if (plant_clock_ring[i % PlantRingDepth] < step.handback_clock) break;
+    dev = plant_vout_ring[i % PlantRingDepth] - vref_v;
+    if ((dev < 0.0 ? -dev : dev) > (step.after_peak_v < 0.0 ? -step.after_peak_v
+                                                             : step.after_peak_v))
+      step.after_peak_v = dev;
+  end
+endfunction
+
+function automatic string tob_handback_text(input tob_step_t step);
+  if (step.handback_clock < 0) return "no handback";
+  return $sformatf("handback %0d clocks after the step: current %0.2f A against a load of %0.2f A (%+0.2f A), output %+0.2f mV, largest deviation after it %+0.2f mV, last outside 1%% %0d clocks after it",
+                   step.handback_clock - step.step_clock, step.handback_isum, step.handback_iload,
+                   step.handback_isum - step.handback_iload, 1000.0 * step.handback_dev_v,
+                   1000.0 * step.after_peak_v,
+                   $rtoi(step.settle_us * ClockMhz) - (step.handback_clock - step.step_clock));
+endfunction
 
 task automatic tob_step_end(input real vref_v, input int phases, input real settle_limit_us,
                             inout tob_step_t step);
@@ -476,8 +646,7 @@ function automatic string tob_step_text(input tob_step_t step);
 endfunction
 
 // IDEAL RESPONSE
-// The ideal controller takes over at the design's own takeover, or at the
-// latency limit when no override ran.
+// The ideal controller takes over at the model's trip (tob_ideal_takeover).
 typedef struct {
   int  status;
   real peak_v;
@@ -488,15 +657,42 @@ typedef struct {
   bit  high_first;
 } tob_ideal_t;
 
+// Each phase's carrier position at the step, from its last high-side rise
+// before it. That is the stage's steady state, before the block acts.
+function automatic void tob_ideal_carriers(input tb_op_t op, input tob_step_t step);
+  int period;
+  int positions[NumPhases];
+  period = tb_period_ticks(op.fsw_khz);
+  for (int k = 0; k < NumPhases; k++) begin
+    positions[k] = 0;
+    for (longint c = step.step_clock; c > step.step_clock - 2 * period; c--) begin
+      int now;
+      int earlier;
+      now = pin_high_at(c);
+      earlier = pin_high_at(c - 1);
+      if (now[k] && !earlier[k]) begin
+        positions[k] = int'(step.step_clock - c);
+        break;
+      end
+    end
+  end
+  tb_tob_ideal_carriers(period, positions[0], positions[1], positions[2], positions[3],
+                        positions[4], positions[5], positions[6], positions[7]);
+endfunction
+
 function automatic tob_ideal_t tob_ideal(input tb_op_t op, input tob_step_t step);
+  return tob_ideal_from(op, step, tob_ideal_takeover(step));
+endfunction
+
+function automatic tob_ideal_t tob_ideal_from(input tb_op_t op, input tob_step_t step,
+                                              input longint takeover);
   tob_ideal_t ideal;
-  longint takeover;
   real settle_ns;
   real t_on_ns;
   real t_off_ns;
   real t_hold_ns;
   int high_first;
-  takeover = step.takeover_clock >= 0 ? step.takeover_clock : step.t0 + TobLatencyLimit;
+  tob_ideal_carriers(op, step);
   ideal.status = tb_tob_ideal(op.phases, op.l_nh, op.c_uf, op.esr_uohm / 1000.0,
                               op.vin_mv / 1000.0, op.vout_mv / 1000.0, tob_window_max_amps,
                               tob_window_min_amps, tob_t_on_max, tob_t_off_max, TobTimeMax,
@@ -691,13 +887,20 @@ function automatic void tob_check_measured(input tob_step_t step, input int vref
 endfunction
 
 // The logged intervals against the ideal's, and the high-side time against
-// the cycles in which every active phase was high at the pins.
+// the cycles in which every active phase was high at the pins. The intervals
+// depend on where the sequence starts, so this ideal takes over at the
+// logged takeover, whose own bound is checked below. The ideal passed in is
+// the scoring one and is printed only.
 function automatic void tob_check_times(input tb_op_t op, input tob_step_t step,
-                                        input tob_ideal_t ideal, input string where);
+                                        input tob_ideal_t scoring, input string where);
   int pins_on;
   real tol_on;
   real tol_off;
+  tob_ideal_t ideal;
   if (!step.entry.valid || step.takeover_clock < 0) return;
+  ideal = tob_ideal_from(op, step, step.takeover_clock);
+  $display("%s: scoring ideal t_on %0.1f t_off %0.1f t_hold %0.1f from the model's trip", where,
+           scoring.t_on_ticks, scoring.t_off_ticks, scoring.t_hold_ticks);
   pins_on = pin_all_high_cycles(step.takeover_clock, step.takeover_clock + 9000,
                                 tob_mask(op.phases));
   $display("%s: t_on %0d (ideal %0.1f, all phases high at the pins for %0d), t_off %0d (ideal %0.1f), t_hold %0d (ideal %0.1f)",

@@ -35,12 +35,37 @@ endtask
 
 // PERFORMANCE
 // One shard of the 200 seeded steps. Directions alternate, the size is
-// uniform in 20 to 200 A (every fifth step in 150 to 200 A), and the start
-// level is uniform over the levels that keep both ends in 0 to 200 A. Each
-// step is judged against the ideal response with the design's own takeover.
-// The 95% target allows 10 misses in 200, which the shards share as 2, 2 and
-// then 1 each.
+// uniform in 20 to 200 A, 10% to 100% of rated current (every fifth step in
+// 150 to 200 A), and the start level is uniform over the levels that keep
+// both ends in 0 to 200 A. Each
+// step is judged against the ideal response taking over at the detector
+// model's trip. The 95% target allows 10 misses in 200, which the shards
+// share as 2, 2 and then 1 each.
 localparam int PerfSteps = 25;
+localparam int PerfShards = 8;
+
+function automatic int tob_perf_allowed(input int shard);
+  return shard < 2 ? 2 : 1;
+endfunction
+
+function automatic string tob_perf_trip_text(input tob_step_t step);
+  string text;
+  if (step.model_tripped)
+    text = $sformatf("model pair at %+0d, beat at %+0d", step.model_trip_clock - step.t0,
+                     step.model_beat_clock - step.t0);
+  else text = "model did not trip";
+  if (step.trip_clock >= 0) begin
+    text = {text, $sformatf(", design pair at %+0d", step.trip_clock - step.t0)};
+    if (step.model_tripped)
+      text = {text, $sformatf(" (%+0d against the model)", step.trip_clock - step.model_trip_clock)};
+  end else begin
+    text = {text, ", no design trip"};
+  end
+  if (step.takeover_clock >= 0)
+    text = {text, $sformatf(", design takeover %0d after the ideal's",
+                            step.takeover_clock - tob_ideal_takeover(step))};
+  return text;
+endfunction
 
 task automatic test_tob_perf(input int shard);
   tb_op_t op;
@@ -48,11 +73,25 @@ task automatic test_tob_perf(input int shard);
   int peak_misses;
   int settle_misses;
   int fallbacks;
-  int big;
-  int big_misses;
+  int untripped;
   int allowed;
+  int allowed_total;
   int steps_run;
+  int worst_up;
+  int worst_down;
+  string missed[$];
+  real sizes[PerfSteps];
+  real starts[PerfSteps];
   bit killed;
+
+  // The draw comes first, because the bus tasks take their idle cycles from
+  // the same random state and the number of polls depends on the design.
+  for (int i = 0; i < PerfSteps; i++) begin
+    sizes[i] = i % 5 == 0 ? 150.0 + $urandom_range(500, 0) / 10.0
+                          : 20.0 + $urandom_range(1800, 0) / 10.0;
+    starts[i] = $urandom_range(int'((TobRatedAmps - sizes[i]) * 10.0), 0) / 10.0;
+  end
+
   tb_watchdog(8_000_000);
   op = tb_op_default();
   tob_start(op, TOB);
@@ -60,10 +99,13 @@ task automatic test_tob_perf(input int shard);
   peak_misses = 0;
   settle_misses = 0;
   fallbacks = 0;
-  big = 0;
-  big_misses = 0;
-  allowed = shard < 2 ? 2 : 1;
+  untripped = 0;
+  allowed = tob_perf_allowed(shard);
+  allowed_total = 0;
+  for (int k = 0; k < PerfShards; k++) allowed_total += tob_perf_allowed(k);
   steps_run = 0;
+  worst_up = -1;
+  worst_down = -1;
   killed = 0;
 
   for (int i = 0; i < PerfSteps; i++) begin
@@ -77,10 +119,10 @@ task automatic test_tob_perf(input int shard);
     tob_step_t step;
     tob_ideal_t ideal;
     string where;
+    string verdict;
     up = i % 2 == 0;
-    size = i % 5 == 0 ? 150.0 + $urandom_range(500, 0) / 10.0 : 20.0 + $urandom_range(1800, 0) / 10.0;
-    from = up ? $urandom_range(int'((TobRatedAmps - size) * 10.0), 0) / 10.0
-              : size + $urandom_range(int'((TobRatedAmps - size) * 10.0), 0) / 10.0;
+    size = sizes[i];
+    from = up ? starts[i] : size + starts[i];
     to = up ? from + size : from - size;
     where = $sformatf("shard %0d step %0d", shard, i);
     tob_load_slow(from);
@@ -88,18 +130,27 @@ task automatic test_tob_perf(input int shard);
     tob_step_end(1.0, op.phases, 150.0, step);
     ideal = tob_ideal(op, step);
     ok = tob_meets(step, ideal, peak_ok, settle_ok);
-    $display("%s: %s | ideal peak %0.2f mV, settled in %0.2f us | t_on %0d t_off %0d t_hold %0d, ideal %0.0f %0.0f %0.0f%s",
-             where, tob_step_text(step), 1000.0 * ideal.peak_v, ideal.settle_us,
+    verdict = ok ? "met" : $sformatf("MISS%s%s", peak_ok ? "" : " peak", settle_ok ? "" : " settling");
+    $display("%s: %0.1f A to %0.1f A: peak %0.2f mV (ideal %0.2f), settled in %0.2f us (ideal %0.2f) | %s | latency %0d | %s | %s",
+             where, step.from_a, step.to_a, 1000.0 * step.peak_v, 1000.0 * ideal.peak_v,
+             step.settle_us, ideal.settle_us, tob_perf_trip_text(step), step.latency,
+             tob_handback_text(step), verdict);
+    $display("%s: t_on %0d t_off %0d t_hold %0d, ideal %0.0f %0.0f %0.0f", where,
              step.entry.t_on_ticks, step.entry.t_off_ticks, step.entry.t_hold, ideal.t_on_ticks,
-             ideal.t_off_ticks, ideal.t_hold_ticks, ok ? "" : " | MISS");
+             ideal.t_off_ticks, ideal.t_hold_ticks);
     if (!ok) begin
       misses++;
       if (!peak_ok) peak_misses++;
       if (!settle_ok) settle_misses++;
+      missed.push_back($sformatf("%s, %0.1f A to %0.1f A, %s: peak %0.2f mV against %0.2f mV, settling %0.2f us against %0.2f us; %s; %s",
+                                 where, step.from_a, step.to_a, verdict, 1000.0 * step.peak_v,
+                                 1000.0 * ideal.peak_v, step.settle_us, ideal.settle_us,
+                                 tob_perf_trip_text(step), tob_handback_text(step)));
     end
-    if (size >= 150.0) begin
-      big++;
-      if (!settle_ok) big_misses++;
+    if (!step.model_tripped) untripped++;
+    if (step.latency >= 0 && size >= 0.2 * TobRatedAmps) begin
+      if (up && step.latency > worst_up) worst_up = step.latency;
+      if (!up && step.latency > worst_down) worst_down = step.latency;
     end
     if (ideal.status != 0) tb_fail($sformatf("%s: ideal model returned %0d", where, ideal.status));
     if (step.entry.valid && step.entry.fallback_reason != TbFallbackNone) begin
@@ -114,11 +165,15 @@ task automatic test_tob_perf(input int shard);
     tob_killed(1.0, where, killed);
     if (killed) break;
   end
+
   // steps that a kill left unrun count as misses
   misses += PerfSteps - steps_run;
-  $display("tob_perf_%0d: %0d steps run of %0d, %0d misses (%0d peak, %0d settling, %0d not run), %0d allowed for this shard; steps of 150 A and more: %0d, %0d settling misses; %0d fallbacks",
-           shard, steps_run, PerfSteps, misses, peak_misses, settle_misses, PerfSteps - steps_run, allowed, big, big_misses,
-           fallbacks);
+  foreach (missed[k]) $display("tob_perf_%0d miss: %s", shard, missed[k]);
+  $display("tob_perf_%0d: %0d steps run of %0d, %0d misses (%0d peak, %0d settling, %0d not run), %0d allowed for this shard of %0d in %0d shards; %0d steps without a model trip; %0d fallbacks",
+           shard, steps_run, PerfSteps, misses, peak_misses, settle_misses, PerfSteps - steps_run,
+           allowed, allowed_total, PerfShards, untripped, fallbacks);
+  $display("tob_perf_%0d: worst latency %0d clocks on steps up, %0d on releases (limit %0d)", shard,
+           worst_up, worst_down, TobLatencyLimit);
   tb_check(misses <= allowed, $sformatf("%0d misses against the %0d allowed in this shard", misses,
                                         allowed));
   tob_print_latency($sformatf("tob_perf_%0d", shard));

@@ -22,6 +22,12 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
                   int t_on, int t_hold, int t_off, int hold_duty);
 int cbs_ref_count(int which);
 int cbs_ref_summary(void);
+void cbs_ref_pick_carriers(int *period, int *mask, int *position0, int *position1,
+                           int *position2, int *position3, int *position4, int *position5,
+                           int *position6, int *position7);
+void cbs_ref_carriers(int period, int mask, int position0, int position1, int position2,
+                      int position3, int position4, int position5, int position6, int position7,
+                      int takeover_ahead, int origin_ahead);
 #ifdef __cplusplus
 }
 #endif
@@ -74,6 +80,9 @@ enum {
   COUNT_SEG_HIGH,
   COUNT_SEG_LOW,
   COUNT_SEG_HOLD,
+  COUNT_CARRIERS,
+  COUNT_CARRIER_EDGE,
+  COUNT_END_FROM_DESIGN,
   NUM_COUNTS
 };
 
@@ -87,7 +96,8 @@ static const char *count_names[NUM_COUNTS] = {
     "rule applied, limited", "failed",
     "projected over tau > 0", "releases", "t_on cut", "t_hold cut", "t_off cut",
     "rule applied, high first", "rule applied, low first", "free interval, tau > 0",
-    "high-side interval, tau > 0", "low-side interval, tau > 0", "hold interval, tau > 0"};
+    "high-side interval, tau > 0", "low-side interval, tau > 0", "hold interval, tau > 0",
+    "matched with carriers", "carriers or hold shift a tick off", "end from the design's instants"};
 
 static long long counts[NUM_COUNTS];
 
@@ -279,11 +289,100 @@ void cbs_ref_pick_state(int kind, int *seg, int *tau, int *code, int *isum, int 
   *code = code_for(dev_c, *i_load - *isum);
 }
 
+/* CARRIERS
+   Positions are clocks since each phase's last carrier start in the clock of
+   the request. A phase takes part when it is in the mask and its position is
+   below the period, so a phase without a carrier start yet is drawn now and
+   then with a position past the period. */
+static struct {
+  int on;
+  int period;
+  int mask;
+  int position[8];
+  int takeover_ahead;  /* takeover less the request clock */
+  int origin_ahead;    /* origin less the request clock */
+} carriers;
+
+void cbs_ref_pick_carriers(int *period, int *mask, int *position0, int *position1,
+                           int *position2, int *position3, int *position4, int *position5,
+                           int *position6, int *position7) {
+  int *positions[8] = {position0, position1, position2, position3,
+                       position4, position5, position6, position7};
+  int start = 0;
+  *period = pick(167, 667);  /* 2 to 0.5 MHz */
+  *mask = (1 << cfg.phases) - 1;
+  start = pick(0, *period - 1);
+  for (int k = 0; k < 8; k++) {
+    int position = (start + k * *period / cfg.phases + pick(-2, 2)) % *period;
+    *positions[k] = position < 0 ? position + *period : position;
+    if (k < cfg.phases && chance(3)) *positions[k] = *period + pick(0, 400);
+  }
+}
+
+void cbs_ref_carriers(int period, int mask, int position0, int position1, int position2,
+                      int position3, int position4, int position5, int position6, int position7,
+                      int takeover_ahead, int origin_ahead) {
+  int positions[8] = {position0, position1, position2, position3,
+                      position4, position5, position6, position7};
+  carriers.on = 1;
+  carriers.period = period;
+  carriers.mask = mask;
+  memcpy(carriers.position, positions, sizeof(positions));
+  carriers.takeover_ahead = takeover_ahead;
+  carriers.origin_ahead = origin_ahead;
+}
+
+/* Options for the phases that take part, with every position moved by nudge
+   ticks, since a position within a tick of an edge can flip a phase's test */
+static void carrier_options(model_cbs_options_t *options, int nudge) {
+  int count = 0;
+  options->carriers = 0;
+  if (!carriers.on || carriers.period <= 0) return;
+  for (int k = 0; k < 8 && k < cfg.phases; k++) {
+    int position;
+    if (!((carriers.mask >> k) & 1) || carriers.position[k] >= carriers.period) continue;
+    position = (carriers.position[k] + carriers.takeover_ahead + nudge) % carriers.period;
+    if (position < 0) position += carriers.period;
+    options->position_s[count++] = position * TICK_S;
+  }
+  options->carriers = count;
+  options->period_s = carriers.period * TICK_S;
+  options->origin_s = (carriers.origin_ahead - carriers.takeover_ahead) * TICK_S;
+}
+
 /* CHECK */
 typedef struct {
   int high_first, limited, cut, radicand_neg;
   double t[3];  /* ticks: on, hold, off */
 } answer_t;
+
+/* The end condition moves the last interval by the summed ripple at the end
+   instant, whose slope is up to m1 a tick, so one tick of the end moves a
+   high-first t_off by up to m1 / m2 ticks. The check therefore takes the end
+   from the design's own first interval and hold, and lets the last interval
+   before the move be any whole tick within 1 tick + 1% of the model's, as the
+   end is taken from rounded instants. */
+static int end_matches(const model_cbs_solution_t *trial, const model_cbs_detail_t *trial_detail,
+                       const model_cbs_options_t *options, const answer_t *dut) {
+  int high = trial->high_first;
+  double before = trial_detail->last_before_s / TICK_S;
+  double band = 1.0 + 0.01 * before;
+  double slope = high ? model_cbs_m2(&cfg.plant) : model_cbs_m1(&cfg.plant);
+  double first = high ? dut->t[0] : dut->t[2];
+  double seen = high ? dut->t[2] : dut->t[0];
+  double max_s = high ? cfg.plant.t_off_max_s : cfg.plant.t_on_max_s;
+  if (options->carriers <= 0) return 0;
+  for (int x = (int)ceil(before - band); x <= (int)floor(before + band); x++) {
+    int cut = 0;
+    double ripple, moved;
+    if (x < 0) continue;
+    ripple = model_cbs_end_ripple(&cfg.plant, options, (first + dut->t[1] + x) * TICK_S);
+    moved = model_cbs_limit_instant(x * TICK_S + (high ? -ripple : ripple) / slope, max_s, &cut) /
+            TICK_S;
+    if (fabs(seen - moved) <= 1.0 + 0.01 * moved) return 1;
+  }
+  return 0;
+}
 
 static void model_ticks(const model_cbs_solution_t *sol, double t[3]) {
   t[0] = sol->t_on_s / TICK_S;
@@ -311,7 +410,7 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
   double band, model_t[3], open_t[3], maxima[3], headroom_gap;
   int sides[2] = {0, 0}, limits[2] = {0, 0}, rounds[3] = {0, 0, 0};
   int num_sides = 1, num_limits = 1, num_rounds = 1;
-  int cut_free = 0, matched = 0, edge = 0, failed = 0;
+  int cut_free = 0, matched = 0, edge = 0, failed = 0, end_moved = 0;
   double err_ticks[3] = {0.0, 0.0, 0.0};
 
   dut.high_first = high_first;
@@ -326,6 +425,7 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
   model_cbs_options_init(&options);
   options.second_half = second_half;
   options.min_on_s = cfg.min_on * TICK_S;
+  carrier_options(&options, 0);
   model_cbs_solve_ex(&cfg.plant, &state, &options, &nominal, &detail);
   model_ticks(&nominal, model_t);
   band = edge_band(&detail);
@@ -380,32 +480,54 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
     }
   }
 
-  for (int a = 0; a < num_sides && !matched; a++) {
-    for (int b = 0; b < num_limits && !matched; b++) {
-      for (int c = 0; c < num_rounds && !matched; c++) {
-        double t_model[3];
-        int ok = 1;
-        options.force_side = a ? sides[a] : -1;
-        options.force_limited = b ? limits[b] : -1;
-        options.force_round = c ? rounds[c] : -1;
-        model_cbs_solve_ex(&cfg.plant, &state, &options, &trial, &trial_detail);
-        model_ticks(&trial, t_model);
+  /* A position within a tick of an edge can flip a phase's test, and the
+     hold shift G sets the hold's level, so both are also tried a tick off */
+  for (int n = 0; n < (options.carriers > 0 ? 9 : 1) && !matched; n++) {
+    static const int nudges[3] = {0, -1, 1};
+    carrier_options(&options, nudges[n % 3]);
+    options.hold_shift_extra_s = nudges[n / 3] * TICK_S;
+    if (n > 0) counts[COUNT_CARRIER_EDGE]++;
+    for (int a = 0; a < num_sides && !matched; a++) {
+      for (int b = 0; b < num_limits && !matched; b++) {
+        for (int c = 0; c < num_rounds && !matched; c++) {
+          double t_model[3];
+          int ok = 1, moved = 0;
+          options.force_side = a ? sides[a] : -1;
+          options.force_limited = b ? limits[b] : -1;
+          options.force_round = c ? rounds[c] : -1;
+          model_cbs_solve_ex(&cfg.plant, &state, &options, &trial, &trial_detail);
+          model_ticks(&trial, t_model);
 
-        ok = ok && dut.high_first == trial.high_first && dut.limited == trial.limited &&
-             dut.radicand_neg == trial.radicand_neg && (cut_free || dut.cut == trial.cut);
-        for (int i = 0; i < 3; i++) ok = ok && within(dut.t[i], t_model[i]);
-        if (ok) {
-          matched = 1;
-          edge = a || b || c;
-          if (a) counts[COUNT_CURVE_EDGE]++;
-          if (b) counts[COUNT_WINDOW_EDGE]++;
-          if (c) counts[COUNT_ROUND_EDGE]++;
-          for (int i = 0; i < 3; i++) err_ticks[i] = fabs(dut.t[i] - t_model[i]);
-          memcpy(model_t, t_model, sizeof(model_t));
+          ok = ok && dut.high_first == trial.high_first && dut.limited == trial.limited &&
+               dut.radicand_neg == trial.radicand_neg && (cut_free || dut.cut == trial.cut);
+          for (int i = 0; i < 3; i++) {
+            int last = i == (trial.high_first ? 2 : 0);
+            if (within(dut.t[i], t_model[i])) continue;
+            if (last && end_matches(&trial, &trial_detail, &options, &dut)) {
+              moved = 1;
+              continue;
+            }
+            ok = 0;
+          }
+          if (ok) {
+            matched = 1;
+            end_moved = moved;
+            edge = a || b || c;
+            if (a) counts[COUNT_CURVE_EDGE]++;
+            if (b) counts[COUNT_WINDOW_EDGE]++;
+            if (c) counts[COUNT_ROUND_EDGE]++;
+            for (int i = 0; i < 3; i++) err_ticks[i] = fabs(dut.t[i] - t_model[i]);
+            memcpy(model_t, t_model, sizeof(model_t));
+          }
         }
       }
     }
   }
+  if (matched && options.carriers > 0) counts[COUNT_CARRIERS]++;
+  if (matched && end_moved) counts[COUNT_END_FROM_DESIGN]++;
+  carrier_options(&options, 0);
+  options.hold_shift_extra_s = 0.0;
+  carriers.on = 0;
   if (matched && !edge && cut_free && dut.cut != nominal.cut) counts[COUNT_CUT_EDGE]++;
 
   /* hold duty D = Vo / Vin */
@@ -433,6 +555,16 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
            detail.rounded);
     printf("  seen:  high_first %d limited %d cut %d radicand_neg %d t_on %d t_hold %d t_off %d\n",
            high_first, limited, cut, radicand_neg, t_on, t_hold, t_off);
+    if (options.carriers > 0) {
+      printf("  carriers: period %d, origin %d ticks from the takeover, positions at the takeover",
+             carriers.period, carriers.origin_ahead - carriers.takeover_ahead);
+      for (int j = 0; j < options.carriers; j++) printf(" %.0f", options.position_s[j] / TICK_S);
+      printf("\n  window: offsets %.2f/%.2f LSB, ramp margin %.2f LSB, hold shift %.2f ticks, "
+             "end ripple %.2f LSB\n",
+             detail.offset_max_a / I_LSB, detail.offset_min_a / I_LSB,
+             detail.ramp_margin_a / I_LSB, detail.hold_shift_s / TICK_S,
+             detail.end_ripple_a / I_LSB);
+    }
     for (int i = 0; i < 3; i++) err_ticks[i] = fabs(dut.t[i] - model_t[i]);
   }
 

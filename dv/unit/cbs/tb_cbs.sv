@@ -62,6 +62,32 @@ module tb_cbs;
     input int t_off,
     input int hold_duty
   );
+  import "DPI-C" function void cbs_ref_pick_carriers(
+    output int period,
+    output int mask,
+    output int position0,
+    output int position1,
+    output int position2,
+    output int position3,
+    output int position4,
+    output int position5,
+    output int position6,
+    output int position7
+  );
+  import "DPI-C" function void cbs_ref_carriers(
+    input int period,
+    input int mask,
+    input int position0,
+    input int position1,
+    input int position2,
+    input int position3,
+    input int position4,
+    input int position5,
+    input int position6,
+    input int position7,
+    input int takeover_ahead,
+    input int origin_ahead
+  );
   import "DPI-C" function int cbs_ref_count(input int which);
   import "DPI-C" function int cbs_ref_summary();
 
@@ -93,6 +119,7 @@ module tb_cbs;
   localparam int CountCutOn = 21;
   localparam int CountRuleHighFirst = 24;
   localparam int CountSegFree = 26;
+  localparam int CountCarriers = 30;
 
   logic                        clk;
   logic                        rst_n;
@@ -107,6 +134,10 @@ module tb_cbs;
   vincode_t                    vin_code;
   cbs_req_t                    req;
   cbs_sol_t                    sol;
+  ts_t                         now;
+  phase_mask_t                 cstart;
+  phase_mask_t                 active;
+  period_t                     period;
 
   initial begin
     clk = 1'b0;
@@ -132,6 +163,10 @@ module tb_cbs;
       .terms_i   (terms),
       .vin_code_i(vin_code),
       .req_i     (req),
+      .now_i     (now),
+      .cstart_i  (cstart),
+      .active_i  (active),
+      .period_i  (period),
       .sol_o     (sol)
   );
 
@@ -139,11 +174,13 @@ module tb_cbs;
   typedef struct {
     longint   due;
     cbs_req_t req;
+    int       period;
+    int       mask;
+    int       position[NumPhases];
   } pending_t;
 
   pending_t pending        [$];
   longint   cycle;
-  ts_t      now;
   int       errors;
   int       requests;
   int       results;
@@ -184,6 +221,11 @@ module tb_cbs;
     if (sol.takeover != expected.req.takeover) begin
       fail($sformatf("takeover %0d, request had %0d", sol.takeover, expected.req.takeover));
     end
+    cbs_ref_carriers(expected.period, expected.mask, expected.position[0], expected.position[1],
+                     expected.position[2], expected.position[3], expected.position[4],
+                     expected.position[5], expected.position[6], expected.position[7],
+                     TakeoverLead, TakeoverLead - int'(TsW'(expected.req.takeover -
+                                                           expected.req.origin)));
     verdict = cbs_ref_check(
         int'(expected.req.seg),
         int'(TsW'(expected.req.takeover - expected.req.ts)),
@@ -204,11 +246,31 @@ module tb_cbs;
     if (verdict != 0) fail($sformatf("result at cycle %0d differs from the model", cycle));
   endtask
 
+  // CARRIERS
+  // Each phase counts the clocks since its last carrier start, and a stopped
+  // phase never starts one, so its count stays past the period.
+  localparam int Stopped = 1 << 20;
+
+  int since[NumPhases];
+
+  task automatic advance_carriers();
+    cstart = '0;
+    for (int k = 0; k < NumPhases; k++) begin
+      if (since[k] >= Stopped) continue;
+      since[k]++;
+      if (since[k] >= int'(period)) begin
+        since[k] = 0;
+        cstart[k] = 1'b1;
+      end
+    end
+  endtask
+
   // One clock: check the result, then let the caller drive the next request.
   task automatic step();
     @(negedge clk);
     cycle++;
     now = now + 1'b1;
+    advance_carriers();
     if (rst_n) check_result();
     req = '0;
   endtask
@@ -248,6 +310,7 @@ module tb_cbs;
     min_on             = MinTimeW'(c_min_on);
     cbs_ref_config(c_l_nh, c_c_uf, c_esr_uohm, c_vin_code, c_vref, c_phases, c_i_max, c_i_min,
                    c_t_on_max, c_t_off_max, c_t_hold_max, c_min_on, c_headroom);
+    pick_carriers();
 
     // one valid input-voltage beat, then a full refresh
     step();
@@ -286,6 +349,23 @@ module tb_cbs;
     note_term("inv_tau", real'(terms.inv_tau) / 2.0 ** InvTauFracW, 1.0 / (esr_lsb * c_lsb));
   endfunction
 
+  // A tenth of the configurations leave the active mask empty, as with the
+  // inputs unconnected. The others start every phase at a drawn position and
+  // stop a few. Every running phase starts a carrier within the refresh, so
+  // the solver knows its position before the first request.
+  task automatic pick_carriers();
+    int period_pick, mask, positions[NumPhases];
+    cbs_ref_pick_carriers(period_pick, mask, positions[0], positions[1], positions[2],
+                          positions[3], positions[4], positions[5], positions[6], positions[7]);
+    period = period_t'(period_pick);
+    active = phase_mask_t'(mask);
+    for (int k = 0; k < NumPhases; k++) begin
+      since[k] = positions[k] >= period_pick ? Stopped : positions[k];
+      if ($urandom_range(9) == 0) since[k] = Stopped;
+    end
+    if ($urandom_range(9) == 0) active = '0;
+  endtask
+
   // REQUESTS
   task automatic send(int kind);
     int seg, tau, code, isum, i_load, second_half;
@@ -295,6 +375,7 @@ module tb_cbs;
     req.second_half = second_half[0];
     req.seg         = cbs_seg_e'(seg);
     req.takeover    = now + ts_t'(TakeoverLead);
+    req.origin      = req.takeover - ts_t'($urandom_range(1) ? 0 : $urandom_range(300, 1));
     req.ts          = req.takeover - ts_t'(tau);
     req.code        = vcode_t'(code);
     req.vref        = vref;
@@ -303,6 +384,9 @@ module tb_cbs;
     req.n_active    = phases;
     entry.due       = cycle + longint'(CbsLatency);
     entry.req       = req;
+    entry.period    = int'(period);
+    entry.mask      = int'(active);
+    for (int k = 0; k < NumPhases; k++) entry.position[k] = since[k];
     pending.push_back(entry);
     requests++;
   endtask
@@ -374,6 +458,10 @@ module tb_cbs;
 
     cycle     = 0;
     now       = ts_t'($urandom());
+    cstart    = '0;
+    active    = '0;
+    period    = '0;
+    foreach (since[k]) since[k] = Stopped;
     errors    = 0;
     requests  = 0;
     results   = 0;
@@ -440,6 +528,7 @@ module tb_cbs;
     need("low-side-first results", cbs_ref_count(CountLowFirst), minimum / 10);
     need("releases", cbs_ref_count(CountRelease), minimum / 10);
     need("checked results", cbs_ref_count(CountChecked), minimum);
+    need("results with carriers", cbs_ref_count(CountCarriers), minimum / 2);
     if (test_name == "cbs_solve_random")
       need("headroom-low configurations", cbs_ref_count(CountHeadroom), 100);
     if (cbs_ref_summary() != 0) fail("results differ from the model");
