@@ -152,6 +152,46 @@ def draw(options):
     print(f"drew {len(picked)} mutants into {TABLE.relative_to(ROOT)}")
 
 
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def holds(line, old):
+    """Whether a line holds the old text, with any spacing, which formatting moves."""
+    return squeeze(old) in squeeze(line)
+
+
+def locate(row):
+    """Line of a row's old text: its recorded line, or its one place in the file."""
+    path = ROOT / row["file"]
+    if not path.exists():
+        return None, "its file is gone"
+    lines = path.read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index < len(lines) and holds(lines[index], row["old"]):
+        return index + 1, ""
+    places = [number for number, text in enumerate(lines, 1) if holds(text, row["old"])]
+    if len(places) == 1:
+        return places[0], ""
+    if not places:
+        return None, "its old text is gone"
+    return None, "its old text stands on lines " + ", ".join(map(str, places))
+
+
+def follow_lines(rows):
+    """Move rows whose lines shifted, and name the rows that cannot be found."""
+    lost = {}
+    moved = []
+    for row in rows:
+        number, problem = locate(row)
+        if number is None:
+            lost[row["id"]] = problem
+        elif str(number) != row["line"]:
+            moved.append(f"{row['id']} {row['file']}:{row['line']} -> {number}")
+            row["line"] = str(number)
+    return moved, lost
+
+
 def apply_copy(row, work):
     if work.exists():
         shutil.rmtree(work)
@@ -165,9 +205,14 @@ def apply_copy(row, work):
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
+    if index >= len(lines) or not holds(lines[index], row["old"]):
         return False
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    if row["old"] in lines[index]:
+        lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    else:
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + squeeze(lines[index]).replace(squeeze(row["old"]),
+                                                              squeeze(row["new"]), 1) + "\n"
     target.write_text("".join(lines))
     return True
 
@@ -187,7 +232,7 @@ engine smtbmc bitwuzla
 """
 
 
-def prove_row(row, work):
+def prove_row(row, work, jobs):
     """Prove a mutated module equal to the original with eqy."""
     top = Path(row["file"]).stem
     proof = work / "proof"
@@ -195,19 +240,20 @@ def prove_row(row, work):
     config = proof / f"{row['id']}.eqy"
     config.write_text(EQY_TEMPLATE.format(root=ROOT, top=top, gold=ROOT / row["file"],
                                           gate=work / row["file"]))
-    proc = subprocess.run(["eqy", "-f", config.name], capture_output=True, text=True,
-                          cwd=proof)
+    # A proof has hundreds of partitions, so it takes jobs of its own
+    proc = subprocess.run(["eqy", "-j", str(jobs), "-f", config.name], capture_output=True,
+                          text=True, cwd=proof)
     if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
         return row, "proved", "equivalent by eqy"
     return row, "survived", "eqy did not prove equivalence: " + proc.stdout[-300:]
 
 
 def run_row(row, options):
-    work = ROOT / "build/mutants" / row["id"]
+    work = Path(options.build) / row["id"]
     if not apply_copy(row, work):
         return row, "line-gone", ""
     if row["waiver"].startswith("equivalent:"):
-        return prove_row(row, work)
+        return prove_row(row, work, options.jobs)
     env = dict(os.environ, AG_ROOT=str(work))
     build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                             "--top-module", "ag_top", "-f", str(work / "rtl/ag_top.f")],
@@ -232,23 +278,46 @@ def run_row(row, options):
 
 
 def run(options):
-    rows = [r for r in read_table() if r["ci"] == "yes" or options.all]
-    if not rows:
+    if not TABLE.exists():
+        print(f"mutants: no table at {TABLE.relative_to(ROOT)}")
+        print("mutants: 0 killed or proved equivalent, 1 survived, 0 waived, 0 not judged")
+        return 1
+    table = read_table()
+    moved, lost = follow_lines(table)
+    if moved:
+        write_table(table)
+        for item in moved:
+            print(f"mutants: moved {item}")
+    for row in table:
+        if row["id"] in lost:
+            print(f"{row['id']} not found: {lost[row['id']]} in {row['file']}")
+    rows = [r for r in table if (r["ci"] == "yes" or options.all) and r["id"] not in lost]
+    if not rows and not lost:
         print("mutants: no rows have joined CI")
-        print("mutants: 0 killed or proved equivalent, 0 survived, 0 waived")
+        print("mutants: 0 killed or proved equivalent, 0 survived, 0 waived, 0 not judged")
         return 0
+
     # Every test set must pass on the design as it is, or a kill means nothing
+    failing = set()
     for pattern in sorted({r["test"] for r in rows}):
         proc = subprocess.run([sys.executable, str(ROOT / "dv/scripts/run_tests.py"),
                                "--test", pattern, "--jobs", str(options.jobs),
-                               "--build", str(ROOT / "build/mutants/baseline"),
+                               "--known", "/dev/null",
+                               "--build", str(Path(options.build) / "baseline"),
                                "--timeout", str(options.timeout)],
                               capture_output=True, text=True)
         if proc.returncode != 0:
-            print(proc.stdout[-1500:] + proc.stderr[-500:])
-            print(f"mutants: baseline of {pattern} fails, no mutant can be judged")
-            print("mutants: 0 killed or proved equivalent, 0 survived, 0 waived")
-            return 1
+            failing.add(pattern)
+            caught = re.findall(r"^FAIL\s.*$", proc.stdout, re.MULTILINE)
+            print(f"mutants: baseline of {pattern} fails, its rows are not judged")
+            print("   " + "\n   ".join(caught or [proc.stdout[-300:] + proc.stderr[-300:]]))
+    unjudged = [r for r in rows if r["test"] in failing]
+    for row in unjudged:
+        print(f"{row['id']} {row['unit']:8} not judged {row['test']}")
+    rows = [r for r in rows if r["test"] not in failing]
+    # Proofs take longest, so they start first
+    rows.sort(key=lambda r: not r["waiver"].startswith("equivalent:"))
+
     killed = survived = waived = 0
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for row, verdict, detail in pool.map(lambda r: run_row(r, options), rows):
@@ -266,13 +335,15 @@ def run(options):
             else:
                 killed += 1
             print(f"{row['id']} {row['unit']:8} {verdict:9} {row['test']} "
-                  f"{row['file']}:{row['line']}")
+                  f"{row['file']}:{row['line']}", flush=True)
             if verdict == "killed":
                 print(f"   caught by {detail}")
             if verdict == "survived" and detail:
                 print("   " + detail.strip().replace("\n", "\n   "))
-    print(f"mutants: {killed} killed or proved equivalent, {survived} survived, {waived} waived")
-    return 1 if survived else 0
+    survived += len(lost)
+    print(f"mutants: {killed} killed or proved equivalent, {survived} survived, {waived} waived, "
+          f"{len(unjudged)} not judged")
+    return 1 if survived or unjudged else 0
 
 
 def main():
@@ -287,6 +358,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--all", action="store_true", help="also rows not yet in CI")
+    run_parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     options = parser.parse_args()
     if options.command == "draw":
         draw(options)
