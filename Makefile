@@ -41,6 +41,7 @@ test:
 # Steady state with converter impairments in shards of half a million voltage
 # samples. The shards report their counts, and the total over all of them is
 # printed and held to the limit of fewer than one trip per million samples.
+# A kill during the run fails it as well.
 FALSE_TRIGGER_BUILD ?= $(BUILD)/false_triggers
 
 .PHONY: false-triggers
@@ -51,19 +52,21 @@ false-triggers:
 	  --known /dev/null --timeout 7200; status=$$?; \
 	for shard in $$(awk '!/^[[:space:]]*(#|$$)/ {print $$1}' $(AG_ROOT)/dv/tests/false_triggers.list); do \
 	  cat $(FALSE_TRIGGER_BUILD)/logs/$$shard.log; done | awk '/^false-trigger count:/ \
-	  { trips += $$4; events += $$6; samples += $$8; shards++ } \
+	  { trips += $$4; events += $$6; samples += $$8; shards++ } /^false-trigger kills:/ { kills += $$3 } \
 	  END { if (shards == 0 || samples == 0) { print "false triggers: no shard reported"; exit 1 } \
-	        printf "false triggers: %d trips, %d events in %d samples over %d shards, %.3g per million (limit 1)\n", \
-	          trips, events, samples, shards, 1e6 * trips / samples; \
-	        exit (trips * 1e6 < samples && events * 1e6 < samples) ? 0 : 1 }' \
+	        printf "false triggers: %d trips, %d events and %d kills in %d samples over %d shards, %.3g trips per million (limit 1)\n", \
+	          trips, events, kills, samples, shards, 1e6 * trips / samples; \
+	        exit (trips * 1e6 < samples && events * 1e6 < samples && kills == 0) ? 0 : 1 }' \
 	  && exit $$status
 
 elab:
 	mkdir -p $(BUILD)/elab
 	cd $(BUILD)/elab && $(AG_ELAB_CMD)
 
+MUTANT_BUILD ?= $(BUILD)/mutants
+
 mutants:
-	python3 $(AG_ROOT)/dv/scripts/mutants.py run --jobs $(JOBS)
+	python3 $(AG_ROOT)/dv/scripts/mutants.py run --jobs $(JOBS) --build $(MUTANT_BUILD)
 
 ci:
 	bash $(AG_ROOT)/.ci/run
@@ -84,23 +87,15 @@ RAM_MACRO := fakeram_256x64
 RAM_MACRO_LIB := $(ASAP7_DIR)/lib/NLDM/$(RAM_MACRO).lib
 
 SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_EXTRA_BOXES ?=
 PNR_DIR ?= $(BUILD)/pnr
 PNR_RESULTS := $(PNR_DIR)/results/asap7/ag_top/base
 NUM_CORES ?= $(shell nproc)
 
-.PHONY: synth pnr
+.PHONY: synth synth-netlist pnr
 
-synth: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
-synth: export AG_SYNTH_SDC = $(AG_ROOT)/syn/ag_top.sdc
-synth: export AG_SYNTH_OUT = $(SYNTH_DIR)
-synth: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
-synth: export AG_SYNTH_BLACKBOXES = $(RAM_MACRO)
-synth: export AG_SYNTH_TECH_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef
-synth: export AG_SYNTH_CELL_LEF = $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
-synth: export AG_SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-synth: export AG_SYNTH_TIE_HIGH = TIEHIx1_ASAP7_75t_R H
-synth: export AG_SYNTH_TIE_LOW = TIELOx1_ASAP7_75t_R L
-synth: export AG_SYNTH_THREADS = $(NUM_CORES)
+# Synthesis fails on negative setup slack. The layout starts from the netlist
+# alone and gives its own verdict, so it also runs while a unit misses.
 synth: export AG_STA_OUT = $(SYNTH_DIR)
 synth: export AG_STA_NETLIST = $(SYNTH_DIR)/ag_top.v
 synth: export AG_STA_TOP = ag_top
@@ -109,16 +104,34 @@ synth: export AG_STA_RESET_CELLS = u_reset_sync*
 synth: export AG_STA_SPEF =
 synth: export AG_STA_SLOW_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
 synth: export AG_STA_FAST_LIBS = $(ASAP7_FAST_LIBS) $(RAM_MACRO_LIB)
-synth:
-	mkdir -p $(SYNTH_DIR)
-	cd $(SYNTH_DIR) && rm -f ag_top.v ag_top_ref.v synth_summary.txt sta_summary.txt report.txt
-	cd $(SYNTH_DIR) && $(AG_SYNTH_CMD) > synth.log 2>&1 || { tail -n 20 synth.log; exit 1; }
+synth: synth-netlist
 	cd $(SYNTH_DIR) && sta -no_splash -exit $(AG_ROOT)/syn/sta_corners.tcl > sta.log 2>&1 \
 	  || { tail -n 20 sta.log; exit 1; }
 	python3 $(AG_ROOT)/syn/synth_report.py --synth $(SYNTH_DIR)/synth_summary.txt \
-	  --sta $(SYNTH_DIR)/sta_summary.txt --output $(SYNTH_DIR)/report.txt
+	  --sta $(SYNTH_DIR)/sta_summary.txt --output $(SYNTH_DIR)/report.txt --check
 
-# The flow runs every stage anew on each call, from the netlist of make synth.
+synth-netlist: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
+synth-netlist: export AG_SYNTH_SDC = $(AG_ROOT)/syn/ag_top.sdc
+synth-netlist: export AG_SYNTH_OUT = $(SYNTH_DIR)
+synth-netlist: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
+synth-netlist: export AG_SYNTH_BLACKBOXES = $(RAM_MACRO) $(SYNTH_EXTRA_BOXES)
+synth-netlist: export AG_SYNTH_TECH_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef
+synth-netlist: export AG_SYNTH_CELL_LEF = $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+synth-netlist: export AG_SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+synth-netlist: export AG_SYNTH_TIE_HIGH = TIEHIx1_ASAP7_75t_R H
+synth-netlist: export AG_SYNTH_TIE_LOW = TIELOx1_ASAP7_75t_R L
+synth-netlist: export AG_SYNTH_THREADS = $(NUM_CORES)
+synth-netlist:
+	mkdir -p $(SYNTH_DIR)
+	cd $(SYNTH_DIR) && rm -f ag_top.v ag_top_ref.v synth_summary.txt sta_summary.txt report.txt
+	cd $(SYNTH_DIR) && $(AG_SYNTH_CMD) > synth.log 2>&1 || { tail -n 20 synth.log; exit 1; }
+
+# The flow runs every stage anew on each call, from the netlist of synthesis. The
+# routed netlist is then proved against the RTL with the reset synchronizer as a
+# black box on both sides, after a script has checked that its two flip-flops
+# are wired as the synchronizer's RTL says. The synchronizer is proved alone by
+# make equiv. The checker's hints come from a second synthesis with the
+# synchronizer as a black box, because it drops stages that hold its registers.
 pnr: export AG_STA_OUT = $(PNR_DIR)
 pnr: export AG_STA_NETLIST = $(PNR_RESULTS)/6_final.v
 pnr: export AG_STA_SPEF = $(PNR_RESULTS)/6_final.spef
@@ -126,27 +139,32 @@ pnr: export AG_STA_TOP = ag_top
 pnr: export AG_STA_SDC = $(PNR_RESULTS)/6_final.sdc
 pnr: export AG_STA_SLOW_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
 pnr: export AG_STA_FAST_LIBS = $(ASAP7_FAST_LIBS) $(RAM_MACRO_LIB)
-pnr: synth
+pnr: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
+pnr: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
+pnr: export AG_SYNTH_BLACKBOXES = $(RAM_MACRO)
+pnr: export AG_EQUIV_NETLIST = $(PNR_RESULTS)/6_final.v
+pnr: export AG_EQUIV_STAGES = $(PNR_DIR)/hints/stages
+pnr: export AG_EQUIV_CUT = u_reset_sync ag_reset_sync
+pnr: export AG_EQUIV_THREADS = $(NUM_CORES)
+pnr: export AG_EQUIV_BUDGET = $(EQUIV_BUDGET)
+pnr: synth-netlist
 	rm -rf $(PNR_DIR)
-	mkdir -p $(PNR_DIR)/equivalence/in/lib
+	mkdir -p $(PNR_DIR)
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(AG_ROOT)/syn/config.mk \
 	  WORK_HOME=$(PNR_DIR) AG_SYNTH_DIR=$(SYNTH_DIR) OPENROAD_EXE=$(AG_PNR_EXE) NUM_CORES=$(NUM_CORES) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
 	cd $(PNR_DIR) && sta -no_splash -exit $(AG_ROOT)/syn/sta_corners.tcl > sta.log 2>&1 \
 	  || { tail -n 20 sta.log; exit 1; }
-	cp $(SYNTH_DIR)/ag_top_ref.v $(SYNTH_DIR)/ag_top_ref.v.boxes $(PNR_DIR)/equivalence/in/
-	cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/equivalence/in/ag_top.v
-	cp -r $(SYNTH_DIR)/stages $(PNR_DIR)/equivalence/in/stages
-	cp $(ASAP7_SLOW_LIBS) $(PNR_DIR)/equivalence/in/lib/
-	cd $(PNR_DIR)/equivalence && { $(AG_EQUIV_CMD) > equivalence.log 2>&1; echo $$? > exit_code; }
+	$(MAKE) synth-netlist SYNTH_DIR=$(PNR_DIR)/hints SYNTH_EXTRA_BOXES=ag_reset_sync
+	$(AG_EQUIV_UNIT_CMD) ag_top $(PNR_DIR)/equivalence || true
 	python3 $(AG_ROOT)/syn/pnr_report.py --logs $(PNR_DIR)/logs/asap7/ag_top/base \
-	  --sta $(PNR_DIR)/sta_summary.txt --equivalence $(PNR_DIR)/equivalence/exit_code \
+	  --sta $(PNR_DIR)/sta_summary.txt --equivalence $(PNR_DIR)/equivalence/check/exit_code \
 	  --output $(PNR_DIR)/report.txt
 
 # FORMAL PROOFS
 # Every job runs to the end. sby exits non-zero on a failed, undecided or
 # timed-out task, and the target fails once all jobs have run.
-FORMAL_JOBS := gate_guard dpwm prot
+FORMAL_JOBS := gate_guard dpwm prot transient evcap_log capture
 
 .PHONY: formal
 
@@ -162,27 +180,35 @@ formal:
 	echo "formal: all jobs passed"
 
 # COVERAGE
-# Every registered test runs in Verilator, and the RTL's line and branch
-# coverage is merged and held against the target.
+# Every registered test runs in Verilator. The coverage tool merges the
+# databases, and a line or branch of an RTL file counts as hit when any
+# instance of its module hit it. Lines and branches are held to 90% each, and
+# every planned cover point must be hit.
 .PHONY: coverage
 
+COVERAGE_BUILD ?= $(BUILD)/coverage
+
 coverage:
-	python3 $(AG_ROOT)/dv/scripts/coverage.py --jobs $(JOBS)
+	python3 $(AG_ROOT)/dv/scripts/coverage.py --jobs $(JOBS) --build $(COVERAGE_BUILD)
 
 # GATE-LEVEL SIMULATION
 # The synthesized netlist runs the black-box top-level tests of dv/gls/tests.list
 # from an unknown start, with the kit's cell models and a watch for unknown values
-# on the control outputs. Known issues excuse no failure here.
-GLS_DIR := $(BUILD)/gls
-GLS_NETLIST := $(BUILD)/synth/ag_top.v
+# on the control outputs. Known issues excuse no failure here, and a test whose
+# log lacks the watch's summary fails too.
+GLS_DIR ?= $(BUILD)/gls
+GLS_NETLIST ?= $(SYNTH_DIR)/ag_top.v
 GLS_CELLS := $(addprefix $(ASAP7_DIR)/verilog/stdcell/, asap7sc7p5t_AO_RVT_TT_201020.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
   asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
-GLS_LIST := $(AG_ROOT)/dv/gls/tests.list
+GLS_LIST ?= $(AG_ROOT)/dv/gls/tests.list
+GLS_TIMEOUT ?= 900
 GLS_TESTS = $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' $(GLS_LIST))
 
 .PHONY: gls
 
+gls: export AG_GLS_DIR = $(GLS_DIR)
+gls: export AG_GLS_NETLIST = $(GLS_NETLIST)
 gls:
 	@for file in $(GLS_NETLIST) $(GLS_CELLS); do \
 	  if [ ! -f $$file ]; then echo "gls: missing $$file"; exit 1; fi; \
@@ -191,26 +217,28 @@ gls:
 	  --output $(GLS_DIR)/tb_top.sv --tests $(GLS_TESTS)
 	AG_SIM_CMD='$(AG_SIM_CMD) $(AG_GLS_FLAGS)' AG_SIM_RANDOM= \
 	  python3 $(AG_ROOT)/dv/scripts/run_tests.py --list $(GLS_LIST) --known /dev/null \
-	  --build $(GLS_DIR)/tests --jobs $(JOBS)
+	  --build $(GLS_DIR)/tests --jobs $(JOBS) --timeout $(GLS_TIMEOUT)
 	@for test in $(GLS_TESTS); do \
-	  echo "$$test: $$(grep -h '^x check' $(GLS_DIR)/tests/logs/$$test.log)"; \
+	  summary=$$(grep -h '^x check: outputs' $(GLS_DIR)/tests/logs/$$test.log); \
+	  if [ -z "$$summary" ]; then echo "$$test: no x check summary"; exit 1; fi; \
+	  echo "$$test: $$summary"; \
 	done
 
 # EQUIVALENCE BY UNIT
-# Each unit of the top is synthesized alone and proved against its RTL. The whole
-# top is proved too, but with the checker's rule on reset glitches turned off,
-# because it finds no partner of its own for the last reset synchronizer stage.
-# Every clear and preset is driven from that stage through inverters and buffers
-# alone. A run that does not end in a proof fails the target, also when the
-# checker gives no answer.
+# Every unit and the reset synchronizer are synthesized alone and proved against
+# their RTL, and then the top with all of them as black boxes. Each check runs
+# with the checker's rule against new pulses on clocks and resets. A check that
+# ends in anything but a proof fails the target, also when the checker gives no
+# answer.
 EQUIV_DIR ?= $(BUILD)/equiv
-EQUIV_UNITS := ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_comp ag_phase_mgr ag_dpwm ag_prot
+EQUIV_BUDGET ?= 3600
+EQUIV_UNITS := ag_reset_sync ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_comp ag_tdet \
+  ag_cbs ag_pest ag_evcap ag_phase_mgr ag_dpwm ag_prot
 
 .PHONY: equiv
 
 equiv: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
 equiv: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
-equiv: export AG_SYNTH_BLACKBOXES = $(RAM_MACRO)
 equiv: export AG_SYNTH_TECH_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef
 equiv: export AG_SYNTH_CELL_LEF = $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 equiv: export AG_SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -218,14 +246,15 @@ equiv: export AG_SYNTH_TIE_HIGH = TIEHIx1_ASAP7_75t_R H
 equiv: export AG_SYNTH_TIE_LOW = TIELOx1_ASAP7_75t_R L
 equiv: export AG_SYNTH_THREADS = $(NUM_CORES)
 equiv: export AG_EQUIV_THREADS = $(NUM_CORES)
+equiv: export AG_EQUIV_BUDGET = $(EQUIV_BUDGET)
 equiv:
 	@mkdir -p $(EQUIV_DIR)
 	@failed=""; \
 	for unit in $(EQUIV_UNITS); do \
-	  AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_unit.sdc \
+	  AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_unit.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO)" \
 	    $(AG_EQUIV_UNIT_CMD) $$unit $(EQUIV_DIR)/$$unit || failed="$$failed $$unit"; \
 	done; \
-	AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_top.sdc AG_EQUIV_CONTROL_RULE=off \
+	AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_top.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $(EQUIV_UNITS)" \
 	  $(AG_EQUIV_UNIT_CMD) ag_top $(EQUIV_DIR)/ag_top || failed="$$failed ag_top"; \
 	if [ -n "$$failed" ]; then echo "equiv: not proved:$$failed"; exit 1; fi; \
 	echo "equiv: all proved"

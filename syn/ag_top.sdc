@@ -6,10 +6,10 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
-# Synchronous inputs and outputs, separate maximum and minimum delays
-set sync_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni drv_fault_i*}]]
-set_input_delay -clock clk -max 1200 $sync_inputs
-set_input_delay -clock clk -min 100 $sync_inputs
+# Every port but the clock has a maximum and a minimum delay
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -clock clk -max 1200 $data_inputs
+set_input_delay -clock clk -min 100 $data_inputs
 set_output_delay -clock clk -max 1200 [all_outputs]
 set_output_delay -clock clk -min 100 [all_outputs]
 

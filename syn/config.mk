@@ -33,6 +33,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
+export PRE_FLOORPLAN_TCL = $(AG_ROOT)/syn/floorplan_pre.tcl
 
 # FINISHING
 # The kit's fake memories have no GDS of their own.

@@ -5,6 +5,7 @@ import os
 import sys
 
 STA_KEYS = [
+    ("port_delays_checked", "Ports with both delays"),
     ("setup_slack_slow_ps", "Setup slack, slow corner (ps)"),
     ("setup_tns_slow_ps", "Setup TNS, slow corner (ps)"),
     ("setup_slack_fast_ps", "Setup slack, fast corner (ps)"),
@@ -18,6 +19,7 @@ METRICS = {
     "5_2_route": ["detailedroute__route__net", "detailedroute__route__net__special",
                   "detailedroute__route__drc_errors"],
     "6_report": ["finish__design__instance__count__stdcell", "finish__design__instance__area__stdcell",
+                 "finish__design__instance__count__macros",
                  "finish__design__instance__utilization", "finish__design__core__area",
                  "finish__timing__drv__hold_violation_count",
                  "finish__design__instance__count__class:timing_repair_buffer"],
@@ -76,6 +78,7 @@ def main():
     parser.add_argument("--sta", required=True, help="summary of routed timing")
     parser.add_argument("--equivalence", required=True, help="file with the checker's exit code")
     parser.add_argument("--output", required=True, help="report to write")
+    parser.add_argument("--macros", type=int, default=4, help="SRAM macros the design holds")
     args = parser.parse_args()
 
     errors = []
@@ -93,9 +96,11 @@ def main():
     checks = [
         ("Every net routed", f"{routed} of {nets}", routed == nets),
         ("Router DRC violations", drc, drc == 0),
+        ("SRAM macros", metrics["finish__design__instance__count__macros"],
+         metrics["finish__design__instance__count__macros"] == args.macros),
     ]
     for key, label in STA_KEYS:
-        if "tns" in key:
+        if "tns" in key or key == "port_delays_checked":
             continue
         checks.append((label, f"{sta[key]:.1f}", sta[key] >= 0))
     verdicts = {0: "equivalent", 1: "not equivalent", 2: "no answer"}
@@ -105,6 +110,7 @@ def main():
     lines = ["Layout sign-off", ""]
     rows = [(label, value, "pass" if ok else "FAIL") for label, value, ok in checks]
     rows += [
+        ("Ports with both delays", f"{sta['port_delays_checked']:.0f}", ""),
         ("Standard cells", metrics["finish__design__instance__count__stdcell"], ""),
         ("Timing repair buffers", metrics["finish__design__instance__count__class:timing_repair_buffer"], ""),
         ("Cell area (um2)", f"{metrics['finish__design__instance__area__stdcell']:.1f}", ""),

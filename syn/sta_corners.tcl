@@ -26,6 +26,65 @@ read_verilog [need_env AG_STA_NETLIST]
 link_design [need_env AG_STA_TOP]
 read_sdc [need_env AG_STA_SDC]
 
+# PORT DELAYS
+# Every port but the clocks must carry both a maximum and a minimum delay.
+proc port_delay_gaps {} {
+  set sdc_copy [file join $::out_dir port_delays.sdc]
+  write_sdc -no_timestamp $sdc_copy
+  set channel [open $sdc_copy r]
+  set text [read $channel]
+  close $channel
+  file delete $sdc_copy
+  array set given {}
+  foreach line [split $text "\n"] {
+    if {![regexp {^set_(input|output)_delay\s} $line]} {
+      continue
+    }
+    set kinds {}
+    if {[regexp {\s-min\s} $line]} {
+      lappend kinds min
+    }
+    if {[regexp {\s-max\s} $line]} {
+      lappend kinds max
+    }
+    if {$kinds eq ""} {
+      set kinds {min max}
+    }
+    foreach {match braced plain} [regexp -all -inline {\[get_ports (?:\{([^\}]*)\}|([^\s\]]+))\]} $line] {
+      foreach name [concat $braced $plain] {
+        foreach kind $kinds {
+          set given($name,$kind) 1
+        }
+      }
+    }
+  }
+  set clock_ports {}
+  foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+      lappend clock_ports [get_full_name $source]
+    }
+  }
+  set gaps {}
+  foreach port [concat [all_inputs] [all_outputs]] {
+    set name [get_full_name $port]
+    if {$name in $clock_ports} {
+      continue
+    }
+    foreach kind {min max} {
+      if {![info exists given($name,$kind)]} {
+        lappend gaps "$name $kind"
+      }
+    }
+  }
+  return $gaps
+}
+
+set gaps [port_delay_gaps]
+if {[llength $gaps] > 0} {
+  puts stderr "sta_corners.tcl: ports without a delay: [join [lrange $gaps 0 19] {, }]"
+  exit 1
+}
+
 # A routed layout brings its parasitics and its clock tree. Before placement the reset net has
 # no buffer tree, so its recovery checks and the paths from the reset synchronizer are left
 # to the layout's timing.
@@ -65,6 +124,7 @@ proc path_lines {kind path} {
 }
 
 set lines {}
+lappend lines "port_delays_checked [llength [concat [all_inputs] [all_outputs]]]"
 lappend lines [format "setup_slack_slow_ps %.1f" [worst_slack -max -corner slow]]
 lappend lines [format "setup_tns_slow_ps %.1f" [total_negative_slack -max -corner slow]]
 lappend lines [format "hold_slack_fast_ps %.1f" [worst_slack -min -corner fast]]

@@ -13,6 +13,7 @@ SYNTH_KEYS = [
 ]
 
 STA_KEYS = [
+    ("port_delays_checked", "Ports with both delays"),
     ("setup_slack_slow_ps", "Setup slack, slow corner, no wires (ps)"),
     ("setup_tns_slow_ps", "Setup TNS, slow corner (ps)"),
     ("hold_slack_fast_ps", "Hold slack, fast corner (ps)"),
@@ -83,6 +84,8 @@ def main():
     parser.add_argument("--sta", required=True, help="summary of corner timing")
     parser.add_argument("--output", required=True, help="report to write")
     parser.add_argument("--paths", type=int, default=10, help="paths listed per table")
+    parser.add_argument("--check", action="store_true",
+                        help="fail on negative setup slack; hold is left to the layout")
     args = parser.parse_args()
 
     errors = []
@@ -121,11 +124,17 @@ def main():
     out += ["", "Worst hold paths, fast corner", ""]
     out += table(("Slack", "Unit", "Start", "End"), path_rows(sta_paths["hold_path_fast"], args.paths))
 
+    failing = [label for key, label in (("setup_slack_ideal_ps", "ideal clock"),
+                                        ("setup_slack_slow_ps", "slow corner"))
+               if float(synth.get(key, sta.get(key))) < 0]
+    verdict = f"setup fails at the {' and the '.join(failing)}" if failing else "setup met"
+    out += ["", f"Verdict: {verdict}"]
+
     text = "\n".join(out) + "\n"
     with open(args.output, "w", encoding="utf-8") as handle:
         handle.write(text)
     print(text, end="")
-    return 0
+    return 1 if args.check and failing else 0
 
 
 if __name__ == "__main__":
