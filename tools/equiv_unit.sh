@@ -4,40 +4,70 @@ top=$1
 out=$2
 
 # SYNTHESIS
-export AG_SYNTH_TOP=$top
-export AG_SYNTH_OUT=$out/synth
+# A netlist given in AG_EQUIV_NETLIST, with its stages in AG_EQUIV_STAGES, is
+# checked as it stands.
 mkdir -p "$out"
 start=$(date +%s)
-if ! gatesyn "$AG_ROOT/tools/synth.tcl" > "$out/synth.log" 2>&1; then
-  tail -n 20 "$out/synth.log"
-  echo "$top: synthesis failed"
-  exit 5
+if [[ -n ${AG_EQUIV_NETLIST:-} ]]; then
+  netlist=$AG_EQUIV_NETLIST
+  stages=${AG_EQUIV_STAGES:?AG_EQUIV_STAGES is not set}
+else
+  export AG_SYNTH_TOP=$top
+  export AG_SYNTH_OUT=$out/synth
+  if ! gatesyn "$AG_ROOT/tools/synth.tcl" > "$out/synth.log" 2>&1; then
+    tail -n 20 "$out/synth.log"
+    echo "$top: synthesis failed"
+    exit 5
+  fi
+  netlist=$AG_SYNTH_OUT/$top.v
+  stages=$AG_SYNTH_OUT/stages
 fi
 
 # REFERENCE AND JOB
+# AG_EQUIV_CUT names the instance and module of the reset synchronizer, which
+# is then a black box in the reference and cut out of a copy of the netlist.
 run=$out/check
 rm -rf "$run"
 mkdir -p "$run/in/lib"
-boxes=()
-for module in ${AG_SYNTH_BLACKBOXES:-}; do
-  boxes+=(--blackbox "$module")
+
+# Macros with a Liberty of their own are read from it, in the reference and in
+# the job, and compared at their pins. Other modules named in
+# AG_SYNTH_BLACKBOXES are black boxes of the reference.
+libs=()
+ref_options=()
+for lib in $AG_SYNTH_LIBS; do
+  cp "$lib" "$run/in/lib/"
+  libs+=("'in/lib/$(basename "$lib")'")
+  ref_options+=(--lib "$lib")
 done
-gatesyn ref --top "$top" --ignore-assertions "${boxes[@]}" --findings "$run/in/${top}_ref.findings" \
-  -o "$run/in/${top}_ref.v" -f "$AG_SYNTH_FILE_LIST" > "$out/ref.log" 2>&1 || {
+for module in ${AG_SYNTH_BLACKBOXES:-}; do
+  for lib in $AG_SYNTH_LIBS; do
+    [[ $(basename "$lib") == "$module".lib* ]] && continue 2
+  done
+  ref_options+=(--blackbox "$module")
+done
+if [[ -n ${AG_EQUIV_CUT:-} ]]; then
+  read -r cut_instance cut_module <<< "$AG_EQUIV_CUT"
+  ref_options+=(--blackbox "$cut_module")
+  python3 "$AG_ROOT/syn/cut_reset_sync.py" --netlist "$netlist" --output "$run/in/$top.v" \
+    --instance "$cut_instance" --module "$cut_module" > "$out/cut.log" 2>&1 || {
+    cat "$out/cut.log"
+    echo "$top: synchronizer not cut"
+    exit 5
+  }
+else
+  cp "$netlist" "$run/in/$top.v"
+fi
+gatesyn ref --top "$top" --ignore-assertions "${ref_options[@]}" \
+  --findings "$run/in/${top}_ref.findings" -o "$run/in/${top}_ref.v" -f "$AG_SYNTH_FILE_LIST" \
+  > "$out/ref.log" 2>&1 || {
   tail -n 20 "$out/ref.log"
   echo "$top: reference failed"
   exit 5
 }
-cp "$AG_SYNTH_OUT/$top.v" "$run/in/"
-cp -r "$AG_SYNTH_OUT/stages" "$run/in/"
-libs=()
-for lib in $AG_SYNTH_LIBS; do
-  cp "$lib" "$run/in/lib/"
-  libs+=("'in/lib/$(basename "$lib")'")
-done
+cp -r "$stages" "$run/in/stages"
 sed -e "s/@TOP@/$top/g" -e "s|@LIBS@|$(IFS=,; echo "${libs[*]}" | sed 's/,/, /g')|" \
   -e "s/@BUDGET@/${AG_EQUIV_BUDGET:-1800}/" -e "s/@THREADS@/${AG_EQUIV_THREADS:-2}/" \
-  -e "s/@CONTROL_RULE@/${AG_EQUIV_CONTROL_RULE:-on}/" \
   "$AG_ROOT/tools/eqcheck_unit.yaml" > "$run/job.yaml"
 
 # CHECK

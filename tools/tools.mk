@@ -18,8 +18,6 @@ AG_SYNTH_CMD = gatesyn $(AG_ROOT)/tools/synth.tcl
 AG_PNR_EXE = $(shell command -v laypnr)
 AG_PNR_VERSION_CMD = laypnr -version
 
-# Equivalence of the routed netlist to the RTL, run in a folder that holds the inputs in in/
-AG_EQUIV_CMD = eqcheck --config $(AG_ROOT)/tools/eqcheck.yaml
 AG_EQUIV_VERSION_CMD = eqcheck --version
 
 # Random two-state start of the unit under test named by a bench's "// dut:" line
@@ -28,6 +26,6 @@ AG_SIM_RANDOM = --two-state=random:{seed} --two-state-module {dut}
 # Gate-level simulation: cell models without timing, four-state from X
 AG_GLS_FLAGS = -nospecify
 
-# Equivalence of one module: synthesis alone with synth.tcl, then the check; arguments are
-# the unit's module and its build folder, and only exit code 0 passes
+# Equivalence of one module, synthesized alone with synth.tcl or given as a netlist; arguments
+# are the module and its build folder, and only exit code 0 passes
 AG_EQUIV_UNIT_CMD = $(AG_ROOT)/tools/equiv_unit.sh
