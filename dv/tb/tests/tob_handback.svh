@@ -242,7 +242,7 @@ task automatic tob_observer_step(input tb_op_t op, input real to, input string w
       end
     end
   end
-  $display("%s: %0d override samples, largest single observer error %+0.2f A. The mean of %0d closest to its bound is %+0.2f A, ending %0d clocks after the takeover, with %0.2f A left of the bound (%0.2f A and the step term).",
+  $display("%s: %0d override samples, largest single observer error %0.2f A. The mean of %0d closest to its bound is %0.2f A, ending %0d clocks after the takeover, with %0.2f A left of the bound (%0.2f A and the step term).",
            where, compared, worst_sample, ObserverMean, worst_mean,
            worst_at - step.takeover_clock, bound - worst_excess, bound);
   tb_check(compared >= ObserverMean,

@@ -569,7 +569,7 @@ endfunction
 
 function automatic string tob_handback_text(input tob_step_t step);
   if (step.handback_clock < 0) return "no handback";
-  return $sformatf("handback %0d clocks after the step: current %0.2f A against a load of %0.2f A (%+0.2f A), output %+0.2f mV, largest deviation after it %+0.2f mV, last outside 1%% %0d clocks after it",
+  return $sformatf("handback %0d clocks after the step: current %0.2f A against a load of %0.2f A (%0.2f A), output %0.2f mV, largest deviation after it %0.2f mV, last outside 1%% %0d clocks after it",
                    step.handback_clock - step.step_clock, step.handback_isum, step.handback_iload,
                    step.handback_isum - step.handback_iload, 1000.0 * step.handback_dev_v,
                    1000.0 * step.after_peak_v,

@@ -51,13 +51,13 @@ endfunction
 function automatic string tob_perf_trip_text(input tob_step_t step);
   string text;
   if (step.model_tripped)
-    text = $sformatf("model pair at %+0d, beat at %+0d", step.model_trip_clock - step.t0,
+    text = $sformatf("model pair at %0d, beat at %0d", step.model_trip_clock - step.t0,
                      step.model_beat_clock - step.t0);
   else text = "model did not trip";
   if (step.trip_clock >= 0) begin
-    text = {text, $sformatf(", design pair at %+0d", step.trip_clock - step.t0)};
+    text = {text, $sformatf(", design pair at %0d", step.trip_clock - step.t0)};
     if (step.model_tripped)
-      text = {text, $sformatf(" (%+0d against the model)", step.trip_clock - step.model_trip_clock)};
+      text = {text, $sformatf(" (%0d against the model)", step.trip_clock - step.model_trip_clock)};
   end else begin
     text = {text, ", no design trip"};
   end
