@@ -1067,12 +1067,14 @@ testbench and the SRAM model, each rule with its reason above it.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-We have no complete figure for the design with the transient path yet. A run
-of ``make coverage`` on the committed design with the two cover tests below
-was started with three jobs on a machine shared with other runs. There, the
-Verilator build of ``tb_top`` with coverage had not finished after an hour, so
-the run did not end in time for this note. The figures of the main path alone,
-taken by an earlier merge of our own, were 98.6% of lines and 98.0% of
+We have no complete figure for the design with the transient path yet, and
+coverage is not a CI step. On the design as it stands the Verilator build of
+``tb_top`` stops with an internal fault of Verilator, so no top-level test
+runs in it; the unit benches build and pass. The cause has not been bisected.
+An earlier run on a state of the design before the last transient changes
+read 85.1% of lines, 87.5% of branches and 135 of 209 cover points from 90
+databases, before most transient tests had run. The figures of the main path
+alone, taken by an earlier merge of our own, were 98.6% of lines and 98.0% of
 branches, and the tool's summary of the same run read 69.1% and 88.2%.
 
 Two tests reach cover points that no other test reaches:
@@ -1750,9 +1752,9 @@ so that a recovery takes about 60 us.
 ``make false-triggers`` runs ``dv/tests/false_triggers.list``, six shards in
 TOB and two in LINEAR of 500,000 samples each, 4,000,000 in all. The shards
 report their trips, events and kills, and the totals over all of them are
-held to the limit and to zero kills. CI runs the whole target, and
-``false_trig_short`` (125,000 samples in TOB, judged alone) from
-``dv/tests/tests.list``.
+held to the limit and to zero kills. The whole target no longer fits in CI
+and runs on its own. CI runs ``false_trig_short`` (125,000 samples in TOB,
+judged alone) from ``dv/tests/tests.list``.
 
 Results
 ~~~~~~~
