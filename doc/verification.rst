@@ -1068,9 +1068,11 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 We have no complete figure for the design with the transient path yet, and
-coverage is not a CI step. On the design as it stands the Verilator build of
-``tb_top`` stops with an internal fault of Verilator, so no top-level test
-runs in it; the unit benches build and pass. The cause has not been bisected.
+coverage is not a CI step. The last full attempt stopped because Verilator
+crashed while building ``tb_top``. The crash came from a constant array of
+structs with real fields in ``tob_cover.svh``, which is now two plain arrays,
+and Verilator's lint of ``tb_top`` then completes; the coverage run itself was
+not repeated.
 An earlier run on a state of the design before the last transient changes
 read 85.1% of lines, 87.5% of branches and 135 of 209 cover points from 90
 databases, before most transient tests had run. The figures of the main path
