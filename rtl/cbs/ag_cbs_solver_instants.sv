@@ -212,9 +212,12 @@ module ag_cbs_solver_instants
       .p_o   (first_free)
   );
 
+  // A is cut in three pieces here, because the part products of two halves
+  // left this multiplier the least setup margin of the solver.
   ag_cbs_solver_mul #(
       .AW     (ZW),
       .BW     (InvSlopeW),
+      .APieces(3),
       .Latency(3)
   ) u_mul_second_free (
       .clk_i (clk_i),

@@ -36,20 +36,48 @@ module ag_top
 `include "ag_assert.svh"
 
   // RESET AND SYNCHRONIZERS
-  logic        rst_n;
+  logic        rst_n;  // register file
+  logic        rst_fault_sync_n;
+  logic        rst_sense_fe_n;
+  logic        rst_plant_terms_n;
+  logic        rst_ref_seq_n;
+  logic        rst_comp_n;
+  logic        rst_tdet_n;
+  logic        rst_cbs_n;
+  logic        rst_pest_n;
+  logic        rst_evcap_n;
+  logic        rst_phase_mgr_n;
+  logic        rst_dpwm_n;
+  logic        rst_prot_n;
   phase_mask_t drv_fault;
 
-  ag_reset_sync u_reset_sync (
+  // The last stage of the synchronizer has a copy for each unit, because a
+  // single net to every register of the die missed the recovery check.
+  ag_reset_sync #(
+    .Copies (13)
+  ) u_reset_sync (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .rst_no (rst_n)
+    .rst_no ({rst_prot_n,
+              rst_dpwm_n,
+              rst_phase_mgr_n,
+              rst_evcap_n,
+              rst_pest_n,
+              rst_cbs_n,
+              rst_tdet_n,
+              rst_comp_n,
+              rst_ref_seq_n,
+              rst_plant_terms_n,
+              rst_sense_fe_n,
+              rst_n,
+              rst_fault_sync_n})
   );
 
   ag_sync #(
     .Width (NumPhases)
   ) u_drv_fault_sync (
     .clk_i   (clk_i),
-    .rst_ni  (rst_n),
+    .rst_ni  (rst_fault_sync_n),
     .async_i (drv_fault_i),
     .sync_o  (drv_fault)
   );
@@ -229,7 +257,7 @@ module ag_top
   // SENSE FRONT END
   ag_sense_fe u_sense_fe (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_sense_fe_n),
     .cfg_i           (cfg_sense),
     .oc_limit_i      (cfg_prot.oc_limit),
     .vout_code_i     (vout_code_i),
@@ -254,7 +282,7 @@ module ag_top
   // PLANT TERMS
   ag_plant_terms u_plant_terms (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_plant_terms_n),
     .cfg_plant_i     (cfg_plant),
     .eff_i           (plant_eff),
     .vin_i           (vin),
@@ -266,7 +294,7 @@ module ag_top
   // REFERENCE SEQUENCER
   ag_ref_seq u_ref_seq (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_ref_seq_n),
     .cfg_i           (cfg_seq),
     .enable_i        (enable),
     .kill_i          (kill),
@@ -292,7 +320,7 @@ module ag_top
   // COMPENSATOR
   ag_comp u_comp (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_comp_n),
     .cfg_i           (cfg_comp),
     .coef_i          (coef),
     .run_i           (run),
@@ -314,7 +342,7 @@ module ag_top
   // TRANSIENT DETECTOR
   ag_tdet u_tdet (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_tdet_n),
     .cfg_i           (cfg_tdet),
     .run_i           (run),
     .vout_i          (vout),
@@ -336,7 +364,7 @@ module ag_top
   // CHARGE-BALANCE SOLVER AND EVENT SEQUENCER
   ag_cbs u_cbs (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_cbs_n),
     .cfg_i           (cfg_cbs),
     .mode_i          (cfg_core.mode),
     .min_on_i        (cfg_dpwm.min_on),
@@ -368,7 +396,7 @@ module ag_top
   // PARAMETER ESTIMATOR
   ag_pest u_pest (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_pest_n),
     .cfg_i           (cfg_pest),
     .cfg_plant_i     (cfg_plant),
     .mode_i          (cfg_core.mode),
@@ -387,7 +415,7 @@ module ag_top
   // EVENT LOG AND CAPTURE
   ag_evcap u_evcap (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_evcap_n),
     .cfg_i           (cfg_cap),
     .settle_band_i   (cfg_cbs.settle_band),
     .vout_i          (vout),
@@ -419,7 +447,7 @@ module ag_top
   // PHASE MANAGER
   ag_phase_mgr u_phase_mgr (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_phase_mgr_n),
     .cfg_core_i      (cfg_core),
     .cfg_i           (cfg_pm),
     .commit_i        (commit),
@@ -443,7 +471,7 @@ module ag_top
   // MULTIPHASE DPWM
   ag_dpwm u_dpwm (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_dpwm_n),
     .cfg_i           (cfg_dpwm),
     .run_i           (run),
     .active_i        (active),
@@ -468,7 +496,7 @@ module ag_top
   // PROTECTION SUPERVISOR
   ag_prot u_prot (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_prot_n),
     .cfg_i           (cfg_prot),
     .enable_i        (enable),
     .clear_i         (fault_clear),
