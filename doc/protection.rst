@@ -128,10 +128,11 @@ Fault classes
      - a cut start completes an escalation run (see above)
    * - OV
      - 1
-     - a ``vout_i`` beat with ``ok`` high has ``code > OV``
+     - a valid ``vout_i`` beat has ``code > OV`` and so had the previous beat
    * - UV
      - 2
-     - a ``vout_i`` beat with ``ok`` high has ``code < UV`` while ``pgood_i`` is high
+     - a valid ``vout_i`` beat has ``code < UV`` and so had the previous beat,
+       with ``pgood_i`` high in the clocks of both
    * - Sensor
      - 3
      - ``sensor_fault_i.vout`` or ``.vin`` is high, or ``.iph[p]`` is high for a
@@ -139,6 +140,15 @@ Fault classes
    * - Driver
      - 4
      - any bit of ``drv_fault_i`` is high
+
+OV and UV are judged on pairs, as the detector's trip is. Both beats must have
+``ok`` high, so a suspect beat between two samples past the code breaks the
+pair, and that includes the verdict that a missing strobe issues at the
+timeout. A valid beat inside the code and a clock with ``enable_i`` low break it
+too. A single valid sample past the code is not enough, because the sense front
+end's confirmation passes the first sample of an outlier pair of equal size as
+valid (Sense front end, section Confirmation) and only the second as suspect.
+Once the output stays past the code, every further valid beat is detected.
 
 Sensor and driver faults are levels and are seen in every clock in which they
 are high. OC cannot be detected while ``kill_o`` is high, since no cut starts
@@ -177,11 +187,11 @@ started just before ``kill_o`` can therefore run for ``MIN_ON`` clocks
      - 3 + max(1, MIN_ON)
      - 13
    * - OV, UV
-     - strobe of the sample past the threshold
+     - strobe of the first of two samples past the threshold
      - P + 3 at most
      - P + 4 at most
      - P + 3 + max(1, MIN_ON)
-     - 21
+     - 29
    * - Sensor
      - first clock of ``sensor_fault_i``
      - 1
@@ -205,10 +215,13 @@ Notes on the table:
   bound counted from the strobe of the first of the two over-limit samples is
   longer by that phase's sample spacing: 8 clocks at the fastest strobe, so
   21 clocks with reset values.
-* OV and UV: a verdict waits for the next sample, so P is the spacing to the
-  next voltage strobe (8 nominal) or, when that strobe is missing, the voltage
-  timeout (``SENSE_TIMEOUT``, 24 after reset), plus the front end's 2 clocks.
-  The reset-value column assumes P = 8.
+* OV and UV: the fault comes with the verdict on the second sample, which
+  waits for the strobe after it. P is therefore two voltage sample spacings,
+  from clock 0 to the second sample's strobe and from there to the next one
+  (16 nominal). The 3 holds the front end's 2 clocks and our register. The
+  reset-value column assumes P = 16. A missing strobe after either sample makes that
+  sample's verdict suspect, so the pair starts again with the next valid
+  sample past the threshold, and clock 0 moves with it.
 * Sensor: the front end raises ``sensor_fault_i`` after its persistence count,
   which is not part of the bound. Counted from the strobe of the sample that
   completes the count, the front end adds its verdict latency (the next strobe
@@ -354,3 +367,7 @@ clocks from pins and strobes to gates are checked at the top level.
        enable low, clear with a fault, first-fault priority
    * - ``prot_relatch``
      - a hiccup-class fault in the clock in which enable rises over a held latch
+   * - ``prot_ovuv_pairs``
+     - OV and UV pairs broken by a single sample, a suspect beat, a beat inside
+       the code, enable low and opposite sides, detection on every further
+       beat, UV power good on both beats

@@ -134,8 +134,35 @@ module ag_prot
     end
   end
 
+  // VOLTAGE PAIRS
+  // OV and UV need two valid beats in a row past the code. The front end
+  // passes the first sample of an equal outlier pair as valid, so a single
+  // valid sample is not enough. Any suspect beat, a missing-strobe verdict
+  // included, breaks the pair.
+  logic vout_valid;
+  logic ov_beyond;
+  logic uv_beyond;
+  logic ov_first_q;
+  logic uv_first_q;
+
+  assign vout_valid = vout_i.beat && vout_i.ok;
+  assign ov_beyond  = vout_valid && (vout_i.code > cfg_i.ov_thresh);
+  assign uv_beyond  = vout_valid && pgood_i && (vout_i.code < cfg_i.uv_thresh);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ov_first_q <= 1'b0;
+      uv_first_q <= 1'b0;
+    end else if (!enable_i) begin
+      ov_first_q <= 1'b0;
+      uv_first_q <= 1'b0;
+    end else if (vout_i.beat) begin
+      ov_first_q <= ov_beyond;
+      uv_first_q <= uv_beyond;
+    end
+  end
+
   // FAULT DETECTION
-  logic                              vout_valid;
   logic                              ov_hit;
   logic                              uv_hit;
   phase_mask_t                       sensor_phases;
@@ -143,9 +170,8 @@ module ag_prot
   logic                              driver_hit;
   logic        [NumFaultClasses-1:0] class_hit;
 
-  assign vout_valid    = vout_i.beat && vout_i.ok;
-  assign ov_hit        = vout_valid && (vout_i.code > cfg_i.ov_thresh);
-  assign uv_hit        = vout_valid && pgood_i && (vout_i.code < cfg_i.uv_thresh);
+  assign ov_hit        = ov_beyond && ov_first_q;
+  assign uv_hit        = uv_beyond && uv_first_q;
   assign sensor_phases = sensor_fault_i.iph & carry_i;
   assign sensor_hit    = sensor_fault_i.vout || sensor_fault_i.vin || (|sensor_phases);
   assign driver_hit    = |drv_fault_i;

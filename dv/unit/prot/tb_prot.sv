@@ -4,6 +4,7 @@ module tb_prot;
 
   localparam int unsigned WatchdogClocks = 200_000;
   localparam int unsigned OverLatency = 2;  // front end, strobe to over pulse
+  localparam int unsigned VoutSpacing = 8;  // voltage beats of the front end
 
   // DUT SIGNALS
   logic          clk;
@@ -114,6 +115,17 @@ module tb_prot;
     vout.beat = 1'b1;
     vout.ok   = ok;
     vout.code = vcode_t'(code);
+  endtask
+
+  // Two valid beats past a code, VoutSpacing clocks apart. The first alone
+  // must not fault; outputs of the second are seen on return.
+  task automatic send_pair(int unsigned code, bit quiet_first = 1'b1);
+    send_vout(code);
+    step();
+    if (quiet_first) check(!kill && !fault_new, $sformatf("fault on a single sample at %0d", code));
+    step(VoutSpacing - 1);
+    send_vout(code);
+    step();
   endtask
 
   // Over pulse in this clock, outputs seen after the next edge
@@ -317,9 +329,12 @@ module tb_prot;
     step();
 
     // Three OV faults: two hiccups, then a latch
+    // A beat inside the code between faults, because a valid beat that follows
+    // one past the code is itself a pair.
     for (int f = 0; f < 3; f++) begin
-      send_vout(2401);
-      step();
+      send_vout(2400);
+      step(VoutSpacing);
+      send_pair(2401);
       check(kill && fault_new, "OV did not kill");
       check(status.sticky[FaultOv], "OV sticky");
       check(status.first_class == FaultOv && status.first_chan == 4'(ChanVout), "first fault");
@@ -356,8 +371,7 @@ module tb_prot;
     cfg.retries = 4'd1;
     enable = 1'b1;
     step();
-    send_vout(3000);
-    step();
+    send_pair(3000);
     check(status.hiccup && status.retry_count == 4'd1, "first fault hiccups");
     measure_hiccup(kill_clocks);
     check(kill_clocks == 1, "zero hiccup time keeps kill one clock");
@@ -368,8 +382,9 @@ module tb_prot;
     check(status.retry_count == 4'd1, "retry forgiven early");
     step();
     check(status.retry_count == 4'd0, "retry not forgiven");
-    send_vout(3000);
-    step();
+    send_vout(2000);
+    step(VoutSpacing);
+    send_pair(3000);
     check(status.hiccup && !status.latched, "fault after a good run should hiccup");
   endtask
 
@@ -381,15 +396,14 @@ module tb_prot;
     step();
 
     // UV only with pgood
-    send_vout(100);
+    send_pair(100);
     step(2);
     expect_clean();
     pgood = 1'b1;
-    send_vout(1600);
+    send_pair(1600);
     step(2);
     expect_clean();
-    send_vout(1599);
-    step();
+    send_pair(1599);
     check(kill && status.sticky == 5'b00100, "UV with pgood");
     check(status.first_class == FaultUv && status.first_chan == 4'(ChanVout), "UV first");
     pgood = 1'b0;
@@ -457,6 +471,9 @@ module tb_prot;
     cfg.latch = '0;
     cfg.hiccup_time = 16'd1;
     send_vout(3000);
+    step(VoutSpacing);
+    check(!kill, "single OV sample faulted");
+    send_vout(3000);
     over[7] = 1'b1;
     drv_fault = 8'b0000_0001;
     sensor_fault.vout = 1'b1;
@@ -482,6 +499,108 @@ module tb_prot;
     enable = 1'b0;
     step();
     check(!kill && !restart && !status.hiccup, "disable in hiccup");
+  endtask
+
+  // OV and UV on pairs of valid beats: a single sample, a suspect beat, a beat
+  // inside the code and a clock with enable low each break the pair, and once
+  // the output stays past the code every further valid beat is detected.
+  task automatic test_ovuv_pairs();
+    int unsigned kill_clocks;
+    cfg.hiccup_time = 16'd0;
+    cfg.retries = 4'd15;
+    enable = 1'b1;
+    pgood = 1'b1;
+    step();
+
+    // single outliers past either code
+    send_vout(4095);
+    step(VoutSpacing);
+    send_vout(2000);
+    step(VoutSpacing);
+    send_vout(0);
+    step(VoutSpacing);
+    send_vout(2000);
+    step(VoutSpacing);
+    expect_clean();
+
+    // past, suspect past, past: the suspect beat breaks the pair
+    send_vout(2500);
+    step(VoutSpacing);
+    send_vout(2500, 1'b0);
+    step(VoutSpacing);
+    send_vout(2500);
+    step();
+    expect_clean();
+    step(VoutSpacing - 1);
+
+    // past, inside, past: the valid beat inside breaks it
+    send_vout(2000);
+    step(VoutSpacing);
+    send_vout(2500);
+    step(VoutSpacing);
+    send_vout(2400);
+    step(VoutSpacing);
+    send_vout(2500);
+    step();
+    expect_clean();
+    step(VoutSpacing - 1);
+
+    // past, enable low for a clock, past
+    send_vout(2000);
+    step(VoutSpacing);
+    send_vout(2500);
+    step(VoutSpacing - 1);
+    enable = 1'b0;
+    step();
+    enable = 1'b1;
+    send_vout(2500);
+    step();
+    expect_clean();
+    step(VoutSpacing - 1);
+
+    // opposite sides are no pair either
+    send_vout(1000);
+    step(VoutSpacing);
+    send_vout(3000);
+    step();
+    expect_clean();
+    step(VoutSpacing - 1);
+
+    // the next valid beat past completes a pair
+    send_vout(2500);
+    step();
+    check(kill && fault_new, "OV pair did not kill");
+    check(status.sticky == 5'b00010 && status.first_class == FaultOv, "OV pair status");
+    measure_hiccup(kill_clocks);
+
+    // still past after the restart: every further valid beat is detected
+    clear = 1'b1;
+    step();
+    check(!status.first_valid, "clear");
+    send_vout(2600);
+    step();
+    check(kill && fault_new && status.sticky == 5'b00010, "OV not detected again on a further beat");
+    measure_hiccup(kill_clocks);
+    clear = 1'b1;
+    step();
+    send_vout(2000);
+    step(VoutSpacing);
+    expect_clean();
+
+    // UV needs power good in the clocks of both beats
+    pgood = 1'b0;
+    send_vout(1000);
+    step(VoutSpacing - 1);
+    pgood = 1'b1;
+    step();
+    send_vout(1000);
+    step();
+    expect_clean();
+    step(VoutSpacing - 1);
+    send_vout(1000);
+    step();
+    check(kill && fault_new && status.sticky == 5'b00100, "UV pair did not kill");
+    check(status.first_class == FaultUv && status.first_chan == 4'(ChanVout), "UV pair first");
   endtask
 
   task automatic test_driver_bound();
@@ -519,6 +638,7 @@ module tb_prot;
       end
       "prot_blank_strobe": test_blank_strobe();
       "prot_relatch":      test_relatch();
+      "prot_ovuv_pairs":   test_ovuv_pairs();
       "prot_classes": begin
         test_classes();
         defaults();
