@@ -59,6 +59,8 @@ module ag_pest_measure
   ts_t                       first_start_q;
   logic      [FirstLenW-1:0] first_len_q;
   logic                      side_run;
+  ts_t                       first_end_q;  // first clock after the first interval
+  logic      [FirstAgeW-1:0] first_age_q;  // clocks after that one, saturating
   logic                      busy_q;
   logic                      ended_q;
   ts_t                       end_ts_q;
@@ -72,6 +74,8 @@ module ag_pest_measure
       first_high_q  <= 1'b0;
       first_start_q <= '0;
       first_len_q   <= '0;
+      first_end_q   <= '0;
+      first_age_q   <= '0;
     end else if (open_rise) begin
       interval_q  <= IntervalWait;
       first_len_q <= '0;
@@ -91,12 +95,17 @@ module ag_pest_measure
         end
         IntervalFirst: begin
           if (!side_run) begin
-            interval_q <= IntervalAfter;
+            interval_q  <= IntervalAfter;
+            first_end_q <= now_q;
+            first_age_q <= '0;
           end else if (first_len_q != '1) begin
             first_len_q <= first_len_q + 1'b1;
           end
         end
         default: begin
+          if (first_age_q != '1) begin
+            first_age_q <= first_age_q + 1'b1;
+          end
         end
       endcase
     end
@@ -121,13 +130,16 @@ module ag_pest_measure
 
   // BEAT CLASSIFICATION
   // A ramp sample must be strobed late enough that every phase current in its
-  // sum was sampled on the new side, and its beat must arrive while the
-  // interval still runs, because the front end advanced the sum with the gate
-  // state of a few clocks before the beat.
+  // sum was sampled on the new side, and strobed inside the interval. Its beat
+  // may come up to RampBeatLate clocks after the interval, because no phase
+  // sample in the sum can then have been strobed after it. A short first
+  // interval still gets two samples that way.
   logic                  usable;
   logic                  full;
   logic signed [TsW-1:0] since_start;
   logic signed [TsW-1:0] since_end;
+  logic signed [TsW-1:0] since_first_end;
+  logic                  in_first;
   logic                  ramp_sample;
   logic                  crossed;
 
@@ -135,9 +147,11 @@ module ag_pest_measure
   assign full = usable && tdet_i.ok;
   assign since_start = $signed(tdet_i.ts - first_start_q);
   assign since_end = $signed(tdet_i.ts - end_ts_q);
-  assign ramp_sample = usable && interval_q == IntervalFirst && side_run && since_start >= $signed(
-      TsW'(RampLeadIn)
-  );
+  assign since_first_end = $signed(tdet_i.ts - first_end_q);
+  assign in_first = interval_q == IntervalFirst ||
+      (interval_q == IntervalAfter && first_len_q != '0 && since_first_end < 0 &&
+       first_age_q < FirstAgeW'(RampBeatLate));
+  assign ramp_sample = usable && in_first && since_start >= $signed(TsW'(RampLeadIn));
   assign crossed = first_high_q ? tdet_i.isum >= tdet_i.i_load : tdet_i.isum <= tdet_i.i_load;
 
   // BEAT REGISTER
@@ -452,5 +466,6 @@ module ag_pest_measure
   `AG_COVER(RampTwoSamples, ramp_count_q >= RampCountW'(2))
   `AG_COVER(WindowComplete, window_q == WindowDone)
   `AG_COVER(WindowAfterFirst, window_open && interval_q == IntervalAfter)
+  `AG_COVER(RampAfterFirst, ramp_sample && interval_q == IntervalAfter)
 
 endmodule

@@ -20,6 +20,8 @@ package ag_pest_pkg;
   // RULES
   localparam int unsigned FirstLenMin = 8;  // clocks
   localparam int unsigned RampLeadIn = 24;  // clocks from the interval start to a ramp strobe
+  localparam int unsigned RampBeatLate = 18;  // clocks after the interval to a ramp beat
+  localparam int unsigned FirstAgeW = 5;
   localparam int unsigned DvMin = 16;  // voltage LSB, a smaller swing leaves C alone
 
   // Measurements of one event, complete at its close. The ramp is signed in
