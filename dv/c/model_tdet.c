@@ -23,8 +23,6 @@ static model_tdet_cfg_t cfg;
 static model_tdet_terms_t terms;
 
 static struct {
-  long seq; /* valid samples since reset */
-
   /* slope window, newest first, and the slopes of the last two windows */
   int code[TDET_WIN_MAX];
   int ts[TDET_WIN_MAX];
@@ -58,11 +56,12 @@ static struct {
   int fit_skip; /* valid samples still to pass over after the trip */
   int fit_n;
   int fit_trip_ts;
+  int fit_i_base;
+  int fit_di_cur;
   int fit_first_ts;
   int fit_first_code;
   int fit_last_ts;
   int fit_last_isum;
-  long fit_last_seq;
   i64 fit_sum; /* S */
   i64 fit_t[TDET_WIN_MAX];
   i64 fit_z[TDET_WIN_MAX];
@@ -73,12 +72,16 @@ static struct {
   int chk_wait;
   int chk_di_cap;
   int chk_di_fit;
-  long chk_fit_last_seq;
+  int last_di_fit; /* di_fit of the latest chk */
 
   /* second step */
   int sec_run;
   int sec_sign;
-  long sec_start_seq;
+  int sec_fit_n;      /* samples of the fit in the running count */
+  int sec_hold_start; /* from a trip that starts a fit through the fit's second sample */
+  int sec_hold_split; /* di_fit away from the trip's di_cur, through chk */
+  int sec_hold_chk;   /* from the sample after the fit's last through the chk beat */
+  int sec_hold_fault; /* after a chk with plaus_fault, until a trip starts a fit */
 } st;
 
 static int ts_diff(int newer, int older) { return (newer - older) & TDET_TS_MASK; }
@@ -137,6 +140,11 @@ static void fit_sums(const i64 *t, const i64 *y, int n, i128 *num, i128 *den) {
   *den = (i128)n * stt - st_ * st_;
 }
 
+/* di_fit from the observer at the fit's first two samples */
+static int fit_di_fit(void) {
+  return sat(floor_div((i64)st.fit_i_load[0] + st.fit_i_load[1], 2) - st.fit_i_base, TDET_ISUM_MAX);
+}
+
 static int sign_of(int value) { return value > 0 ? 1 : (value < 0 ? -1 : 0); }
 
 /* BEAT */
@@ -157,7 +165,6 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.prev_valid = 0;
     return;
   }
-  st.seq++;
 
   int dev = in->vref - in->code;
   out->dev = dev;
@@ -215,24 +222,39 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   out->i_load = st.i_load;
 
   /* SECOND STEP */
+  /* Whether the sample enters the fit, unless a second step ends the fit on it.
+     Between the fit's last sample and chk only a count that holds two samples
+     of the fit goes on. */
   int second = 0;
+  int fit_take = st.fit_on && st.fit_skip == 0 && in->isum_ok &&
+                 ts_diff(in->ts, st.fit_trip_ts) <= 16 * w;
+  int sec_hold = st.sec_hold_fault || st.sec_hold_start || st.sec_hold_split ||
+                 (st.sec_hold_chk && (st.sec_run == 0 || st.sec_fit_n < 2));
+  if (sec_hold) st.sec_run = 0;
   if (in->event_open && in->isum_ok) {
     int diff = st.i_load - in->i_work;
-    if (abs(diff) > cfg.second_step) {
-      int sign = diff > 0 ? 1 : -1;
-      if (st.sec_run > 0 && sign == st.sec_sign) {
+    int sign = diff > 0 ? 1 : -1;
+    int goes_on = st.sec_run > 0 && sign == st.sec_sign;
+    if (sec_hold) {
+      out->second_held = 1;
+    } else if (abs(diff) <= cfg.second_step) {
+      st.sec_run = 0;
+    } else if (st.sec_hold_chk && !goes_on) {
+      st.sec_run = 0;
+      out->second_held = 1;
+    } else {
+      if (goes_on) {
         st.sec_run++;
+        st.sec_fit_n += fit_take;
       } else {
         st.sec_run = 1;
         st.sec_sign = sign;
-        st.sec_start_seq = st.seq;
+        st.sec_fit_n = fit_take;
       }
       if (st.sec_run >= (cfg.second_count < 1 ? 1 : cfg.second_count)) {
         second = 1;
         st.sec_run = 0;
       }
-    } else {
-      st.sec_run = 0;
     }
   }
 
@@ -264,6 +286,8 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       st.band_run = 0;
     }
   }
+  /* A trip inside an open event is left to the sequencer, which ignores it. */
+  int fit_trip = trip && !in->event_open;
   out->trip = trip;
   out->dir_up = st.dir_up;
   out->trip_ts = st.trip_ts;
@@ -271,26 +295,40 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   out->di_cur = st.di_cur;
 
   /* CHK, three valid samples after the fit's last */
-  if (trip || second) st.chk_pending = 0;
+  if (fit_trip || second) {
+    st.chk_pending = 0;
+    st.sec_hold_chk = 0;
+    st.sec_hold_split = 0;
+    st.sec_hold_start = 0;
+  }
+  if (fit_trip) {
+    st.sec_hold_start = 1;
+    st.sec_hold_fault = 0;
+  }
   if (st.chk_pending && --st.chk_wait == 0) {
     st.chk_pending = 0;
+    st.sec_hold_chk = 0;
+    st.sec_hold_split = 0;
     int larger = abs(st.chk_di_cap) > abs(st.chk_di_fit) ? abs(st.chk_di_cap) : abs(st.chk_di_fit);
     int allowed = cfg.plaus_abs + (int)floor_div((i64)cfg.plaus_rel * larger, 256);
     out->chk = 1;
     out->di_cap = st.chk_di_cap;
+    st.last_di_fit = st.chk_di_fit;
     out->plaus_margin = abs(st.chk_di_cap - st.chk_di_fit) - allowed;
-    out->plaus_held = st.sec_run > 0 && st.sec_start_seq <= st.chk_fit_last_seq;
-    out->plaus_fault = out->plaus_margin > 0 && !out->plaus_held;
+    out->plaus_fault = out->plaus_margin > 0;
+    if (out->plaus_fault) st.sec_hold_fault = 1;
   }
 
   /* CAPACITOR FIT */
   i64 tau_esr = (i64)floor_div((i128)terms.c_gain * terms.esr_gain, 1 << 20);
-  if (second || trip) st.fit_on = 0;
+  if (second || fit_trip) st.fit_on = 0;
   if (st.fit_on && st.fit_skip > 0) {
     st.fit_skip--;
   } else if (st.fit_on && in->isum_ok) {
     if (ts_diff(in->ts, st.fit_trip_ts) > 16 * w) {
       st.fit_on = 0;
+      st.sec_hold_start = 0;
+      st.sec_hold_split = 0;
     } else {
       if (st.fit_n == 0) {
         st.fit_first_ts = in->ts;
@@ -301,22 +339,30 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       if (st.fit_n < 2) st.fit_i_load[st.fit_n] = st.i_load;
       st.fit_last_ts = in->ts;
       st.fit_last_isum = in->isum;
-      st.fit_last_seq = st.seq;
       st.fit_t[st.fit_n] = ts_diff(in->ts, st.fit_first_ts);
       st.fit_z[st.fit_n] = terms.c_gain * (in->code - st.fit_first_code) - tau_esr * in->isum -
                            128 * st.fit_sum;
       st.fit_n++;
+
+      /* the fit's second sample ends the hold that began at the trip */
+      if (st.fit_n == 2) {
+        int di_fit = fit_di_fit();
+        st.sec_hold_start = 0;
+        st.sec_hold_split = abs(di_fit - st.fit_di_cur) > cfg.second_step;
+      }
     }
   }
 
   /* Skip the pair and the two valid samples after it, whatever their sums,
      because the load edge is often still moving across them. */
-  if (trip) {
+  if (fit_trip) {
     st.fit_on = 1;
     st.fit_skip = 2;
     st.fit_n = 0;
     st.fit_sum = 0;
     st.fit_trip_ts = st.prev_ts;
+    st.fit_i_base = st.i_base;
+    st.fit_di_cur = st.di_cur;
   }
   if (st.fit_on && st.fit_n >= fit_w) {
     i128 fit_num, fit_den;
@@ -325,10 +371,9 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.fit_on = 0;
     st.chk_pending = 1;
     st.chk_wait = TDET_CHK_DELAY;
-    st.chk_di_cap = sat((i64)quotient - st.i_base, TDET_ISUM_MAX);
-    st.chk_di_fit =
-        sat(floor_div((i64)st.fit_i_load[0] + st.fit_i_load[1], 2) - st.i_base, TDET_ISUM_MAX);
-    st.chk_fit_last_seq = st.fit_last_seq;
+    st.chk_di_cap = sat((i64)quotient - st.fit_i_base, TDET_ISUM_MAX);
+    st.chk_di_fit = fit_di_fit();
+    st.sec_hold_chk = 1;
   }
 
   if (second) {
@@ -358,6 +403,10 @@ static const struct {
     FIELD(PROT_OC, LIMIT),
 };
 
+int model_tdet_di_fit(void) { return st.last_di_fit; }
+
+int model_tdet_armed(void) { return st.armed; }
+
 int model_tdet_reset(const char *field) {
   for (size_t i = 0; i < sizeof(reset_fields) / sizeof(reset_fields[0]); i++)
     if (strcmp(reset_fields[i].name, field) == 0) return reset_fields[i].value;
@@ -380,8 +429,10 @@ void tm_plant(double c_uf, double esr_uohm);
 void tm_beat(int run, int ok, int code, int ts, int vref, int isum, int isum_ok, int event_open,
              int i_work, int *dev, int *slope, int *win_ok, int *i_load, int *trip, int *dir_up,
              int *trip_ts, int *i_base, int *di_cur, int *chk, int *di_cap, int *plaus_fault,
-             int *plaus_margin, int *plaus_held, int *second, int *di_second,
+             int *plaus_margin, int *second_held, int *second, int *di_second,
              double *slope_exact);
+int tm_di_fit(void);
+int tm_armed(void);
 
 #ifdef __cplusplus
 }
@@ -415,7 +466,7 @@ void tm_plant(double c_uf, double esr_uohm) {
 void tm_beat(int run, int ok, int code, int ts, int vref, int isum, int isum_ok, int event_open,
              int i_work, int *dev, int *slope, int *win_ok, int *i_load, int *trip, int *dir_up,
              int *trip_ts, int *i_base, int *di_cur, int *chk, int *di_cap, int *plaus_fault,
-             int *plaus_margin, int *plaus_held, int *second, int *di_second,
+             int *plaus_margin, int *second_held, int *second, int *di_second,
              double *slope_exact) {
   model_tdet_in_t in = {run, ok, code, ts, vref, isum, isum_ok, event_open, i_work};
   model_tdet_out_t out;
@@ -433,11 +484,15 @@ void tm_beat(int run, int ok, int code, int ts, int vref, int isum, int isum_ok,
   *di_cap = out.di_cap;
   *plaus_fault = out.plaus_fault;
   *plaus_margin = out.plaus_margin;
-  *plaus_held = out.plaus_held;
+  *second_held = out.second_held;
   *second = out.second;
   *di_second = out.di_second;
   *slope_exact = out.slope_exact;
 }
+
+int tm_di_fit(void) { return model_tdet_di_fit(); }
+
+int tm_armed(void) { return model_tdet_armed(); }
 
 /* SELF-TEST
    Closed-form cases: a ramp with a gap in the timestamps and across the wrap

@@ -61,10 +61,10 @@ typedef struct {
   int di_cap;
   int plaus_fault;
   int plaus_margin;   /* |di_cap - di_fit| minus the allowed margin */
-  int plaus_held;     /* the fault was held back by a running second-step count */
 
   int second;
   int di_second;
+  int second_held;    /* a counted sample that the second-step rules kept at zero */
 } model_tdet_out_t;
 
 void model_tdet_init(void);
@@ -72,6 +72,12 @@ void model_tdet_config(const model_tdet_cfg_t *cfg);
 void model_tdet_fit_window(int window);
 void model_tdet_terms(const model_tdet_terms_t *terms);
 void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out);
+
+/* di_fit of the latest chk, which has no field of its own */
+int model_tdet_di_fit(void);
+
+/* Whether the model's detector is armed after the latest beat */
+int model_tdet_armed(void);
 
 /* Terms from the physical plant, for the closed-form cases */
 void model_tdet_plant_terms(double c_uf, double esr_uohm, model_tdet_terms_t *terms);

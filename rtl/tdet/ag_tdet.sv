@@ -354,20 +354,81 @@ module ag_tdet
     end
   end
 
-  // SECOND STEP
-  logic    [7:0] second_count_q;
-  logic          second_sign_q;
-  wide_i_t       work_diff;
-  logic          beyond_pos;
-  logic          beyond_neg;
-  logic    [8:0] second_run;
-  logic          second;
-  logic          counted;
+  // FIT START
+  // A trip inside an open event is one the sequencer ignores. It starts no fit,
+  // so the event's own fit keeps running on the timestamp and baseline of the
+  // trip that opened it.
+  logic      fit_start;
+  logic      fit_start_q;
+  ts_t       fit_ts_q;
+  isum_val_t fit_base_q;
+  isum_val_t fit_cur_q;
 
-  assign counted    = ok_s2_q && isum_ok_s2_q && open_s2_q;
-  assign work_diff  = wide_i_t'(i_load) - wide_i_t'(work_s2_q);
+  assign fit_start = trip && !open_s2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_start_q <= 1'b0;
+      fit_ts_q    <= '0;
+      fit_base_q  <= '0;
+      fit_cur_q   <= '0;
+    end else begin
+      fit_start_q <= fit_start;
+      if (fit_start_q) begin
+        fit_ts_q   <= trip_ts_stage_q;
+        fit_base_q <= i_base_stage_q;
+        fit_cur_q  <= di_cur_stage_q;
+      end
+    end
+  end
+
+  // SECOND STEP
+  // The count rests until the fit holds its first two samples, and up to the
+  // fit's verdict when the observer there already left the trip's estimate, or
+  // a wrong plant would report its own error as a second step and end the fit
+  // that is to judge it. A count that the fit saw on fewer than two samples
+  // rests while a chk is due, and every count rests after a plausibility fault
+  // until the next fit.
+  logic      [7:0] second_count_q;
+  logic            second_sign_q;
+  wide_i_t         work_diff;
+  logic            beyond_pos;
+  logic            beyond_neg;
+  logic            beyond;
+  logic      [8:0] second_run;
+  logic            second;
+  logic            counted;
+  logic            faulted_q;
+  logic            fit_join;
+  logic            fit_open;
+  logic            fit_pair;
+  isum_val_t       di_fit;
+  logic            fit_due;
+  logic      [1:0] fit_run_q;  // samples of the running count that the fit took, up to two
+  wide_i_t         fit_gap;
+  logic            doubt_q;  // observer off the trip's estimate on the fit's first samples
+  logic            second_held;
+
+  assign fit_gap = wide_i_t'(di_fit) - wide_i_t'(fit_cur_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      doubt_q <= 1'b0;
+    end else if (fit_start) begin
+      doubt_q <= 1'b0;
+    end else begin
+      doubt_q <= fit_pair && (fit_gap > wide_i_t'(cfg_i.second_step) ||
+                              fit_gap < -wide_i_t'(cfg_i.second_step));
+    end
+  end
+
+  assign second_held = (fit_open && !fit_pair) || (doubt_q && (fit_open || fit_due)) ||
+      (fit_due && fit_run_q != 2'd2) || faulted_q;
+  assign counted = ok_s2_q && isum_ok_s2_q && open_s2_q && !second_held;
+  assign work_diff = wide_i_t'(i_load) - wide_i_t'(work_s2_q);
   assign beyond_pos = work_diff > wide_i_t'(cfg_i.second_step);
   assign beyond_neg = work_diff < -wide_i_t'(cfg_i.second_step);
+  assign beyond = beyond_pos || beyond_neg;
 
   always_comb begin
     second_run = 9'd1;
@@ -376,16 +437,16 @@ module ag_tdet
     end
   end
 
-  assign second = counted && (beyond_pos || beyond_neg) && (second_run >= 9'(cfg_i.second_count));
+  assign second = counted && beyond && (second_run >= 9'(cfg_i.second_count));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       second_count_q <= '0;
       second_sign_q  <= 1'b0;
-    end else if (!event_open_i) begin
+    end else if (!event_open_i || second_held) begin
       second_count_q <= '0;
     end else if (counted) begin
-      if (!(beyond_pos || beyond_neg) || second) begin
+      if (!beyond || second) begin
         second_count_q <= '0;
       end else begin
         second_count_q <= (second_run > 9'hff) ? 8'hff : 8'(second_run);
@@ -398,7 +459,6 @@ module ag_tdet
   logic      chk;
   isum_val_t di_cap;
   logic      plaus_fault;
-  logic      fit_join;
 
   ag_tdet_capfit u_capfit (
       .clk_i        (clk_i),
@@ -413,11 +473,15 @@ module ag_tdet
       .isum_i       (isum_s2_q),
       .isum_ok_i    (isum_ok_s2_q),
       .i_load_i     (i_load),
-      .start_i      (trip),
-      .trip_ts_i    (trip_ts_q),
-      .i_base_i     (i_base_q),
+      .start_i      (fit_start),
+      .trip_ts_i    (fit_ts_q),
+      .i_base_i     (fit_base_q),
       .drop_i       (second),
       .join_o       (fit_join),
+      .open_o       (fit_open),
+      .pair_o       (fit_pair),
+      .di_fit_o     (di_fit),
+      .due_o        (fit_due),
       .chk_o        (chk),
       .di_cap_o     (di_cap),
       .plaus_fault_o(plaus_fault)
@@ -426,37 +490,46 @@ module ag_tdet
   // SECOND STEP INSIDE THE FIT
   // A fit that shares samples with a running second-step count saw two steps,
   // so its disagreement is no fault of the plant terms.
-  logic beyond;
-  logic continues;
-  logic overlap_d;
-  logic overlap_q;
+  logic       continues;
+  logic [1:0] fit_run_d;
+  logic       overlap;
+  logic       fault;
 
-  assign beyond    = beyond_pos || beyond_neg;
   assign continues = beyond && second_count_q != '0 && second_sign_q == beyond_pos;
 
   always_comb begin
-    overlap_d = overlap_q;
-    if (counted) begin
+    fit_run_d = fit_run_q;
+    if (second_held) begin
+      fit_run_d = '0;
+    end else if (counted) begin
       if (!beyond || second) begin
-        overlap_d = 1'b0;
+        fit_run_d = '0;
       end else if (continues) begin
-        overlap_d = overlap_q || fit_join;
+        fit_run_d = (fit_run_q == 2'd2) ? 2'd2 : fit_run_q + 2'(fit_join);
       end else begin
-        overlap_d = fit_join;
+        fit_run_d = 2'(fit_join);
       end
-    end
-    if (trip) begin
-      overlap_d = 1'b0;
     end
   end
 
+  assign overlap = fit_run_d != '0;
+  assign fault   = chk && plaus_fault && !overlap;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      overlap_q <= 1'b0;
-    end else if (!event_open_i) begin
-      overlap_q <= 1'b0;
+      fit_run_q <= '0;
+      faulted_q <= 1'b0;
     end else begin
-      overlap_q <= overlap_d;
+      if (!event_open_i || fit_start) begin
+        fit_run_q <= '0;
+      end else begin
+        fit_run_q <= fit_run_d;
+      end
+      if (fit_start) begin
+        faulted_q <= 1'b0;
+      end else if (fault) begin
+        faulted_q <= 1'b1;
+      end
     end
   end
 
@@ -480,7 +553,7 @@ module ag_tdet
       tdet_d.trip        = trip;
       tdet_d.chk         = chk;
       tdet_d.di_cap      = chk ? di_cap : '0;
-      tdet_d.plaus_fault = chk && plaus_fault && !overlap_d;
+      tdet_d.plaus_fault = fault;
       tdet_d.second      = second;
       tdet_d.di_second   = second ? sat_current(wide_i_t'(i_load) - wide_i_t'(i_base_q)) : '0;
     end
@@ -538,7 +611,10 @@ module ag_tdet
   `AG_COVER(TripRise_C, trip && rise)
   `AG_COVER(Check_C, tdet_o.chk)
   `AG_COVER(Second_C, tdet_o.second)
-  `AG_COVER(SecondInFit_C, chk && plaus_fault && overlap_d)
+  `AG_COVER(TripInEvent_C, trip && open_s2_q)
   `AG_ASSERT_NEVER(ChkWithSecond_A, tdet_o.chk && tdet_o.second)
+  `AG_COVER(SecondInFit_C, chk && plaus_fault && overlap)
+  `AG_COVER(HeldWhileDue_C, fit_due && fit_run_q != 2'd2 && ok_s2_q && open_s2_q)
+  `AG_ASSERT_NEVER(SecondWhileDue_A, second && fit_due && fit_run_q != 2'd2)
 
 endmodule

@@ -14,11 +14,15 @@ module ag_tdet_capfit
     input  isum_val_t          isum_i,
     input  logic               isum_ok_i,
     input  isum_val_t          i_load_i,
-    input  logic               start_i,       // trip on this sample
-    input  ts_t                trip_ts_i,     // frozen from the clock after the trip
-    input  isum_val_t          i_base_i,      // frozen from the clock after the trip
+    input  logic               start_i,       // trip on this sample that starts a fit
+    input  ts_t                trip_ts_i,     // of the fit's own trip, from the clock after it
+    input  isum_val_t          i_base_i,      // of the fit's own trip, from the clock after it
     input  logic               drop_i,        // second step on this sample
     output logic               join_o,        // this sample joins the fit
+    output logic               open_o,        // fit taking samples
+    output logic               pair_o,        // fit holds its first two samples, di_fit valid
+    output isum_val_t          di_fit_o,
+    output logic               due_o,         // fit closed and its chk still to come
     output logic               chk_o,         // with valid_i, the third after the fit closed
     output isum_val_t          di_cap_o,
     output logic               plaus_fault_o
@@ -179,6 +183,17 @@ module ag_tdet_capfit
   logic signed [ISumW+1:0] di_fit_raw;
   isum_val_t               fit_load_q;
   isum_val_t               di_fit_q;
+  logic                    pair_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q <= 1'b0;
+    end else if (start_i) begin
+      pair_q <= 1'b0;
+    end else if (take && count_q == 4'd1) begin
+      pair_q <= 1'b1;
+    end
+  end
 
   assign fit_load_sum = (ISumW + 2)'(fit_load_q) + (ISumW + 2)'(i_load_i);
   assign di_fit_raw   = (fit_load_sum >>> 1) - (ISumW + 2)'(i_base_i);
@@ -577,8 +592,13 @@ module ag_tdet_capfit
     end
   end
 
-  // A trip or a second step on the due sample drops the old fit's chk.
+  // A trip that starts a fit or a second step on the due sample drops the old
+  // fit's chk.
   assign join_o        = take;
+  assign open_o        = collect_q;
+  assign pair_o        = pair_q;
+  assign di_fit_o      = di_fit_q;
+  assign due_o         = due_q != '0;
   assign chk_o         = valid_i && !start_i && !drop_i && (due_q == 2'd1);
   assign di_cap_o      = di_cap_q;
   assign plaus_fault_o = fault_q;

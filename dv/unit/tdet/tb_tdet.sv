@@ -56,6 +56,8 @@ module tb_tdet;
     input longint inv_tau
   );
   import "DPI-C" function int tm_reset(input string field);
+  import "DPI-C" function int tm_di_fit();
+  import "DPI-C" function int tm_armed();
   import "DPI-C" function void tm_beat(
     input int run,
     input int ok,
@@ -79,7 +81,7 @@ module tb_tdet;
     output int di_cap,
     output int plaus_fault,
     output int plaus_margin,
-    output int plaus_held,
+    output int second_held,
     output int second,
     output int di_second,
     output real slope_exact
@@ -331,6 +333,11 @@ module tb_tdet;
   int  step_di_cur;
   int  step_i_base;
   int  step_di_cap;
+  bit  step_first_chk;  // the step's first chk, which the estimate table reports
+  int  step_first_cap;
+  int  step_di_fit;
+  int  step_margin;
+  bit  step_fault;
 
   // estimate errors against the plant's step, by size and direction
   localparam int SizeBins = 4;
@@ -381,7 +388,7 @@ module tb_tdet;
   int trips_up = 0;
   int chks = 0;
   int plaus_faults = 0;
-  int plaus_held = 0;
+  int second_held = 0;
   int seconds = 0;
   int low_rule_trips = 0;
   int worst_pipe = 0;
@@ -402,7 +409,7 @@ module tb_tdet;
     int  di_cap;
     int  plaus_fault;
     int  plaus_margin;
-    int  plaus_held;
+    int  second_held;
     int  second;
     int  di_second;
     real slope_exact;
@@ -418,9 +425,10 @@ module tb_tdet;
              longint'(b.terms.inv_tau));
     tm_beat(b.run, b.ok, b.code, b.ts, b.vref, b.isum, b.isum_ok, b.event_open, b.i_work, e.dev,
             e.slope, e.win_ok, e.i_load, e.trip, e.dir_up, e.trip_ts, e.i_base, e.di_cur, e.chk,
-            e.di_cap, e.plaus_fault, e.plaus_margin, e.plaus_held, e.second, e.di_second,
+            e.di_cap, e.plaus_fault, e.plaus_margin, e.second_held, e.second, e.di_second,
             e.slope_exact);
     beats_checked++;
+    if (e.second_held) second_held++;
     return e;
   endfunction
 
@@ -494,16 +502,15 @@ module tb_tdet;
                        e.di_cap), "chk");
     end else if (e.chk) begin
       chks++;
-      if (e.plaus_held) plaus_held++;
       if (e.plaus_fault) plaus_faults++;
       if (step_armed) begin
         step_chk = 1'b1;
         step_plaus |= e.plaus_fault[0];
         step_di_cap = d_cap;
+        first_chk(d_cap, e.plaus_margin, e.plaus_fault[0]);
       end
-      $display("  chk at %s: di_cap %0d (model %0d), di_cur %0d, margin %0d%s, plaus_fault %b",
-               at, d_cap, e.di_cap, e.di_cur, e.plaus_margin,
-               e.plaus_held ? " (held by a second-step count)" : "", tdet.plaus_fault);
+      $display("  chk at %s: di_cap %0d (model %0d), di_fit %0d, di_cur %0d, margin %0d, plaus_fault %b",
+               at, d_cap, e.di_cap, tm_di_fit(), e.di_cur, e.plaus_margin, tdet.plaus_fault);
     end
     expect_int(at, "di_cap", d_cap, e.chk ? e.di_cap : 0);
     expect_int(at, "plaus_fault", int'(tdet.plaus_fault), e.chk ? e.plaus_fault : 0);
@@ -517,6 +524,15 @@ module tb_tdet;
       if (step_armed) step_second = 1'b1;
       $display("  second at ts %0d: di_second %0d (model %0d)", b.ts, d_second, e.di_second);
     end
+  endfunction
+
+  function automatic void first_chk(input int di_cap, input int margin, input bit fault);
+    if (step_first_chk) return;
+    step_first_chk = 1'b1;
+    step_first_cap = di_cap;
+    step_di_fit = tm_di_fit();
+    step_margin = margin;
+    step_fault = fault;
   endfunction
 
   function automatic void trip_seen(input beat_in_t b, input int dir_up, input int trip_ts,
@@ -563,11 +579,12 @@ module tb_tdet;
     end
     if (e.chk) begin
       chks++;
-      if (e.plaus_held) plaus_held++;
       if (e.plaus_fault) plaus_faults++;
       if (step_armed) begin
         step_chk = 1'b1;
         step_plaus |= e.plaus_fault[0];
+        step_di_cap = e.di_cap;
+        first_chk(e.di_cap, e.plaus_margin, e.plaus_fault[0]);
       end
       $display("  model chk at ts %0d: di_cap %0d di_cur %0d margin %0d", b.ts, e.di_cap,
                e.di_cur, e.plaus_margin);
@@ -647,6 +664,7 @@ module tb_tdet;
     step_tripped = 1'b0;
     step_chk = 1'b0;
     step_plaus = 1'b0;
+    step_first_chk = 1'b0;
     step_second = 1'b0;
   endtask
 
@@ -867,6 +885,22 @@ module tb_tdet;
     end
   endtask
 
+  // The sequencer's working load current at the trip: the trip estimate less
+  // the observer's overstatement of dt / (ESR C_eff) for 8 clocks, in Q0.8.
+  function automatic int trip_work(input int base, input int di_cur);
+    longint gain;
+    gain = (8 * longint'(terms.inv_tau)) >>> 20;
+    if (gain > 31) gain = 31;
+    return base + int'(floor_div((256 - gain) * longint'(di_cur), 256));
+  endfunction
+
+  function automatic longint floor_div(input longint num, input longint den);
+    longint quotient;
+    quotient = num / den;
+    if (num % den != 0 && ((num < 0) != (den < 0))) quotient--;
+    return quotient;
+  endfunction
+
   // Second step while the bench holds an event open
   task automatic run_second();
     real pairs[6][3] = '{
@@ -879,7 +913,7 @@ module tb_tdet;
       for (int k = 0; k < 100 * SamplePeriod && !step_tripped; k++) @(posedge clk);
       #1;
       event_open = 1'b1;
-      i_work = isum_val_t'(step_i_base + step_di_cur);
+      i_work = isum_val_t'(trip_work(step_i_base, step_di_cur));
       wait_samples(24);
       tr_load(pairs[i][2], 30.0);
       wait_samples(40);
@@ -888,6 +922,127 @@ module tb_tdet;
       if ((pairs[i][2] - pairs[i][1] > 35.0 || pairs[i][1] - pairs[i][2] > 35.0) && !step_second)
         intent($sformatf("second %0d: no second step for %0.0f -> %0.0f A", i, pairs[i][1],
                          pairs[i][2]));
+    end
+  endtask
+
+  // Trips inside an open event and the holds of the second-step count
+  int event_trips;
+  int event_chks;
+  int event_seconds;
+  int event_samples;     // valid beats since the event opened
+  int event_first_second;  // the valid beat of the first second
+
+  always @(posedge clk) begin
+    if (rst_n && !model_only && tdet.beat && tdet.ok && event_open) begin
+      event_samples++;
+      if (tdet.trip) event_trips++;
+      if (tdet.chk) event_chks++;
+      if (tdet.second && event_seconds++ == 0) event_first_second = event_samples;
+    end
+  end
+
+  function automatic int max_count(input int count);
+    return count < 1 ? 1 : count;
+  endfunction
+
+  task automatic wait_trip();
+    for (int k = 0; k < 100 * SamplePeriod && !step_tripped; k++) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic open_event(input int work);
+    event_open = 1'b1;
+    i_work = isum_val_t'(work);
+    event_trips = 0;
+    event_chks = 0;
+    event_seconds = 0;
+    event_samples = 0;
+    event_first_second = 0;
+  endtask
+
+  task automatic run_event_rules();
+    // A release band that takes every sample re-arms at once, so the pair
+    // after a trip trips again. Inside an event those trips start no fit.
+    for (int open = 1; open >= 0; open--) begin
+      cfg.release_count = 8'd0;
+      cfg.release_band = dev_t'(8191);
+      settle(60.0);
+      step_begin();
+      tr_load(140.0, 30.0);
+      wait_trip();
+      open_event(trip_work(step_i_base, step_di_cur));
+      event_open = open;
+      wait_samples(30);
+      $display("retrip with the event %s: %0d trips and %0d chk in the event, chk %b",
+               open ? "open" : "closed", event_trips, event_chks, step_chk);
+      if (open && (event_trips < 2 || event_chks != 1))
+        intent("trips inside the event: expected several trips and the first trip's chk");
+      if (!open && step_chk) intent("a chk although every trip restarted the fit");
+      event_open = 1'b0;
+      step_end(open ? "retrip in an event" : "retrip outside an event", 60.0, 140.0, 1'b1);
+      tdet_defaults();
+    end
+
+    // A working current far from the observer: the count is held from the
+    // trip through the fit's second sample (the fifth valid sample after the
+    // trip sample with valid sums), and runs from the next one.
+    settle(60.0);
+    step_begin();
+    tr_load(140.0, 30.0);
+    wait_trip();
+    open_event(step_i_base);
+    wait_samples(30);
+    $display("working current at the old load: first second on valid sample %0d after the trip, %0d in all",
+             event_first_second, event_seconds);
+    if (event_seconds == 0 || event_first_second < 4 + max_count(int'(cfg.second_count)))
+      intent("the count was not held through the fit's second sample, or no second step came");
+    event_open = 1'b0;
+    step_end("working current at the old load", 60.0, 140.0, 1'b1);
+
+    // A second step placed across the fit, its end and the chk beat. On the
+    // true stage each one is reported by second, or it spoils the fit and the
+    // chk faults.
+    for (int delay = 3; delay <= 14; delay++) begin
+      settle(60.0);
+      step_begin();
+      tr_load(140.0, 30.0);
+      wait_trip();
+      open_event(trip_work(step_i_base, step_di_cur));
+      wait_samples(delay);
+      tr_load(60.0, 30.0);
+      wait_samples(30);
+      $display("second step %0d samples after the trip beat: chk %b, plaus_fault %b, %0d second",
+               delay, step_chk, step_plaus, event_seconds);
+      if (event_seconds == 0 && !step_plaus)
+        intent($sformatf("second step %0d samples after the trip beat neither reported nor faulted",
+                         delay));
+      event_open = 1'b0;
+      step_end($sformatf("second across the fit, %0d", delay), 60.0, 140.0, 1'b1);
+    end
+
+    // After a chk with plaus_fault no second step until a trip starts a fit.
+    // At 200 uF di_fit is far from di_cur, which holds the count through chk.
+    for (int pass = 0; pass < 3; pass++) begin
+      real stage_c_uf;
+      stage_c_uf = pass == 0 ? 5000.0 : (pass == 1 ? 200.0 : plant_c_uf);
+      tr_plant(stage_c_uf, ProgrammedEsr, ProgrammedL);
+      settle(60.0);
+      step_begin();
+      tr_load(140.0, 30.0);
+      wait_trip();
+      open_event(trip_work(step_i_base, step_di_cur));
+      wait_samples(24);
+      tr_load(60.0, 30.0);
+      wait_samples(30);
+      $display("plant %0.0f uF: chk %b, plaus_fault %b, %0d second", stage_c_uf, step_chk,
+               step_plaus, event_seconds);
+      if (pass < 2 && (!step_plaus || event_seconds != 0))
+        intent($sformatf("the stage at %0.0f uF must reach a faulting chk and report no second step after it",
+                         stage_c_uf));
+      if (pass == 2 && (step_plaus || event_seconds == 0))
+        intent("expected no plausibility fault and a second step after the next trip");
+      event_open = 1'b0;
+      step_end($sformatf("hold after a fault, pass %0d", pass), 60.0, 140.0, 1'b1);
     end
   endtask
 
@@ -906,6 +1061,134 @@ module tb_tdet;
                          i, step_plaus, plant_c_uf, programmed_c_uf));
     end
   endtask
+
+  // ESTIMATES
+  // Steps of 10% to 100% of the rated 200 A, centred on 100 A, both ways, on
+  // the true stage and on stages that differ from the programmed one, among
+  // them C_eff off by a factor of two, which the reset margins are set for.
+  // Each step's first chk is reported against the stage's own step.
+  localparam int EstPlants = 6;
+  localparam int EstSizes = 10;
+  localparam real RatedA = 200.0;
+
+  typedef struct {
+    string name;
+    real   c_uf;
+    real   esr_uohm;
+  } est_plant_t;
+
+  typedef struct {
+    bit  tripped;
+    bit  chk;
+    real di_cur;
+    real di_fit;
+    real di_cap;
+    int  margin;
+    bit  fault;
+  } est_row_t;
+
+  est_row_t est_rows[EstPlants][EstSizes][2];
+
+  task automatic run_estimates();
+    est_plant_t plants[EstPlants] = '{
+        '{"true", 1000.0, 300.0}, '{"ESR/3", 1000.0, 100.0}, '{"C/5", 200.0, 300.0},
+        '{"C/2", 500.0, 300.0}, '{"C*2", 2000.0, 300.0}, '{"C*5", 5000.0, 300.0}};
+
+    foreach (plants[p]) begin
+      tr_plant(plants[p].c_uf, plants[p].esr_uohm, ProgrammedL);
+      for (int size = 0; size < EstSizes; size++) begin
+        for (int up = 1; up >= 0; up--) begin
+          real step_a, low_a, from_a, to_a;
+          int waited;
+          step_a = RatedA * (size + 1) / EstSizes;
+          low_a = (RatedA - step_a) / 2.0;
+          from_a = up ? low_a : low_a + step_a;
+          to_a = up ? low_a + step_a : low_a;
+          settle(from_a);
+          // On a stage far from the programmed one the release count can take
+          // longer than the warm-up, so wait for the detector to re-arm.
+          for (waited = 0; waited < 400 && !tm_armed(); waited++) wait_samples(1);
+          if (!tm_armed())
+            intent($sformatf("estimates %s %0d%% %s: detector not re-armed %0d samples after the settle",
+                             plants[p].name, 10 * (size + 1), up ? "up" : "down", waited + WarmSamples));
+          step_begin();
+          tr_load(to_a, 30.0);
+          wait_samples(41);
+          step_end($sformatf("%s %0d%% %s", plants[p].name, 10 * (size + 1), up ? "up" : "down"),
+                   from_a, to_a, 1'b0);
+          est_record(plants[p].name, est_rows[p][size][up], size, up, to_a - from_a);
+        end
+      end
+    end
+    tr_plant(plant_c_uf, ProgrammedEsr, ProgrammedL);
+    est_print(plants);
+  endtask
+
+  // The true stage must pass every step of 20% and more, and a wrong one must
+  // fault on every step of 40% and more.
+  task automatic est_record(input string plant, output est_row_t row, input int size, input bit up,
+                            input real step_a);
+    bit wrong;
+    int percent;
+    wrong = plant != "true";
+    percent = 10 * (size + 1);
+    row.tripped = step_tripped;
+    row.chk = step_first_chk;
+    row.di_cur = step_di_cur * 0.09375;
+    row.di_fit = step_di_fit * 0.09375;
+    row.di_cap = step_first_cap * 0.09375;
+    row.margin = step_margin;
+    row.fault = step_fault;
+    if (step_tripped && step_first_chk)
+      $display("estimate %5s %3d%% %4s step %7.1f A: di_cur %7.1f (%6.1f), di_fit %7.1f (%6.1f), di_cap %7.1f (%6.1f) A, margin %5d LSB, plaus_fault %b",
+               plant, percent, up ? "up" : "down", step_a, row.di_cur, row.di_cur - step_a,
+               row.di_fit, row.di_fit - step_a, row.di_cap, row.di_cap - step_a, row.margin,
+               row.fault);
+    else
+      $display("estimate %5s %3d%% %4s step %7.1f A: %s", plant, percent, up ? "up" : "down",
+               step_a, step_tripped ? "no chk" : "no trip");
+    if (!wrong && percent >= 20) begin
+      if (!step_tripped || !step_first_chk)
+        intent($sformatf("estimates %s %0d%% %s: no chk to judge", plant, percent,
+                         up ? "up" : "down"));
+      else if (step_plaus)
+        intent($sformatf("estimates %s %0d%% %s: plausibility fault on the true stage", plant,
+                         percent, up ? "up" : "down"));
+    end
+    if (wrong && percent >= 40) begin
+      if (!step_tripped || !step_first_chk)
+        intent($sformatf("estimates %s %0d%% %s: no chk to judge", plant, percent,
+                         up ? "up" : "down"));
+      else if (!step_fault)
+        intent($sformatf("estimates %s %0d%% %s: no plausibility fault (margin %0d LSB)", plant,
+                         percent, up ? "up" : "down", step_margin));
+    end
+  endtask
+
+  function automatic void est_print(input est_plant_t plants[EstPlants]);
+    $display("estimate table, A, error against the stage's step in parentheses:");
+    $display("  %5s %4s %4s %7s %16s %16s %16s %7s %5s", "plant", "size", "dir", "step",
+             "di_cur", "di_fit", "di_cap", "margin", "fault");
+    foreach (plants[p]) begin
+      for (int size = 0; size < EstSizes; size++) begin
+        for (int up = 1; up >= 0; up--) begin
+          est_row_t row;
+          real step_a;
+          row = est_rows[p][size][up];
+          step_a = (up ? 1.0 : -1.0) * RatedA * (size + 1) / EstSizes;
+          if (!row.tripped || !row.chk) begin
+            $display("  %5s %3d%% %4s %7.1f %s", plants[p].name, 10 * (size + 1),
+                     up ? "up" : "down", step_a, row.tripped ? "no chk" : "no trip");
+            continue;
+          end
+          $display("  %5s %3d%% %4s %7.1f %7.1f (%6.1f) %7.1f (%6.1f) %7.1f (%6.1f) %7d %5s",
+                   plants[p].name, 10 * (size + 1), up ? "up" : "down", step_a, row.di_cur,
+                   row.di_cur - step_a, row.di_fit, row.di_fit - step_a, row.di_cap,
+                   row.di_cap - step_a, row.margin, row.fault ? "yes" : "no");
+        end
+      end
+    end
+  endfunction
 
   // DIRECT CASES
   // Beats written by the bench, 8 clocks apart, around the rules' limits: a
@@ -1018,6 +1301,8 @@ module tb_tdet;
       "tdet_suspect": run_suspect();
       "tdet_second": run_second();
       "tdet_direct": run_direct();
+      "tdet_estimates": run_estimates();
+      "tdet_event_rules": run_event_rules();
       "tdet_plaus", "tdet_plaus_far", "tdet_plaus_small": run_plaus();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -1026,8 +1311,8 @@ module tb_tdet;
     $display("%s: %0d beats compared (%0d valid), %0d trips (%0d up, %0d on the low threshold), %0d chk, %0d plaus_fault, %0d second",
              test_name, beats_checked, valid_checked, trips, trips_up, low_rule_trips, chks,
              plaus_faults, seconds);
-    $display("  %0d chk held back from a fault by a running second-step count; worst trip beat %0d clocks after the pair's first strobe",
-             plaus_held, worst_pipe);
+    $display("  %0d counted samples kept out of the second-step count; worst trip beat %0d clocks after the pair's first strobe",
+             second_held, worst_pipe);
     foreach (mismatch[kind]) $display("  mismatches in %s: %0d", kind, mismatch[kind]);
     estimate_table();
     if (beats_checked < 100) report("fewer than 100 beats compared");
