@@ -185,6 +185,57 @@ module ag_cbs_seq
   assign in_band         = dev_abs <= cfg_i.settle_band;
   assign provisional_seg = dir_up_q ? CbsSegHigh : CbsSegLow;
 
+  // TRIP ESTIMATE
+  // The observer takes the capacitor's discharge between the step and the
+  // first sample that sees it for load current, so di_cur overstates a step by
+  // up to a sample period over ESR C_eff. We take that bound off. The factor
+  // is registered from the plant terms to keep the trip path short.
+  localparam int unsigned SampleTicks = 8;  // voltage sample period
+  localparam int unsigned DerateW = 5;  // Q0.8, at most 31 / 256
+  localparam int unsigned DerateFracW = 8;
+  localparam int unsigned DerateFullW = InvTauW + 4;
+  localparam int unsigned DerateLsb = InvTauFracW - DerateFracW;
+  localparam int unsigned TripSumW = ISumW + DerateFracW + 2;
+
+  typedef logic signed [TripSumW-1:0] trip_sum_t;
+
+  logic      [DerateFullW-1:0] derate_full;
+  logic      [    DerateW-1:0] derate_q;
+  trip_sum_t                   trip_sum;
+  logic      [        ISumW:0] pair_sum;
+  isum_val_t                   i_trip;
+
+  assign derate_full = DerateFullW'(terms_i.inv_tau) * DerateFullW'(SampleTicks);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      derate_q <= '0;
+    end else if (derate_full[DerateFullW-1:DerateLsb+DerateW] != '0) begin
+      derate_q <= '1;
+    end else begin
+      derate_q <= derate_full[DerateLsb+DerateW-1:DerateLsb];
+    end
+  end
+
+  // One sum, so that the product and both terms share a single carry chain.
+  // The result lies between i_base and i_base + di_cur, so it saturates only
+  // where that sum does, which is known before the long carry settles.
+  assign trip_sum = (trip_sum_t'(tdet_i.i_base) <<< DerateFracW)
+      + (trip_sum_t'(tdet_i.di_cur) <<< DerateFracW)
+      - trip_sum_t'(tdet_i.di_cur) * trip_sum_t'({1'b0, derate_q});
+  assign pair_sum = {tdet_i.i_base[ISumW-1], tdet_i.i_base}
+      + {tdet_i.di_cur[ISumW-1], tdet_i.di_cur};
+
+  always_comb begin
+    if (pair_sum[ISumW] == pair_sum[ISumW-1]) begin
+      i_trip = trip_sum[DerateFracW+:ISumW];
+    end else if (pair_sum[ISumW]) begin
+      i_trip = {1'b1, {(ISumW - 1) {1'b0}}};
+    end else begin
+      i_trip = {1'b0, {(ISumW - 1) {1'b1}}};
+    end
+  end
+
   // INPUT VOLTAGE AND HEADROOM
   vincode_t  vin_code_q;
   logic      headroom_low_q;
@@ -441,12 +492,45 @@ module ag_cbs_seq
   assign low_sample = low_side && sample_ok && strobed_in_kind;
 
   // RE-SOLVE REQUEST
-  logic      resolve_due;
-  logic      resolve_fits;
-  logic      reenter_ok;
-  isum_val_t i_work_next;
+  logic                  resolve_due;
+  logic                  resolve_fits;
+  logic                  reenter_ok;
+  isum_val_t             i_work_next;
 
-  assign resolve_due = track_first || pending_q || chk_ok || second_beat || refresh;
+  // SECOND-PART RE-SOLVES
+  // Near the end of a sequence the solution flips between ending on the
+  // running side and a minimum on-time pulse on a few LSB of noise. In the
+  // second part we therefore re-solve on triggers only, and on a chk or refresh
+  // only when the load mean moved by more than 1/32 of the working load of the
+  // last request. The mean settles a beat ahead, so the comparison is
+  // registered.
+  logic                  in_second_part;
+  logic                  load_trigger;
+  logic                  load_moved_q;
+  isum_val_t             solved_load_q;  // working load of the last request
+  logic signed [ISumW:0] load_move;
+  logic        [ISumW:0] load_move_abs;
+  logic        [ISumW:0] solved_abs;
+
+  assign load_move = {load_mean[ISumW-1], load_mean} - {solved_load_q[ISumW-1], solved_load_q};
+  assign load_move_abs = load_move[ISumW] ? -load_move : load_move;
+  assign solved_abs = solved_load_q[ISumW-1] ? -{1'b1, solved_load_q} : {1'b0, solved_load_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_moved_q  <= 1'b0;
+      solved_load_q <= '0;
+    end else begin
+      load_moved_q <= load_move_abs > (solved_abs >> 5);
+      if (req_o.valid) begin
+        solved_load_q <= req_o.i_load;
+      end
+    end
+  end
+
+  assign in_second_part = track_last || second_part_q;
+  assign load_trigger = (chk_ok || refresh) && (!in_second_part || load_moved_q);
+  assign resolve_due = (track_first && !in_second_part) || pending_q || load_trigger || second_beat;
 
   // A second step opens a new solve only in an event that has not fallen back
   assign reenter_ok = fallback_q == FallbackNone || fallback_q == FallbackSaturated;
@@ -633,7 +717,7 @@ module ag_cbs_seq
           dir_up_d         = tdet_i.dir_up;
           trip_ts_d        = tdet_i.trip_ts;
           i_base_d         = tdet_i.i_base;
-          i_work_d         = add_sat(tdet_i.i_base, tdet_i.di_cur);
+          i_work_d         = i_trip;
           di_est_d         = '0;
           second_d         = 1'b0;
           interrupted_d    = 1'b0;
@@ -712,8 +796,8 @@ module ag_cbs_seq
             pending_d        = 1'b1;
             pending_second_d = 1'b1;
           end else if (chk_ok || (refresh)) begin
-            di_est_d  = add_sat(i_work_next, -i_base_q);
-            pending_d = 1'b1;
+            di_est_d = add_sat(i_work_next, -i_base_q);
+            if (load_trigger) pending_d = 1'b1;
           end
 
           // an interval cut at its maximum ended
@@ -793,7 +877,7 @@ module ag_cbs_seq
           if (state_q == EvtRun && state_d == EvtRun && sample_ok && resolve_due && resolve_fits)
           begin
             req_valid        = 1'b1;
-            req_trigger      = !track_first || pending_q || chk_ok || second_beat || refresh;
+            req_trigger      = !track_first || pending_q || load_trigger || second_beat;
             pending_d        = 1'b0;
             pending_second_d = 1'b0;
           end
@@ -973,7 +1057,7 @@ module ag_cbs_seq
   always_comb begin
     req_o             = '0;
     req_o.valid       = req_valid;
-    req_o.second_half = state_q == EvtRun && (track_last || second_part_q);
+    req_o.second_half = state_q == EvtRun && in_second_part;
     req_o.seg         = req_seg;
     req_o.ts          = tdet_i.ts;
     req_o.takeover    = req_takeover;
@@ -981,7 +1065,7 @@ module ag_cbs_seq
     req_o.code        = tdet_i.code;
     req_o.vref        = vref_i;
     req_o.isum        = tdet_i.isum;
-    req_o.i_load      = (state_q == EvtIdle) ? add_sat(tdet_i.i_base, tdet_i.di_cur) : i_work_next;
+    req_o.i_load      = (state_q == EvtIdle) ? i_trip : i_work_next;
     req_o.n_active    = n_active_i;
   end
 
@@ -1009,13 +1093,15 @@ module ag_cbs_seq
     evt_o.interrupted = interrupted_q;
   end
 
-  // Detector fields the sequencer does not read
+  // Detector fields the sequencer does not read, and the dropped bits of the trip estimate
   logic unused_inputs;
   assign unused_inputs = ^{tdet_i.slope, tdet_i.di_cap, vin_i.why, vin_i.ts, cfg_i.i_max,
                            cfg_i.i_min, sol_i.limited, sol_i.headroom_low,
                            override_state_i.release_edge, override_state_i.high,
                            override_state_i.hold, early_i.t_hold, early_i.limited, early_i.cut,
-                           early_i.headroom_low, early_i.takeover};
+                           early_i.headroom_low, early_i.takeover,
+                           derate_full[DerateLsb-1:0], trip_sum[DerateFracW-1:0],
+                           trip_sum[TripSumW-1:DerateFracW+ISumW]};
 
   // CHECKS
   `AG_ASSERT(OpenMatchesState, event_open_o == (state_q != EvtIdle))
