@@ -270,6 +270,7 @@ module ag_evcap_log
   // ASSERTIONS
   `AG_ASSERT(HeldInRange, held_q <= (LogIdxW + 1)'(LogDepth))
   `AG_ASSERT(TripOnBeat, trip_i |-> aligned.beat)
+  `AG_ASSERT(StartOnValid, start |-> aligned.ok)
   `AG_ASSERT(WriteIsPulse, write_q |=> !write_q)
   `AG_ASSERT_KNOWN(LoggedKnown, logged_o)
   `AG_ASSERT_KNOWN(LatchKnown, latch_i)
