@@ -397,3 +397,86 @@ test or run that covers it.
      - The reset is held like a commit while an event is open or a trip beat
        is accepted, and issued in the first clock after the hold.
      - ``pest_reset_race``
+   * - F-6
+     - A pair of equal outliers beyond the OV or UV code passed its first
+       sample as valid, and OV and UV were judged on one valid sample, so the
+       converter was killed (19 kills in 125,000 samples).
+     - serious
+     - OV and UV need two valid samples in a row past the code, and a suspect
+       beat between them breaks the pair. The bound grows by one voltage
+       sample spacing.
+     - ``prot_ovuv_pairs``, ``fault_ov``, ``fault_uv``, ``kill_bound_ov``,
+       ``kill_bound_uv``; ``false_trig_short`` is still a known issue for
+       the false trips that follow outlier pairs
+   * - F-7
+     - A step up whose first interval the provisional override had already
+       covered ended that interval after about 40 clocks. A ramp beat had to
+       arrive inside it, which left one ramp sample, so the estimator ignored
+       the event and L stayed short of the stage with a third of it given.
+     - serious
+     - A ramp sample is judged by its strobe inside the interval and may
+       arrive up to 18 clocks after it, which still keeps every phase sample
+       of the sum inside the interval.
+     - ``pest_bounds``, ``pest_unit_*``
+   * - F-8
+     - With the plant's ESR three times the programmed value, the observer
+       read an 80 A step as about 235 A and then fell away from it. The
+       second-step count took that for a second step on the second sample of
+       the fit, which ended the fit, so the plausibility check never ran.
+     - serious
+     - The second-step count rests until the fit holds its first two
+       samples, and up to the check when the observer there is more than
+       ``TDET_SECOND.STEP`` off the trip's own estimate. After a plausibility
+       fault it rests until the next fit. The detector now faults at the
+       check.
+     - ``tob_fb_plausibility``, ``pest_ignored``
+   * - F-9
+     - After a forced false trip the observer drifted back to the load over
+       the fit, and a second-step count that began on the last sample of the
+       fit ended on the ``chk`` beat and dropped the fault.
+     - serious
+     - While a ``chk`` is due, only a count that already holds two samples of
+       the fit goes on. A second step that lands inside the fit still ends it
+       or holds back the fault (R3-2).
+     - ``tob_fb_false_trip`` (now logged as Plausibility, still a known issue
+       for the added current left after the removal), ``tob_second_step``,
+       ``tob_suspect_second``
+   * - F-10
+     - A trip inside an open event, on a 7 mV rise after a re-solve had added
+       about 23 A, started a fit of its own. The sequencer ignores such a
+       trip, but its ``chk`` came with a fault by one LSB and ended a clean
+       80 A event with FallbackPlausibility.
+     - serious
+     - A trip inside an open event starts no fit and leaves the running fit
+       alone. A fit keeps the ``trip_ts`` and ``i_base`` of its own trip.
+     - ``tob_suspect_sum``
+   * - F-11
+     - With C_eff five times the programmed value, a 60 A step up raises no
+       plausibility fault (49.6 A against the observer's 44.6 A). By the fit's
+       first sample the provisional override has brought the summed current
+       close to the load, and both estimates then read the summed current
+       plus the programmed-to-actual C_eff ratio times the small remaining
+       capacitor current.
+     - serious
+     - None in the detector. Starting the fit one or two samples earlier, or
+       fitting the ratio of the capacitances directly, did not separate the
+       two plants on the recorded steps. The 60 A release now faults, with a
+       capacitor estimate of -7.4 A that is 203 LSB past the margin under the
+       present release override (-22.4 A against the observer's -35.3 A
+       before).
+     - ``tdet_tob_plaus_far`` (one of its two steps must fault),
+       ``tdet_estimates`` (a known issue at twice C_eff)
+   * - F-12
+     - Steps up overran their first interval, because the trip estimate reads
+       4 to 12% high (about 7% on average). The re-solves of the second part
+       then corrected the overshoot with a dip and a minimum on-time pulse. The
+       80 A step of the sequence test logged ``t_on`` 105 and ``t_off`` 595
+       against the ideal's 69 and 256, and 41 of the 81 misses of the
+       performance run were such steps.
+     - serious
+     - The sequencer takes the observer's bound ``dt / (ESR C_eff)`` off the
+       trip estimate before the first solve. The record keeps ``di_cur``. In
+       the second part it re-solves on triggers only, and on a ``chk`` or a
+       refresh only when the load mean moved by more than 1/32.
+     - ``tob_sequence``, ``pest_bounds``; ``tob_perf_0`` to ``tob_perf_7``
+       (81 to 47 misses, still a known issue)

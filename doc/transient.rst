@@ -232,10 +232,14 @@ above, ::
 
 where the rounded quotient saturates to 16 bits and ``di_cap`` to 15 bits. A
 later sample with ``t - trip_ts`` above 16 W ends the fit without ``chk``.
-A new trip starts a new fit, and a second step (``second``, below) ends the fit.
-Both drop a ``chk`` not yet issued, including one that falls on the trip beat or
-on the ``second`` beat itself, so ``chk`` never shares a beat with ``trip`` or
-``second``.
+A trip starts a new fit when ``event_open_i`` was low in the clock of its input
+beat, and a second step (``second``, below) ends the fit. Both drop a ``chk``
+not yet issued, including one that falls on the trip beat or on the ``second``
+beat itself, so ``chk`` never shares a beat with ``second`` or with a trip that
+starts a fit. The sequencer ignores a trip inside an open event, so such a trip
+starts no fit and leaves the running fit and its ``chk`` alone. A fit always
+uses the ``trip_ts`` and ``i_base`` of the trip that started it, also after a
+later trip has replaced the values that the beats carry.
 
 ``chk`` is high on the third valid sample after the last sample of the fit,
 together with ``di_cap`` and ``plaus_fault``. ``di_cap`` is zero on other beats.
@@ -246,7 +250,7 @@ Plausibility
 With ``chk`` the detector compares the capacitor estimate with the observer
 over the first two samples of the fit. With ``i_load_1`` and ``i_load_2`` the
 observer's ``i_load`` of those two samples and ``i_base`` the baseline of the
-trip, ::
+trip that started the fit, ::
 
   di_fit = floor((i_load_1 + i_load_2) / 2) - i_base,
 
@@ -255,11 +259,15 @@ saturated to 15 bits, and ``plaus_fault`` is high with ``chk`` when::
   |di_cap - di_fit| > TDET_PLAUS.ABS + floor(TDET_PLAUS.REL max(|di_cap|, |di_fit|) / 256).
 
 We compare with ``di_fit`` rather than ``di_cur``, because a pair on a load edge
-that is still moving sees only part of the step. The first two samples of the
-fit follow the trip sample by three and four sample periods, where the load
-edge has ended and the observer still rests mainly on the ESR jump. A wrong
-C_eff moves ``di_cap`` more than ``di_fit`` there, so it still shows as a
-disagreement. ``di_fit`` has no field of its own in ``tdet_t``.
+that is still moving sees only part of the step. With valid sums the first two
+samples of the fit follow the trip sample by three and four sample periods,
+where the load edge has ended and the observer still rests mainly on the ESR
+jump. An invalid sum moves both estimates to the same later samples. A wrong
+C_eff moves ``di_cap`` more than ``di_fit`` there only as long as the summed
+current is still well short of the load. The provisional override closes most
+of that gap within about four samples of the trip, so a C_eff five times too
+large is not caught on 60 A steps (design review, F-11). ``di_fit`` has no field
+of its own in ``tdet_t``.
 
 ``plaus_fault`` stays low when the second-step count that runs at the ``chk``
 beat (that beat included) holds a sample of the fit. Such a fit saw two steps,
@@ -285,6 +293,26 @@ the ``i_base`` of the last trip before it), and the count restarts. A COUNT of
 zero acts as one. A sample inside the step restarts the count, and samples with
 an invalid sum neither count nor restart it. The count is cleared in every clock
 in which ``event_open_i`` is low.
+
+From a trip that starts a fit through the second sample of that fit, or until
+the fit ends before it, the count is held at zero and no sample counts. When
+``di_fit`` (Plausibility) then differs from the ``di_cur`` of the fit's own trip
+by more than ``TDET_SECOND.STEP``, the count stays held through the ``chk``
+beat, or until the fit ends without ``chk``. With a wrong ESR or C_eff the
+observer leaves the trip's own estimate from the first samples of the fit, and
+that disagreement is what the plausibility check must judge. A real second step
+after the fit's first two samples leaves ``di_fit`` next to ``di_cur``, so it
+still counts.
+
+From the sample after the last sample of the fit through the ``chk`` beat, a
+count continues only when at least two of its samples are samples of the fit.
+Any other count is held at zero there, and no sample counts. A real second step
+inside the fit shows at once on the observer and has counted on at least two
+samples of the fit unless it came on the last one. After a false trip the
+observer drifts back to the load over the fit, and a count that starts on its
+last sample is left to the plausibility check. After a ``chk`` with
+``plaus_fault`` the count is held at zero until the next trip that starts a fit,
+because the observer has then been found to disagree with the plant terms.
 
 Solver
 ------
@@ -830,11 +858,25 @@ reference, compared one clock after they change. A kill at the trip gives the
 record in the clock after the trip beat, which is the only clock in which
 ``event_open_o`` is high, with ``interrupted`` set and no handback.
 
-In every case the sequencer sets the working load current
-``i_work = i_base + di_cur``. Without a fallback it takes ``di_cur`` as the
-estimate used and requests the first solve in the clock of the trip beat, from
-the trip sample. A result with ``radicand_neg`` is a fallback with
-``FallbackRadicand``. Any other result is loaded into the override.
+In every case the sequencer sets the working load current from the trip
+estimate less the observer's overstatement::
+
+  g      = min(31, floor(8 inv_tau / 2^20))
+  i_work = i_base + floor((256 - g) di_cur / 256)
+
+``g`` is ``dt / (ESR C_eff)`` in Q0.8 for the eight clocks of a voltage
+sample, registered from the plant terms. ``i_work`` lies between ``i_base`` and
+``i_base + di_cur`` and saturates only where that sum does. It is the bound given under
+Load-current observer, and we take it off in full because the trip estimates of
+large steps on the default plant read 4 to 12% high, about 7% on average.
+Without it the first interval of a step up overran and the re-solves of the
+second part corrected the overshoot with a dip and a minimum on-time pulse (an
+80 A step logged ``t_on`` 105 and ``t_off`` 595 against the ideal's 69 and
+256). The record keeps the detector's own ``di_cur`` as the estimate used.
+Without a fallback the sequencer requests the first solve with this ``i_work``
+in the clock of the trip beat, from the trip sample. A result with
+``radicand_neg`` is a fallback with ``FallbackRadicand``. Any other result is
+loaded into the override.
 
 Provisional override
 ~~~~~~~~~~~~~~~~~~~~
@@ -995,6 +1037,20 @@ sequencer counts the usable samples strobed inside it. At the 17th, and then at
 every 8th after it, it sets ``i_work`` to the mean of the eight samples before
 and asks for a re-solve, as at ``chk``. The count restarts whenever no low-side
 interval runs.
+
+The second part of an event begins with the last interval of a loaded
+sequence, as for ``second_half``. There the state lies close to the switching
+curve, and one or two LSB of noise flip the solver's rounding of a short
+high-side pulse between none and the minimum on-time. In the second part the
+sequencer therefore no longer re-solves on every sample of a first interval,
+and a ``chk`` or a refresh asks for a re-solve only when the load mean differs
+from the working load of the last request by more than 1/32 of that load. The
+new ``i_work`` and estimate are taken in either case. The comparison is
+registered, which is exact because the mean only changes on a usable beat.
+Without this rule a ``chk`` that moved ``i_work`` by 1% during the low-side
+last interval of an 80 A step up loaded a 10-clock high-side pulse, and the
+overshoot that followed more than doubled ``t_off``. ``second``, the end of a
+cut interval and a dropped re-solve still ask as before.
 
 ``second`` and ``chk`` on the same beat count as ``second`` alone, and that
 ``chk`` is ignored together with its ``plaus_fault``. A trigger that finds no
@@ -1255,8 +1311,8 @@ sequencer starts at the trip belongs to the first interval, and so does the
 rest of it that the first result loads, because the override stays busy on the
 same side across that load. When the first result finds its first interval
 already covered, the other side follows at once and the first interval ends after
-about 46 clocks. That leaves room for a single ramp sample, so such an event is
-ignored.
+about 40 clocks. Ramp samples are taken by their strobe time (below), so such an
+interval still gives two of them and the event is used.
 
 A beat with a valid sum counts even when its voltage sample is suspect. Such a
 beat carries the deviation of the last valid voltage sample, and it cannot open
@@ -1265,13 +1321,19 @@ or close the charge window, which need the observed load current.
 Effective L
 ~~~~~~~~~~~
 
-A ramp sample is a beat with a valid sum strobed at least 24 clocks after the
-first interval began and received while the interval still runs. The lead-in
-makes sure that every phase current in the sum was sampled on the new side,
-and the second condition that the front end advanced the sum with the gate state
-of the interval. The observed rise ``di_obs`` is the sum of the last ramp sample
-less that of the first (the reverse on a low side), over ``dt`` ticks between
-their strobes.
+A ramp sample is a beat with a valid sum whose strobe lies inside the first
+interval, at least 24 clocks after it began, and which arrives no later than 18
+clocks after the first clock past the interval. The lead-in makes sure that
+every phase current in the sum was sampled on the new side. A beat's sum holds
+phase samples issued at least 9 clocks before the beat, which were strobed at
+least 19 clocks before it, so the limit on the arrival keeps out every phase
+sample strobed after the interval. The front end moves each phase sample to the
+voltage strobe with the gate states in between, so the sum holds no gate state
+of the next interval. We do not wait for the beat inside the interval, because
+the 13 clocks of front-end and detector latency would leave a short first
+interval a single ramp sample. The observed rise ``di_obs`` is the sum of the
+last ramp sample less that of the first (the reverse on a low side), over
+``dt`` ticks between their strobes.
 
 The predicted rise corrects the slope term for the output voltage that actually
 drove the inductors, because an overshoot of 90 mV moves the low-side slope by
