@@ -42,6 +42,7 @@ module ag_prot_props
 
   // DETECTION
   // Each class as the specification words it, judged in the clock it arrives.
+  // OV and UV need the previous voltage beat valid and past the code too.
   logic        vout_valid;
   class_mask_t seen;
   phase_mask_t cut_start;
@@ -68,6 +69,23 @@ module ag_prot_props
   end
   assign escalate_at = (cfg_i.oc_escalate == '0) ? run_t'(1) : cfg_i.oc_escalate;
 
+  // Previous voltage beat valid and past the code, cleared by a clock without enable
+  logic ov_past_q;
+  logic uv_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ov_past_q <= 1'b0;
+      uv_past_q <= 1'b0;
+    end else if (!enable_i) begin
+      ov_past_q <= 1'b0;
+      uv_past_q <= 1'b0;
+    end else if (vout_i.beat) begin
+      ov_past_q <= vout_valid && vout_i.code > cfg_i.ov_thresh;
+      uv_past_q <= vout_valid && pgood_i && vout_i.code < cfg_i.uv_thresh;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
       cut_start[p] = enable_i && !kill_o && carry_i[p] && over_i[p] && !blank_at_strobe_q[p]
@@ -79,8 +97,9 @@ module ag_prot_props
 
     seen = '0;
     seen[FaultOc] = |oc_seen;
-    seen[FaultOv] = enable_i && vout_valid && vout_i.code > cfg_i.ov_thresh;
-    seen[FaultUv] = enable_i && vout_valid && pgood_i && vout_i.code < cfg_i.uv_thresh;
+    seen[FaultOv] = enable_i && vout_valid && vout_i.code > cfg_i.ov_thresh && ov_past_q;
+    seen[FaultUv] = enable_i && vout_valid && pgood_i && vout_i.code < cfg_i.uv_thresh
+                    && uv_past_q;
     seen[FaultSensor] = enable_i && (sensor_fault_i.vout || sensor_fault_i.vin
                                      || |(sensor_fault_i.iph & carry_i));
     seen[FaultDriver] = enable_i && |drv_fault_i;

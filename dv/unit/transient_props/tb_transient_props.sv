@@ -288,14 +288,16 @@ module tb_transient_props;
     log_age   = '0;
   endtask
 
-  // Events open in the clock after a trip at the log's aligned beat and
-  // write their record in their last open clock, as the sequencer does.
+  // Events open in the clock after a trip at the log's aligned beat, which the
+  // detector only trips on a valid sample, and write their record in their
+  // last open clock, as the sequencer does.
   task automatic run_log();
     int unsigned open_left = 0;
     int unsigned records = 0;
     int unsigned quiet = 0;
     logic opening = 1'b0;
     logic closing = 1'b0;
+    logic beat_ok = 1'b0;
 
     repeat (RunCycles) begin
       @(negedge clk);
@@ -305,6 +307,7 @@ module tb_transient_props;
         log_vout.ok   = chance(950);
         log_vout.code = vcode_t'(pick(1900, 2100));
         log_vout.ts   = ts_t'(cycle);
+        beat_ok       = log_vout.ok;
       end
 
       log_trip = 1'b0;
@@ -325,7 +328,7 @@ module tb_transient_props;
           records++;
         end
         open_left--;
-      end else if (!opening && quiet == 0 && cycle % BeatSpacing == 3 && chance(300)) begin
+      end else if (!opening && quiet == 0 && cycle % BeatSpacing == 3 && beat_ok && chance(300)) begin
         log_trip  = 1'b1;
         opening   = 1'b1;
         open_left = pick(1, 80);
@@ -507,6 +510,11 @@ module tb_transient_props;
       default:           $fatal(1, "unknown test %s", test_name);
     endcase
 
+    // inputs of the last clock would otherwise stay applied
+    @(negedge clk);
+    transient_idle();
+    log_idle();
+    capture_idle();
     repeat (4) @(negedge clk);
     $display("PASS %s", test_name);
     $finish;
