@@ -180,7 +180,10 @@ Detections are written from the fault class table of the protection document.
 The escalation run of each phase is modelled from its rules (a carrier start
 after a cycle without a cut ends the run, a cut start adds one, kill, enable low
 and a phase that is not carried clear it). A detection is new when ``kill_o`` is
-low, or when a ``clear_i`` releases the latch in the same clock.
+low, or when a ``clear_i`` releases the latch in the same clock. OV and UV
+are detected on the second of two valid voltage beats in a row past the code,
+so the model keeps whether the previous beat was one, and the lemmas
+``OvPairMatches`` and ``UvPairMatches`` tie that bit to the unit's own.
 
 .. list-table::
    :header-rows: 1

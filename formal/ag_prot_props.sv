@@ -27,7 +27,9 @@ module ag_prot_props
     input fault_status_t status_o,
     input logic fault_new_o,
     input logic [NumPhases-1:0][RunW-1:0] escalation_run,  // unit state, for the proof lemmas
-    input logic [HiccupW-1:0] hiccup_timer
+    input logic [HiccupW-1:0] hiccup_timer,
+    input logic ov_first,  // unit state, for the proof lemmas
+    input logic uv_first
 );
 
   `include "ag_assert.svh"
@@ -299,6 +301,10 @@ module ag_prot_props
     RunMatches :
     assert property (@(posedge clk_i) !rst_ni || escalation_run[p] == run_model_q[p]);
   end
+  OvPairMatches :
+  assert property (@(posedge clk_i) !rst_ni || ov_first == ov_past_q);
+  UvPairMatches :
+  assert property (@(posedge clk_i) !rst_ni || uv_first == uv_past_q);
   TimerMatches :
   assert property (@(posedge clk_i) !rst_ni || !status_o.hiccup || hiccup_timer == timer_expected);
 

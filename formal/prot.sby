@@ -27,5 +27,7 @@ ag_prot_props.sv
 bind ag_prot ag_prot_props u_props (
     .*,
     .escalation_run(run_q),
-    .hiccup_timer  (timer_q)
+    .hiccup_timer  (timer_q),
+    .ov_first      (ov_first_q),
+    .uv_first      (uv_first_q)
 );

@@ -340,5 +340,7 @@ bind ag_dpwm ag_dpwm_props u_props (.*);
 bind ag_prot ag_prot_props u_props (
     .*,
     .escalation_run(run_q),
-    .hiccup_timer  (timer_q)
+    .hiccup_timer  (timer_q),
+    .ov_first      (ov_first_q),
+    .uv_first      (uv_first_q)
 );
