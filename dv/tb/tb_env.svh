@@ -282,7 +282,9 @@ endtask
 
 // FAULT RESPONSE
 // Bounds from clock 0 to all gates off, per class, at the programmed minimum
-// on-time. Voltage faults assume the next sample arrives 8 clocks later.
+// on-time. Voltage faults count from the first of two samples past the code
+// and assume 8 clocks to the second and 8 more to the one that carries its
+// verdict.
 localparam int KillOc = 0;
 localparam int KillOvUv = 1;
 localparam int KillSensor = 2;
@@ -293,7 +295,7 @@ function automatic int tb_kill_bound(input int kind);
   min_on = shadow_committed.min_on < 1 ? 1 : shadow_committed.min_on;
   case (kind)
     KillOc:     return 3 + min_on;
-    KillOvUv:   return 8 + 3 + min_on;
+    KillOvUv:   return 16 + 3 + min_on;
     KillSensor: return 1 + min_on;
     default:    return 3 + min_on;
   endcase

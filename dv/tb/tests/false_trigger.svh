@@ -109,6 +109,7 @@ task automatic test_false_triggers(input int mode, input longint samples, input 
   longint ran;
   longint excluded;
   int kills;
+  int kill_class[5];  // by the first fault's class
   real rate;
   bit tripped;
 
@@ -135,6 +136,7 @@ task automatic test_false_triggers(input int mode, input longint samples, input 
   outliers = tb_adc_outliers();
   trips = 0;
   kills = 0;
+  kill_class = '{default: 0};
   excluded = 0;
   strobes = 0;
   next_stuck = 2000 + $urandom_range(6000);
@@ -167,6 +169,7 @@ task automatic test_false_triggers(input int mode, input longint samples, input 
       longint recovery;
       ag_reg_read(ag_reg("FAULT_FIRST"), first);
       kills++;
+      if (first[0] && first[6:4] < 5) kill_class[first[6:4]]++;
       if (kills <= 5) begin
         $display("  kill %0d at %0.1f us, FAULT_STATUS 0x%08h FAULT_FIRST 0x%08h, output %0.4f V",
                  kills, tb_us(), status, first, tb_vout());
@@ -205,6 +208,8 @@ task automatic test_false_triggers(input int mode, input longint samples, input 
            ran, rate, FalseTripLimit, outliers);
   $display("false-trigger count: trips %0d events %0d samples %0d", trips, events, ran);
   $display("false-trigger kills: %0d in %0d samples", kills, ran);
+  $display("false-trigger kills by first fault: OC %0d, OV %0d, UV %0d, sensor %0d, driver %0d",
+           kill_class[0], kill_class[1], kill_class[2], kill_class[3], kill_class[4]);
   tb_check(kills == 0, $sformatf("%0d kills in %0d samples", kills, ran));
   if (judge) begin
     tb_check(real'(trips) < FalseTripLimit * real'(ran),

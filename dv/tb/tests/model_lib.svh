@@ -10,6 +10,9 @@ import "DPI-C" function int model_dpi_ramp_steps_fine(input longint from_fine, i
 
 // CYCLE COUNT AND PROBES
 localparam int NominalSpacing = 8;  // voltage strobe spacing of the converter model
+// OV and UV need two valid samples past the code, and the second one's verdict
+// waits for the strobe after it, so it comes two spacings after clock 0.
+localparam int VerdictSpacing = 2 * NominalSpacing;
 
 // A value sampled at the rising edge that ends cycle n belongs to cycle n, so
 // every bound below counts cycles exactly as the specification does.
@@ -42,10 +45,11 @@ bit          mdl_kill_q = 1'b0;
 bit          mdl_sensor_q = 1'b0;
 phase_mask_t mdl_drv_q = '0;
 
-// first valid output sample past a threshold, armed by a test
+// first of two consecutive valid output samples past a threshold, armed by a test
 int          mdl_v_watch = 0;  // 1 above, -1 below
 int          mdl_v_level = 0;
 longint      mdl_v_strobe = -1;
+longint      mdl_v_past = -1;  // strobe of the previous beat when it was valid and past
 
 always @(posedge clk) begin
   mdl_cycle++;
@@ -93,10 +97,18 @@ always @(posedge clk) begin
   if (u_dut.seq_preset === 1'b1) begin
     mdl_preset_count++;
   end
-  if (mdl_v_watch != 0 && mdl_v_strobe < 0 && u_dut.vout.beat && u_dut.vout.ok &&
-      ((mdl_v_watch > 0 && int'(u_dut.vout.code) > mdl_v_level) ||
-       (mdl_v_watch < 0 && int'(u_dut.vout.code) < mdl_v_level && u_dut.pgood)))
-    mdl_v_strobe = mdl_ts_cycle[u_dut.vout.ts];
+  if (mdl_v_watch == 0) begin
+    mdl_v_past = -1;
+  end else if (mdl_v_strobe < 0 && u_dut.vout.beat) begin
+    if (u_dut.vout.ok &&
+        ((mdl_v_watch > 0 && int'(u_dut.vout.code) > mdl_v_level) ||
+         (mdl_v_watch < 0 && int'(u_dut.vout.code) < mdl_v_level && u_dut.pgood))) begin
+      if (mdl_v_past >= 0) mdl_v_strobe = mdl_v_past;
+      mdl_v_past = mdl_ts_cycle[u_dut.vout.ts];
+    end else begin
+      mdl_v_past = -1;
+    end
+  end
 end
 
 // BUS TRAFFIC
@@ -131,9 +143,9 @@ task automatic mdl_check_kill(input string cls, input int fault_class, input lon
   longint low_off;
   longint all_off;
   int waited;
-  kill_bound = model_dpi_kill_bound(fault_class, shadow_committed.min_on, NominalSpacing, 0);
-  low_bound = model_dpi_kill_bound(fault_class, shadow_committed.min_on, NominalSpacing, 1);
-  all_bound = model_dpi_kill_bound(fault_class, shadow_committed.min_on, NominalSpacing, 2);
+  kill_bound = model_dpi_kill_bound(fault_class, shadow_committed.min_on, VerdictSpacing, 0);
+  low_bound = model_dpi_kill_bound(fault_class, shadow_committed.min_on, VerdictSpacing, 1);
+  all_bound = model_dpi_kill_bound(fault_class, shadow_committed.min_on, VerdictSpacing, 2);
   waited = 0;
   while (mdl_kill_rise < clock0 && waited < 200_000) begin
     @(posedge clk);

@@ -55,6 +55,7 @@ bit          watch_v_due = 1'b0;
 int          watch_v_dir = 0;  // 1 above, -1 below, 0 off
 int          watch_v_level = 0;
 longint      watch_v_cross = -1;
+longint      watch_v_past = -1;  // strobe of the previous sample when it was past the level
 int          watch_persist = 16;
 
 // kill-bound arming: the first predicted clock 0 wins
@@ -227,12 +228,18 @@ always @(posedge clk) begin
     else watch_v_suspect = 0;
     if (watch_v_suspect == watch_persist) watch_v_due = 1'b1;
 
-    if (watch_v_cross < 0 && ((watch_v_dir > 0 && code > watch_v_level) ||
+    // Clock 0 is the first of two consecutive samples past the level.
+    if (watch_v_dir == 0 || !((watch_v_dir > 0 && code > watch_v_level) ||
                               (watch_v_dir < 0 && code < watch_v_level))) begin
-      watch_v_cross = watch_now;
-      if (watch_arm_v)
-        watch_arm(KillOvUv, watch_v_dir > 0 ? 1 : 2, watch_now,
-                  watch_v_dir > 0 ? "OV" : "UV");
+      watch_v_past = -1;
+    end else begin
+      if (watch_v_cross < 0 && watch_v_past >= 0) begin
+        watch_v_cross = watch_v_past;
+        if (watch_arm_v)
+          watch_arm(KillOvUv, watch_v_dir > 0 ? 1 : 2, watch_v_past,
+                    watch_v_dir > 0 ? "OV" : "UV");
+      end
+      watch_v_past = watch_now;
     end
     watch_v_code = code;
     watch_v_strobe = watch_now;
@@ -265,9 +272,9 @@ task automatic watch_check_kill(input string cause, input int phases, input long
                       watch_now - watch_clock0));
     return;
   end
-  bound_kill = model_dpi_kill_bound(watch_class, shadow_committed.min_on, NominalSpacing, 0);
-  bound_low = model_dpi_kill_bound(watch_class, shadow_committed.min_on, NominalSpacing, 1);
-  bound_all = model_dpi_kill_bound(watch_class, shadow_committed.min_on, NominalSpacing, 2);
+  bound_kill = model_dpi_kill_bound(watch_class, shadow_committed.min_on, VerdictSpacing, 0);
+  bound_low = model_dpi_kill_bound(watch_class, shadow_committed.min_on, VerdictSpacing, 1);
+  bound_all = model_dpi_kill_bound(watch_class, shadow_committed.min_on, VerdictSpacing, 2);
   low_off = watch_low_on + 1 - watch_clock0;
   all_off = watch_any_on + 1 - watch_clock0;
   $display("%s: clock 0 at %0d, low sides off at +%0d (bound %0d), all gates off at +%0d (bound %0d), kill bound %0d, watch saw all off at +%0d",
