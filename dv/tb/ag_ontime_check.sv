@@ -146,8 +146,11 @@ module ag_ontime_check
                     override_busy_i;
 
         // pins of the open window
+        // The DPWM uses the dead time as it stands in each cycle, so a commit
+        // between the carrier start and the rise moves the rise.
         if (armed[p]) begin
           if (disturbed) judge[p] = 1'b0;
+          if (rise[p] < 0) dead[p] = int'(cfg_i.dead_lh);
           if (pwmh_i[p] && rise[p] < 0) rise[p] = cycle;
           if (!pwmh_i[p] && rise[p] >= 0 && fall[p] < 0) fall[p] = cycle;
         end

@@ -320,6 +320,9 @@ module tb_top;
   `include "tests/pest_adapt.svh"
   `include "tests/tob_suspect.svh"
   `include "tests/tob_cover.svh"
+  `include "tests/cover2_transient.svh"
+  `include "tests/cover2_sense.svh"
+  `include "tests/cover2_config.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -463,6 +466,19 @@ module tb_top;
   `TB_TEST("tob_suspect_second", test_tob_suspect_second())
   `TB_TEST("tob_suspect_kill", test_tob_suspect_kill())
   `TB_TEST("tob_cover_steps", test_tob_cover_steps())
+  `TB_TEST("cover2_radicand", test_cover2_radicand())
+  `TB_TEST("cover2_plausibility", test_cover2_plausibility())
+  `TB_TEST("cover2_event_abort", test_cover2_event_abort())
+  `TB_TEST("cover2_tob_random", test_cover2_tob_random())
+  `TB_TEST("cover2_second_settle", test_cover2_second_settle())
+  `TB_TEST("cover2_late_kill", test_cover2_late_kill())
+  `TB_TEST("cover2_vin_missing", test_cover2_vin_missing())
+  `TB_TEST("cover2_current_stuck", test_cover2_current_stuck())
+  `TB_TEST("cover2_timing_commit", test_cover2_timing_commit())
+  `TB_TEST("cover2_mintime_commit", test_cover2_mintime_commit())
+  `TB_TEST("cover2_handover_timeout", test_cover2_handover_timeout())
+  `TB_TEST("cover2_shed_zero", test_cover2_shed_zero())
+  `TB_TEST("cover2_reset_bus", test_cover2_reset_bus())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its

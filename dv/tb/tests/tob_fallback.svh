@@ -1,8 +1,8 @@
 // FALLBACK REASONS
 // Each test opens one event on the default plant in TOB, forces one reason,
-// and checks the record, the gates and the recovery. A negative radicand has
-// no test: on either side of the switching curve the radicand is a sum of
-// non-negative terms, so no state reaches it outside rounding at the curve.
+// and checks the record, the gates and the recovery. No plant state gives a
+// negative radicand, so FallbackRadicand is reached through a zero slope term
+// in cover2_radicand instead.
 localparam real FbBase = 40.0;
 localparam real FbStep = 80.0;
 
