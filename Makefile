@@ -64,9 +64,10 @@ elab:
 	cd $(BUILD)/elab && $(AG_ELAB_CMD)
 
 MUTANT_BUILD ?= $(BUILD)/mutants
+MUTANT_ARGS ?=
 
 mutants:
-	python3 $(AG_ROOT)/dv/scripts/mutants.py run --jobs $(JOBS) --build $(MUTANT_BUILD)
+	python3 $(AG_ROOT)/dv/scripts/mutants.py run --jobs $(JOBS) --build $(MUTANT_BUILD) $(MUTANT_ARGS)
 
 ci:
 	bash $(AG_ROOT)/.ci/run
@@ -90,6 +91,8 @@ SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_EXTRA_BOXES ?=
 PNR_DIR ?= $(BUILD)/pnr
 PNR_RESULTS := $(PNR_DIR)/results/asap7/ag_top/base
+# Copies of the reset synchronizer's last stage in the top, one for each unit
+RESET_COPIES := 13
 NUM_CORES ?= $(shell nproc)
 
 .PHONY: synth synth-netlist pnr
@@ -144,7 +147,7 @@ pnr: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
 pnr: export AG_SYNTH_BLACKBOXES = $(RAM_MACRO)
 pnr: export AG_EQUIV_NETLIST = $(PNR_RESULTS)/6_final.v
 pnr: export AG_EQUIV_STAGES = $(PNR_DIR)/hints/stages
-pnr: export AG_EQUIV_CUT = u_reset_sync ag_reset_sync
+pnr: export AG_EQUIV_CUT = u_reset_sync ag_reset_sync $(RESET_COPIES)
 pnr: export AG_EQUIV_THREADS = $(NUM_CORES)
 pnr: export AG_EQUIV_BUDGET = $(EQUIV_BUDGET)
 pnr: synth-netlist
@@ -153,7 +156,7 @@ pnr: synth-netlist
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(AG_ROOT)/syn/config.mk \
 	  WORK_HOME=$(PNR_DIR) AG_SYNTH_DIR=$(SYNTH_DIR) OPENROAD_EXE=$(AG_PNR_EXE) NUM_CORES=$(NUM_CORES) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
-	cd $(PNR_DIR) && sta -no_splash -exit $(AG_ROOT)/syn/sta_corners.tcl > sta.log 2>&1 \
+	cd $(PNR_DIR) && sta -no_splash -threads $(NUM_CORES) -exit $(AG_ROOT)/syn/sta_corners.tcl > sta.log 2>&1 \
 	  || { tail -n 20 sta.log; exit 1; }
 	$(MAKE) synth-netlist SYNTH_DIR=$(PNR_DIR)/hints SYNTH_EXTRA_BOXES=ag_reset_sync
 	$(AG_EQUIV_UNIT_CMD) ag_top $(PNR_DIR)/equivalence || true
@@ -226,14 +229,30 @@ gls:
 
 # EQUIVALENCE BY UNIT
 # Every unit and the reset synchronizer are synthesized alone and proved against
-# their RTL, and then the top with all of them as black boxes. Each check runs
-# with the checker's rule against new pulses on clocks and resets. A check that
-# ends in anything but a proof fails the target, also when the checker gives no
-# answer.
+# their RTL, and then the top with all of them as black boxes. A unit that gives
+# no answer whole is proved in parts: each part alone, and then the unit with
+# its parts as black boxes (EQUIV_PARTS, unit:part,part). Every part must be in
+# EQUIV_CHECKS. Each check runs with the checker's rule against new pulses on
+# clocks and resets. A check that ends in anything but a proof fails the target,
+# also when the checker gives no answer. EQUIV_CHECKS and EQUIV_TOP=no narrow a
+# run to some checks.
 EQUIV_DIR ?= $(BUILD)/equiv
 EQUIV_BUDGET ?= 3600
 EQUIV_UNITS := ag_reset_sync ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_comp ag_tdet \
   ag_cbs ag_pest ag_evcap ag_phase_mgr ag_dpwm ag_prot
+TDET_PARTS := ag_tdet_window ag_tdet_observer ag_tdet_capfit
+CBS_SOLVER_PARTS := ag_cbs_solver_terms ag_cbs_solver_carrier ag_cbs_solver_state \
+  ag_cbs_solver_offsets ag_cbs_solver_window ag_cbs_solver_sqrt ag_cbs_solver_instants \
+  ag_cbs_solver_hold ag_cbs_solver_end
+comma := ,
+empty :=
+space := $(empty) $(empty)
+EQUIV_PARTS := ag_tdet:$(subst $(space),$(comma),$(TDET_PARTS)) ag_cbs:ag_cbs_seq,ag_cbs_solver \
+  ag_cbs_solver:$(subst $(space),$(comma),$(CBS_SOLVER_PARTS))
+EQUIV_CHECKS ?= ag_reset_sync ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_comp \
+  $(TDET_PARTS) ag_tdet ag_cbs_seq $(CBS_SOLVER_PARTS) ag_cbs_solver ag_cbs \
+  ag_pest ag_evcap ag_phase_mgr ag_dpwm ag_prot
+EQUIV_TOP ?= yes
 
 .PHONY: equiv
 
@@ -250,11 +269,25 @@ equiv: export AG_EQUIV_BUDGET = $(EQUIV_BUDGET)
 equiv:
 	@mkdir -p $(EQUIV_DIR)
 	@failed=""; \
-	for unit in $(EQUIV_UNITS); do \
-	  AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_unit.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO)" \
-	    $(AG_EQUIV_UNIT_CMD) $$unit $(EQUIV_DIR)/$$unit || failed="$$failed $$unit"; \
+	for spec in $(EQUIV_PARTS) $(if $(filter yes,$(EQUIV_TOP)),ag_top:$(subst $(space),$(comma),$(EQUIV_UNITS))); do \
+	  case " $(EQUIV_CHECKS) ag_top " in *" $${spec%%:*} "*) ;; *) continue;; esac; \
+	  for part in $$(echo $${spec#*:} | tr , ' '); do \
+	    case " $(EQUIV_CHECKS) " in *" $$part "*) ;; \
+	      *) echo "equiv: $$part, a part of $${spec%%:*}, is not checked"; failed="$$failed $$part";; \
+	    esac; \
+	  done; \
 	done; \
-	AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_top.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $(EQUIV_UNITS)" \
-	  $(AG_EQUIV_UNIT_CMD) ag_top $(EQUIV_DIR)/ag_top || failed="$$failed ag_top"; \
+	for check in $(EQUIV_CHECKS); do \
+	  boxes=""; \
+	  for spec in $(EQUIV_PARTS); do \
+	    if [ "$${spec%%:*}" = "$$check" ]; then boxes=$$(echo $${spec#*:} | tr , ' '); fi; \
+	  done; \
+	  AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_unit.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $$boxes" \
+	    $(AG_EQUIV_UNIT_CMD) $$check $(EQUIV_DIR)/$$check || failed="$$failed $$check"; \
+	done; \
+	if [ "$(EQUIV_TOP)" = yes ]; then \
+	  AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_top.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $(EQUIV_UNITS)" \
+	    $(AG_EQUIV_UNIT_CMD) ag_top $(EQUIV_DIR)/ag_top || failed="$$failed ag_top"; \
+	fi; \
 	if [ -n "$$failed" ]; then echo "equiv: not proved:$$failed"; exit 1; fi; \
-	echo "equiv: all proved"
+	echo "equiv: proved: $(strip $(EQUIV_CHECKS) $(if $(filter yes,$(EQUIV_TOP)),ag_top))"

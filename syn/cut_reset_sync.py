@@ -62,13 +62,18 @@ class Netlist:
         return reached
 
 
-def stage_cell(netlist, instance, index):
-    pattern = re.compile(re.escape(f"{instance}.chain_q[{index}]") + r'(\$\S*)?$')
-    found = [name for name in netlist.cells
-             if pattern.match(name) and "CLK" in netlist.cells[name][1]]
-    if len(found) != 1:
-        sys.exit(f"cut_reset_sync: {len(found)} cells for stage {index} of {instance}")
-    return found[0]
+def flip_flops(netlist, instance, register):
+    """Cells of one register of the instance, by bit."""
+    pattern = re.compile(re.escape(f"{instance}.{register}") + r'(?:\[(\d+)\])?(\$\S*)?$')
+    found = {}
+    for name, (_, pins, _) in netlist.cells.items():
+        match = pattern.match(name)
+        if match and "CLK" in pins:
+            bit = int(match.group(1) or 0)
+            if bit in found:
+                sys.exit(f"cut_reset_sync: two cells for {register}[{bit}] of {instance}")
+            found[bit] = name
+    return found
 
 
 def main():
@@ -77,6 +82,7 @@ def main():
     parser.add_argument("--output", required=True)
     parser.add_argument("--instance", default="u_reset_sync")
     parser.add_argument("--module", default="ag_reset_sync")
+    parser.add_argument("--copies", type=int, default=1, help="copies of the last stage")
     parser.add_argument("--clock", default="clk_i")
     parser.add_argument("--reset", default="rst_ni")
     parser.add_argument("--inverter", default="INVx1_ASAP7_75t_R")
@@ -84,14 +90,21 @@ def main():
 
     with open(options.netlist, encoding="utf-8") as handle:
         netlist = Netlist(handle.read())
-    first = stage_cell(netlist, options.instance, 0)
-    last = stage_cell(netlist, options.instance, 1)
+    chain = flip_flops(netlist, options.instance, "chain_q")
+    copies = flip_flops(netlist, options.instance, "release_q")
+    if sorted(chain) != [0]:
+        sys.exit(f"cut_reset_sync: first stage of {options.instance} not found once ({len(chain)} cells)")
+    if sorted(copies) != list(range(options.copies)):
+        sys.exit(f"cut_reset_sync: {len(copies)} copies of the last stage of {options.instance}, "
+                 f"{options.copies} expected")
+    first = chain[0]
+    lasts = [copies[bit] for bit in range(options.copies)]
 
     # STRUCTURE
-    # Both stages are cleared by the reset port and clocked by the clock port,
-    # the first loads a constant one, and the second loads the first.
+    # Every stage is cleared by the reset port and clocked by the clock port,
+    # the first loads a constant one, and each copy of the last loads the first.
     problems = []
-    for name in (first, last):
+    for name in [first] + lasts:
         _, pins, _ = netlist.cells[name]
         if not {"CLK", "D", "QN", "RESETN", "SETN"} <= set(pins):
             problems.append(f"{name} is not a flip-flop with clear and preset")
@@ -107,31 +120,33 @@ def main():
     if problems:
         sys.exit("cut_reset_sync: " + "; ".join(problems))
     _, first_pins, first_match = netlist.cells[first]
-    _, last_pins, last_match = netlist.cells[last]
     _, kind, inversions = netlist.source(first_pins["D"])
     if kind is None or not TIE_HIGH.match(kind) or inversions % 2:
         sys.exit(f"cut_reset_sync: {first} does not load a constant one")
-    net, _, inversions = netlist.source(last_pins["D"])
-    if net != first_pins["QN"] or inversions % 2 != 1:
-        sys.exit(f"cut_reset_sync: {last} does not load the output of {first}")
-    if netlist.sinks(first_pins["QN"]) != [(last, "D")]:
-        sys.exit(f"cut_reset_sync: {first} drives more than {last}")
+    for last in lasts:
+        net, _, inversions = netlist.source(netlist.cells[last][1]["D"])
+        if net != first_pins["QN"] or inversions % 2 != 1:
+            sys.exit(f"cut_reset_sync: {last} does not load the output of {first}")
+    if sorted(netlist.sinks(first_pins["QN"])) != sorted((last, "D") for last in lasts):
+        sys.exit(f"cut_reset_sync: {first} drives more than the last stage")
 
     # CUT
-    # The first stage goes, and the black box with an inverter takes the place
-    # of the second, whose cell gives the inverted output.
-    out_net = last_pins["QN"]
+    # The first stage goes, and the black box with an inverter for each copy
+    # takes the place of the last stage, whose cells give the inverted output.
     box = (f"  {options.module} \\{options.instance} (\n"
            f"    .clk_i({options.clock}),\n"
            f"    .rst_ni({options.reset}),\n"
            f"    .rst_no(cut_reset_n)\n"
-           f"  );\n"
-           f"  {options.inverter} cut_reset_inverter (\n"
-           f"    .Y({out_net}),\n"
-           f"    .A(cut_reset_n)\n"
            f"  );\n")
-    parts = sorted([(first_match, f"  assign {first_pins['QN']} = 1'b0;\n"), (last_match, box)],
-                   key=lambda part: part[0].start())
+    parts = [(first_match, f"  assign {first_pins['QN']} = 1'b0;\n")]
+    for bit, last in enumerate(lasts):
+        _, last_pins, last_match = netlist.cells[last]
+        inverter = (f"  {options.inverter} cut_reset_inverter_{bit} (\n"
+                    f"    .Y({last_pins['QN']}),\n"
+                    f"    .A(cut_reset_n[{bit}])\n"
+                    f"  );\n")
+        parts.append((last_match, (box if bit == 0 else "") + inverter))
+    parts.sort(key=lambda part: part[0].start())
     text = netlist.text
     pieces = []
     position = 0
@@ -143,10 +158,12 @@ def main():
     declaration = re.search(r'^[ \t]*wire\b[^;]*;\n', text, re.MULTILINE)
     if not declaration:
         sys.exit("cut_reset_sync: no wire declaration in the netlist")
-    text = text[:declaration.start()] + "  wire cut_reset_n;\n" + text[declaration.start():]
+    text = (text[:declaration.start()] + f"  wire [{options.copies - 1}:0] cut_reset_n;\n"
+            + text[declaration.start():])
     with open(options.output, "w", encoding="utf-8") as handle:
         handle.write(text)
-    print(f"cut_reset_sync: {first} and {last} replaced by {options.module}")
+    print(f"cut_reset_sync: {first} and {options.copies} copies of the last stage "
+          f"replaced by {options.module}")
     return 0
 
 

@@ -92,6 +92,10 @@ if {[info exists env(AG_STA_SPEF)] && $env(AG_STA_SPEF) ne ""} {
   read_spef -corner slow $env(AG_STA_SPEF)
   read_spef -corner fast $env(AG_STA_SPEF)
   set_propagated_clock [all_clocks]
+
+  # The timer leaves recovery and removal out unless asked, and the release
+  # of the reset copies is timed only by these checks.
+  set sta_recovery_removal_checks_enabled 1
 } else {
   set sta_recovery_removal_checks_enabled 0
   set reset_cells [get_cells -quiet [need_env AG_STA_RESET_CELLS]]
