@@ -14,6 +14,7 @@ if [[ -n ${AG_EQUIV_NETLIST:-} ]]; then
 else
   export AG_SYNTH_TOP=$top
   export AG_SYNTH_OUT=$out/synth
+  export AG_SYNTH_BOXES_BY_PARAMETERS=1
   if ! gatesyn "$AG_ROOT/tools/synth.tcl" > "$out/synth.log" 2>&1; then
     tail -n 20 "$out/synth.log"
     echo "$top: synthesis failed"
@@ -24,8 +25,9 @@ else
 fi
 
 # REFERENCE AND JOB
-# AG_EQUIV_CUT names the instance and module of the reset synchronizer, which
-# is then a black box in the reference and cut out of a copy of the netlist.
+# AG_EQUIV_CUT names the instance and module of the reset synchronizer and the
+# copies of its last stage. It is then a black box in the reference and cut out
+# of a copy of the netlist.
 run=$out/check
 rm -rf "$run"
 mkdir -p "$run/in/lib"
@@ -35,6 +37,9 @@ mkdir -p "$run/in/lib"
 # AG_SYNTH_BLACKBOXES are black boxes of the reference.
 libs=()
 ref_options=()
+if [[ ${AG_SYNTH_BOXES_BY_PARAMETERS:-0} == 1 ]]; then
+  ref_options+=(--boxes-by-parameters)
+fi
 for lib in $AG_SYNTH_LIBS; do
   cp "$lib" "$run/in/lib/"
   libs+=("'in/lib/$(basename "$lib")'")
@@ -47,10 +52,11 @@ for module in ${AG_SYNTH_BLACKBOXES:-}; do
   ref_options+=(--blackbox "$module")
 done
 if [[ -n ${AG_EQUIV_CUT:-} ]]; then
-  read -r cut_instance cut_module <<< "$AG_EQUIV_CUT"
+  read -r cut_instance cut_module cut_copies <<< "$AG_EQUIV_CUT"
   ref_options+=(--blackbox "$cut_module")
   python3 "$AG_ROOT/syn/cut_reset_sync.py" --netlist "$netlist" --output "$run/in/$top.v" \
-    --instance "$cut_instance" --module "$cut_module" > "$out/cut.log" 2>&1 || {
+    --instance "$cut_instance" --module "$cut_module" --copies "${cut_copies:-1}" \
+    > "$out/cut.log" 2>&1 || {
     cat "$out/cut.log"
     echo "$top: synchronizer not cut"
     exit 5

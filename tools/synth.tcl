@@ -79,6 +79,11 @@ foreach folder $includes {
 foreach module [env_or AG_SYNTH_BLACKBOXES {}] {
   lappend read_options -blackbox $module
 }
+# A box with parameters is named by their values, as in the reference, because
+# the checker refuses parameters on an instance.
+if {[env_or AG_SYNTH_BOXES_BY_PARAMETERS 0]} {
+  lappend read_options -boxes_by_parameters
+}
 read_rtl {*}$read_options {*}$sources
 
 # Registers keep their polarity so that the equivalence check can pair them.
