@@ -18,6 +18,7 @@ import run_tests  # noqa: E402
 TARGET = 90.0
 COVER_FILE = "dv/tb/ag_coverage.sv"
 CONFIG = ROOT / "dv/coverage/coverage.vlt"
+TOP_BENCH = "dv/tb"
 
 # Planned points that the pins cannot show, counted from the RTL's cover properties
 PLANNED_PROPERTIES = [("rtl/tdet/ag_tdet.sv", "Second_C"), ("rtl/cbs/ag_cbs_seq.sv", "CoverCutEnds")]
@@ -40,24 +41,48 @@ def run_benches(options, build, tests, known):
     shutil.rmtree(run_build, ignore_errors=True)
     run_build.mkdir(parents=True)
 
-    # Script tests build their benches under the same folder
-    lines = []
+    # The top-level bench takes longest to build, so its first test leads, then
+    # the first test of every other bench, then the other benches' tests, and
+    # the top-level tests last, so that no job waits for a build while others
+    # could run
+    firsts = {}
     for test in tests:
+        firsts.setdefault(test["bench"], test["name"])
+
+    def rank(test):
+        top = test["bench"] == TOP_BENCH
+        if firsts[test["bench"]] == test["name"]:
+            return (0, not top)
+        return (1, top)
+
+    order = sorted(tests, key=rank)
+
+    # Script tests run their benches through the runner under the build folder,
+    # so they find the benches that the first pass built and reuse them. They
+    # run in a second pass because a runner of their own would otherwise build
+    # the same bench at the same time.
+    passes = ([], [])
+    for test in order:
         args = list(test["args"])
         if test["bench"] == "python" and "--build" in args:
-            args[args.index("--build") + 1] = str(run_build)
+            args[args.index("--build") + 1] = str(build)
         elif test["name"] in known:
             args += KNOWN_ARGS
-        lines.append(" ".join([test["name"], test["bench"]] + args))
-    list_path = build / "tests.list"
-    list_path.write_text("\n".join(lines) + "\n")
+        passes[test["bench"] == "python"].append(" ".join([test["name"], test["bench"]] + args))
 
     env = dict(os.environ, AG_ROOT=str(ROOT), AG_SIM="verilator", AG_COVERAGE="1")
-    proc = subprocess.run([sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--sim",
-                           "verilator", "--list", str(list_path), "--known", options.known,
-                           "--build", str(run_build), "--jobs", str(options.jobs),
-                           "--timeout", str(options.timeout)], env=env)
-    return proc.returncode == 0
+    passed = True
+    for number, lines in enumerate(passes, 1):
+        if not lines:
+            continue
+        list_path = build / f"tests_{number}.list"
+        list_path.write_text("\n".join(lines) + "\n")
+        proc = subprocess.run([sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--sim",
+                               "verilator", "--list", str(list_path), "--known", options.known,
+                               "--build", str(run_build), "--jobs", str(options.jobs),
+                               "--timeout", str(options.timeout)], env=env)
+        passed = passed and proc.returncode == 0
+    return passed
 
 
 def read_points(path):

@@ -232,8 +232,24 @@ engine smtbmc bitwuzla
 """
 
 
+def prove_contract(row, work, config_template):
+    """Prove a mutant equal to the original under its module's input contract."""
+    proof = work / "proof"
+    proof.mkdir(parents=True, exist_ok=True)
+    config = proof / f"{row['id']}.sby"
+    config.write_text(config_template.read_text().format(root=ROOT, gate=work / row["file"]))
+    proc = subprocess.run(["sby", "-f", config.name], capture_output=True, text=True, cwd=proof)
+    if proc.returncode == 0 and "DONE (PASS" in proc.stdout:
+        return row, "proved", "equivalent by sby under the input contract"
+    return row, "survived", "sby did not prove equivalence: " + proc.stdout[-300:]
+
+
 def prove_row(row, work, jobs):
     """Prove a mutated module equal to the original with eqy."""
+    # A row with a proof of its own holds the module's input contract there
+    contract = TABLE.parent / f"{row['id']}.sby"
+    if contract.exists():
+        return prove_contract(row, work, contract)
     top = Path(row["file"]).stem
     proof = work / "proof"
     proof.mkdir(parents=True, exist_ok=True)
@@ -292,6 +308,9 @@ def run(options):
         if row["id"] in lost:
             print(f"{row['id']} not found: {lost[row['id']]} in {row['file']}")
     rows = [r for r in table if (r["ci"] == "yes" or options.all) and r["id"] not in lost]
+    if options.row:
+        rows = [r for r in table if r["id"] in options.row and r["id"] not in lost]
+        lost = {key: value for key, value in lost.items() if key in options.row}
     if not rows and not lost:
         print("mutants: no rows have joined CI")
         print("mutants: 0 killed or proved equivalent, 0 survived, 0 waived, 0 not judged")
@@ -358,6 +377,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--all", action="store_true", help="also rows not yet in CI")
+    run_parser.add_argument("--row", action="append", help="run only this row (repeatable)")
     run_parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     options = parser.parse_args()
     if options.command == "draw":

@@ -2,6 +2,7 @@
 """Run the registered tests in parallel and print a pass/fail summary."""
 
 import argparse
+import hashlib
 import os
 import re
 import shlex
@@ -81,46 +82,60 @@ def seed_of(args):
     return "1"
 
 
-def newest_source():
-    """Modification time of the newest design or bench source."""
-    newest = 0.0
-    for folder in ("rtl", "dv", "sw"):
-        for path in (ROOT / folder).rglob("*"):
-            if path.suffix in (".sv", ".svh", ".v", ".f", ".c", ".h", ".vlt"):
-                newest = max(newest, path.stat().st_mtime)
-    return newest
+def source_digest(extra):
+    """Digest of every design, bench and property source, by content.
+
+    Modification times are not used, because a copy or a sync may keep the
+    older time of a changed file.
+    """
+    digest = hashlib.sha1()
+    paths = []
+    for folder in ("rtl", "dv", "sw", "formal"):
+        paths += sorted(path for path in (ROOT / folder).rglob("*")
+                        if path.suffix in (".sv", ".svh", ".v", ".f", ".c", ".h", ".vlt"))
+    for path in paths + [Path(name) for name in extra]:
+        if path.is_file():
+            digest.update(str(path).encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()
 
 
 def verilator_build(bench, top, filelist, c_files, build, lock_table):
     """Build a bench once with Verilator; later tests reuse the binary."""
     binary = build / "obj" / f"V{top}"
+    stamp = build / "obj" / "build.cmd"
+    include = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"],
+                             capture_output=True, text=True).stdout.strip()
+    objects = [build / "c" / (Path(source).stem + ".o") for source in c_files]
+    cmd = ["verilator", "--binary", "-j", "0", "--timing", "--assert", "-O2",
+           "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+           "--x-initial", "unique", "-CFLAGS", os.environ.get("AG_VL_CFLAGS", "-O1"),
+           "--Mdir", str(build / "obj"), "--top-module", top,
+           "-f", str(filelist)] + [str(obj) for obj in objects] + ["-LDFLAGS", "-lm"]
+    if os.environ.get("AG_COVERAGE"):
+        cmd += ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/coverage.vlt")]
+    # A binary is reused only when it was built with the same command from the
+    # same sources, the C files of the bench included
     with lock_table.setdefault(bench, threading.Lock()):
-        if binary.exists() and binary.stat().st_mtime > newest_source():
+        recipe = "\n".join(cmd + [source_digest(c_files)]) + "\n"
+        if binary.exists() and stamp.exists() and stamp.read_text() == recipe:
             return binary, ""
-        objects = []
-        include = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"],
-                                 capture_output=True, text=True).stdout.strip()
         (build / "c").mkdir(parents=True, exist_ok=True)
-        for source in c_files:
+        for source, obj in zip(c_files, objects):
             # C sources are compiled as C, so DPI names keep C linkage
-            obj = build / "c" / (Path(source).stem + ".o")
             proc = subprocess.run(["gcc", "-O2", "-c", source, "-o", str(obj),
                                    f"-I{include}/include", f"-I{include}/include/vltstd",
                                    f"-I{ROOT}/sw", f"-I{ROOT}/dv/c"],
                                   capture_output=True, text=True)
             if proc.returncode != 0:
                 return None, proc.stdout + proc.stderr
-            objects.append(str(obj))
-        cmd = ["verilator", "--binary", "-j", "0", "--timing", "--assert", "-O2",
-               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-               "--x-initial", "unique", "-CFLAGS", os.environ.get("AG_VL_CFLAGS", "-O1"),
-               "--Mdir", str(build / "obj"), "--top-module", top,
-               "-f", str(filelist)] + objects + ["-LDFLAGS", "-lm"]
-        if os.environ.get("AG_COVERAGE"):
-            cmd += ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/coverage.vlt")]
+
+        # Verilator's make does not relink for a changed object alone
+        binary.unlink(missing_ok=True)
+        stamp.unlink(missing_ok=True)
         proc = subprocess.run(cmd, capture_output=True, text=True)
-        if proc.returncode != 0:
+        if proc.returncode != 0 or not binary.exists():
             return None, proc.stdout + proc.stderr
+        stamp.write_text(recipe)
         return binary, proc.stdout[-2000:]
 
 

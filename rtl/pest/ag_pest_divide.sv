@@ -88,9 +88,12 @@ module ag_pest_divide #(
         StepDone: begin
           step_q <= StepIdle;
         end
+        // verilator coverage_off
+        // Only the unused encoding of the three steps leads here.
         default: begin
           step_q <= StepIdle;
         end
+        // verilator coverage_on
       endcase
     end
   end

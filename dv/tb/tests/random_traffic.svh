@@ -14,7 +14,7 @@ function automatic int unsigned mdl_unmapped_addr();
     0: return 12'h03C;
     1: return 12'h0F8 + 4 * $urandom_range(1, 0);
     2: return 12'h11C;
-    3: return 12'h13C + 4 * $urandom_range(49, 0);
+    3: return 12'h13C + 4 * $urandom_range(48, 0);
     default:
     if ($urandom_range(1, 0)) return 12'h224 + 4 * $urandom_range(2, 0);
     else return 12'h25C + 4 * $urandom_range(871, 0);
@@ -50,9 +50,11 @@ task automatic mdl_random_round(input int transfers, inout int unsigned model[st
       int unsigned expected;
       logic [3:0] strobes;
       int unsigned rdata;
+      int resets_seen;
       entry = plain[$urandom_range(plain.size() - 1, 0)];
       data = $urandom();
       strobes = $urandom_range(15, 1);
+      resets_seen = reset_count;
       ag_apb_access(1'b1, ag_reg(entry.name), data, strobes, rdata, slverr);
       if (apb_aborted) continue;
       tb_check(!slverr, $sformatf("PSLVERR on a write of %s", entry.name));
@@ -60,7 +62,8 @@ task automatic mdl_random_round(input int transfers, inout int unsigned model[st
         if (strobes[b]) model[entry.name][8*b +: 8] = data[8*b +: 8];
       model[entry.name] &= entry.mask;
       ag_apb_read(ag_reg(entry.name), value, slverr);
-      if (apb_aborted) continue;
+      // A reset between the write and the read returns the register to its reset value
+      if (apb_aborted || reset_count != resets_seen) continue;
       expected = model[entry.name];
       if (entry.signed24) expected = {{8{expected[23]}}, expected[23:0]};
       tb_check(value == expected && !slverr,

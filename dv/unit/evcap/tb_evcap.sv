@@ -378,7 +378,7 @@ module tb_evcap;
     event_open = 1'(rand32());
     override_busy = 1'(rand32());
     kill = 1'(rand32());
-    trip = history[AlignDepth-1].beat && (below(20) == 0);
+    trip = history[AlignDepth-1].beat && (below(20) == 0) && history[AlignDepth-1].ok;
     fault_new = (below(150) == 0);
     sw_trigger = (below(150) == 0);
     arm = do_arm;
