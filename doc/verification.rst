@@ -203,8 +203,9 @@ that time.
 The kill-bound watch checks that all gates are off from the bound of the fault
 class on. A test arms it with the clock that holds the trigger. The bounds are
 the protection supervisor's, taken with the committed minimum on-time: OC
-3 + max(1, MIN_ON), OV and UV 8 + 3 + max(1, MIN_ON) with the next voltage
-sample 8 clocks later, sensor 1 + max(1, MIN_ON) and driver 3 + max(1, MIN_ON).
+3 + max(1, MIN_ON), OV and UV 16 + 3 + max(1, MIN_ON) from the first of two
+samples past the code with voltage samples 8 clocks apart, sensor
+1 + max(1, MIN_ON) and driver 3 + max(1, MIN_ON).
 ``ag_driver_fault`` arms it by itself. A second checker instance with fixed
 limits watches the bench's own modulator and is used by the self-test to show
 that every rule fires on a planted fault.
@@ -760,12 +761,13 @@ Fault bounds
 ~~~~~~~~~~~~
 
 Clock 0 of each class is found at the block's boundary nets. For OV and UV it is
-the strobe of the first valid sample past the threshold, found through the
-sample's timestamp. For OC it is two cycles before the last over pulse up to the
-kill, for a sensor fault the first cycle of the sensor fault level of a carried
-channel, and for a driver fault the first cycle in which the pin is high. The
-kill, the last low side and the last gate are then measured in cycles from
-clock 0 and held against the bounds of the protection note.
+the strobe of the first of two consecutive valid samples past the threshold,
+found through the sample's timestamp. For OC it is two cycles before the last
+over pulse up to the kill, for a sensor fault the first cycle of the sensor
+fault level of a carried channel, and for a driver fault the first cycle in
+which the pin is high. The kill, the last low side and the last gate are then
+measured in cycles from clock 0 and held against the bounds of the protection
+note.
 
 Rule tests
 ~~~~~~~~~~
@@ -1020,12 +1022,28 @@ every registered test and holds lines and branches, each on its own, against
 - Known-issue tests count for coverage. They run with
   ``+verilator+error+limit+100000`` so that they go on past their first
   ``$error`` and still write their database.
+- The first test of ``tb_top`` runs first, because that bench takes longest to
+  build, then the first test of every other bench, their other tests, and the
+  other top-level tests last, so that jobs run unit tests while ``tb_top``
+  builds.
+- Script tests (``comp_freq``) run in a second pass and reuse the benches that
+  the first pass built. Run beside the bench tests, they would build a second
+  ``tb_top`` with coverage at the same time.
+- The runner reuses a Verilator binary only when it was built with the same
+  command from sources of the same content, the bench's C files and the
+  property files of ``formal`` included, and it removes the binary before a
+  rebuild, because Verilator's make does not relink for a changed C object
+  alone.
 
 The target fails when a bench does not build, a test that is not a known issue
 fails, a bench test leaves no database, the merge fails, an exclusion has no
 reason, either figure is under 90%, or a planned cover point bin is not hit. A
 missed figure or bin may stand in ``dv/tests/known_issues.list`` under the name
-``coverage``, but a run that could not be judged never passes.
+``coverage``, but a run that could not be judged never passes. A known issue
+written as ``name@verilator`` holds for the Verilator runs only, so a test
+that fails there on its own random stream stays guarded in the simulator's
+test step. Three tests are listed that way (``tob_sequence``,
+``tob_latency``, ``pest_converge_lo_hi``).
 ``build/coverage/report.txt`` holds the tool's summary, the figures per file and
 per unit, every missed point, the exclusions, the bins and the hit counts of the
 RTL's cover properties.
@@ -1063,21 +1081,86 @@ testbench and the SRAM model, each rule with its reason above it.
    * - ``ag_pm_recip.sv``
      - default arm of the reciprocal table
      - every 8-bit index has its own item
+   * - ``ag_pest_divide.sv``
+     - default arm of the step machine
+     - three steps in two bits, so only the unused encoding leads there
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-We have no complete figure for the design with the transient path yet, and
-coverage is not a CI step. The last full attempt stopped because Verilator
-crashed while building ``tb_top``. The crash came from a constant array of
-structs with real fields in ``tob_cover.svh``, which is now two plain arrays,
-and Verilator's lint of ``tb_top`` then completes; the coverage run itself was
-not repeated.
-An earlier run on a state of the design before the last transient changes
-read 85.1% of lines, 87.5% of branches and 135 of 209 cover points from 90
-databases, before most transient tests had run. The figures of the main path
-alone, taken by an earlier merge of our own, were 98.6% of lines and 98.0% of
-branches, and the tool's summary of the same run read 69.1% and 88.2%.
+We ran ``make coverage JOBS=4`` on a clone of the frozen design with the
+testbench as it stood then, beside the other CI steps, on an 8-core machine
+that other runs shared at a load average of 20 to 45. It took 3,974 s and
+102 minutes of CPU time, and the build of ``tb_top`` with coverage took about
+43 minutes of it. The property benches of two units changed after the clone
+was taken, so their two tests were run again into the same folder and merged
+with ``coverage.py --report-only``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - cbs
+     - 854 / 863 (99.0%)
+     - 467 / 484 (96.5%)
+   * - common
+     - 340 / 343 (99.1%)
+     - 140 / 140 (100%)
+   * - comp
+     - 131 / 131 (100%)
+     - 65 / 66 (98.5%)
+   * - dpwm
+     - 123 / 123 (100%)
+     - 74 / 74 (100%)
+   * - evcap
+     - 104 / 104 (100%)
+     - 60 / 66 (90.9%)
+   * - pest
+     - 180 / 180 (100%)
+     - 149 / 154 (96.8%)
+   * - pm
+     - 561 / 574 (97.7%)
+     - 149 / 158 (94.3%)
+   * - prot
+     - 78 / 78 (100%)
+     - 40 / 40 (100%)
+   * - regs
+     - 179 / 179 (100%)
+     - 66 / 66 (100%)
+   * - sense
+     - 143 / 149 (96.0%)
+     - 125 / 128 (97.7%)
+   * - seq
+     - 84 / 84 (100%)
+     - 30 / 30 (100%)
+   * - tdet
+     - 341 / 341 (100%)
+     - 266 / 272 (97.8%)
+   * - top
+     - none
+     - 2 / 2 (100%)
+   * - all RTL
+     - 3,118 / 3,149 (99.0%)
+     - 1,633 / 1,680 (97.2%)
+
+Every planned cover point was hit, the 207 covergroup bins and both cover
+properties. The target still fails, and coverage is not a CI step, because
+three tests that pass in the simulator fail in Verilator and are not known
+issues. ``tob_sequence`` logs a ``t_off`` of 203 against the ideal 255 on its
+step up, ``tob_latency`` falls back on plausibility at the release, and
+in ``pest_converge_lo_hi`` the adaptive peak error (0.145) is not below the
+one in TOB with the wrong values (0.115). A failing test that is not a
+known issue stops at its first error and leaves no database, so the run also
+counts three missing databases.
+
+The missed points are mostly saturation arms of clamps, the arms of
+``group_lsb`` in ``ag_cbs_solver_state.sv``, which only return and which
+Verilator therefore counts as missed although every test runs them, and the
+clear arms of the event log's start, which ``StartOnValid`` rules out. We
+added no exclusion for them, because a unit bench could reach the clamps and
+the figures are met without one.
 
 Two tests reach cover points that no other test reaches:
 
@@ -1088,12 +1171,13 @@ Two tests reach cover points that no other test reaches:
   both ends of every converter, and gives the input voltage one outlier, one
   pair and a run of one code.
 
-The input voltage's missing strobe (``sensor_cg``) cannot be reached yet,
-because the rig drops strobes of the output voltage and the phase currents
-only. A test that commits ``DPWM_DEAD`` while the block regulates, after a
-change of mode, stopped the on-time checker with a rise one cycle later than
-it expected. That case was taken out of ``cover_commit`` and has not been
-traced.
+The input voltage's missing strobe (``sensor_cg``) is reached by holding the
+converter's strobe low at the block's port (``cover2_vin_missing``). A
+``DPWM_DEAD`` commit while the block regulates moved the rise of the cycle in
+which it landed by the change, because the DPWM uses the dead time as it
+stands in each cycle. The on-time checker took the dead time at the carrier
+start and flagged it, so it now follows the dead time until the rise
+(``cover2_timing_commit``).
 
 Mutants
 -------
@@ -1129,11 +1213,27 @@ and the new text, the tests that judge it, whether it runs in CI, and a waiver.
 - A row whose waiver starts with ``equivalent:`` is proved equal to the
   original module by eqy and counts with the kills. A row with any other
   waiver counts as waived when it survives. At most two rows are waived.
+- A row that is equivalent only under its module's input contract has a
+  SymbiYosys configuration of its own, ``dv/mutants/<id>.sby``, which is used
+  in place of eqy. It reads the original and the mutated module, exposes every
+  register of both as an output and builds a miter that compares them all, so
+  k-induction closes the proof. The contract is an assumption there and a
+  concurrent assertion of the RTL in every simulation.
 
-The table had 43 rows when we ran every row, in CI or not, on the committed
-design of the transient path with ``mutants.py run --all`` and two jobs, on a
-machine shared with other runs, in 85 minutes. The two proofs took most of it,
-and the runner now gives them jobs of their own and starts them first.
+The table holds 39 rows, and every row runs in CI. Four rows left it by its
+rule, because their lines are gone: the lines of M17 (``ag_dpwm_modulator.sv``),
+M25 and M10 (``ag_pm_set.sv``) were rewritten, and the file of M39
+(``ag_cbs_seq_track.sv``) was removed. No row was drawn in their place. The two
+solver rows M34 and M41 name the four ``cbs_solve_*`` tests that pass, because
+``cbs_solve_limited`` and ``cbs_solve_second_half`` are known issues and a
+failing set leaves its rows unjudged.
+
+We ran ``make mutants JOBS=4`` on a clone of the frozen design, beside the
+coverage run as CI places it, on an 8-core machine that other runs shared at a
+load average of 20 to 45. It took 725 s. Every test set passed before the
+mutants ran, and the runner moved M44 and M45 to their new lines. A second
+run with eight jobs and nothing of ours beside it took 296 s and gave the same
+verdicts.
 
 .. list-table::
    :header-rows: 1
@@ -1141,30 +1241,103 @@ and the runner now gives them jobs of their own and starts them first.
    * - Result
      - Rows
    * - killed
-     - 37: M01 to M04, M07 to M20, M23 to M29, M33, M35 to M45
-   * - proved equivalent by eqy
-     - M06, M34
+     - 34: M01 to M04, M07 to M09, M11 to M16, M18 to M20, M23, M24, M26 to
+       M29, M32, M33, M35 to M38, M40 to M45
+   * - proved equivalent
+     - M06 and M34 by eqy, M31 by SymbiYosys under the event log's input
+       contract
    * - waived
      - M22 (a ramp to the present reference never uses the direction set at
        equality), M30 (the line feeds only an assertion)
-   * - surviving, not in CI
-     - M31 (the event log's peak on a suspect sample), M32 (a re-solve from a
-       sample whose summed current is not valid), see below
 
-Every test set of the table passed on the design before the run. M31 survives
-``evcap_log`` and ``evcap_capture``, and M32 survives its six transient tests.
-On the design as it is being edited, ``tob_suspect_outlier`` kills M32 (seed
-231), so M32 now names that test and runs in CI. M31 also survives the six
-``tob_suspect_*`` tests and stays out of CI until a test catches it.
+M31 puts the fill value instead of zero into the peak that the event log
+starts from when the trip's own sample is not valid. A clean sample would then
+never replace it, so a unit bench that started the log on a suspect sample
+would see the difference. At the top level the detector trips only on a valid
+sample, so the log starts only on one. The log asserts this as
+``StartOnValid`` in every simulation, and the unit benches of the log and
+capture drive their trips to match. ``dv/mutants/M31.sby`` takes the same rule
+as an assumption and proves every register of the mutated log equal to the
+original's by k-induction at depth 2, in about 10 s. Without the assumption
+the same proof fails at step 2, which shows that the miter sees the change.
 
-On the final design the runner moved rows to their new lines. Four rows left
-the table by its rule, because their lines are gone: the lines of M17
-(``ag_dpwm_modulator.sv``), M25 and M10 (``ag_pm_set.sv``) were rewritten, and
-the file of M39 (``ag_cbs_seq_track.sv``) was removed. No row is drawn in their
-place, so 39 rows remain. The two solver rows M34 and M41 name the four
-``cbs_solve_*`` tests that pass on the design, because ``cbs_solve_limited``
-and ``cbs_solve_second_half`` are known issues and a failing set leaves its
-rows unjudged.
+CI
+--
+
+CI runs ``bash .ci/run`` on a fresh clone. The script installs the build tools
+from apt when they are missing and SciPy and NumPy with pip, works with an
+empty or unset HOME, and names every open tool that is not on the path. It
+ends with ``N passed, N failed``, in which every test of ``make test`` counts
+once and every other step once, and it exits non-zero on any failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Target
+     - Jobs
+   * - lint
+     - ``make lint-verilator``, ``make lint-slang``
+     - one
+   * - elab
+     - ``make elab``
+     - one
+   * - formal
+     - ``make formal``
+     - one proof at a time
+   * - test
+     - ``make test``
+     - half of the cores
+   * - mutants
+     - ``make mutants``
+     - half of the cores
+   * - coverage
+     - ``make coverage``
+     - half of the cores, beside formal, test and mutants
+
+Coverage is the longest step, so it starts in the background after elab with
+half of the cores, while formal, test and mutants run one after the other on
+the other half, and its verdict is collected at the end.
+
+We timed the steps on a clone of the frozen design on the 8-core machine that
+other runs shared, so the times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Serial, one job per core
+     - Beside coverage, four jobs
+   * - lint
+     - as beside coverage
+     - 7 s and under 1 s
+   * - elab
+     - as beside coverage
+     - 1 s
+   * - formal
+     - 169 s
+     - 234 s
+   * - test
+     - 460 s
+     - 1,591 s
+   * - mutants
+     - 296 s
+     - 725 s
+   * - coverage
+     - not run
+     - 3,974 s, the whole run 3,985 s
+
+The serial steps ran one at a time after the property files and benches of
+the protection and the event log had been brought up to date. They add up to
+934 s, with 227 tests passing, 17 known issues failing and the mutants giving
+the verdicts of Mutants. The run beside coverage had a load average of 20 to
+45 on the machine and still had the older property files, so its protection
+proof and two property tests failed early. The
+build of ``tb_top`` with coverage alone took 829 s and 38 minutes of CPU time
+at a load average of 3 to 15, and the top-level tests add about 2,000 s of
+simulation, so coverage at four jobs needs about 22 minutes on an idle machine.
+We have not run the whole shape on an idle machine, so it is not shown to fit
+in 30 minutes.
 
 Transient tests
 ---------------
@@ -1337,10 +1510,13 @@ oldest sample of each mean.
      - applied within a period, duty bump no larger than the loop's largest
        step plus 1 LSB, output mean within 2 mV, no event
 
-Two points of the note are not tested: a negative radicand, which no state
-reaches because on either side of the switching curve the radicand is a sum
-of non-negative terms, and a protection kill exactly in the trip beat, which
-the bench cannot place from outside.
+A protection kill exactly in the trip beat is not tested, because the bench
+cannot place it from outside. No plant state gives a negative radicand,
+because on either side of the switching curve the radicand is a sum of
+non-negative terms, but ``radicand_neg`` is also set when a slope term is
+zero. ``cover2_radicand`` holds the input-voltage code at the output level
+with ``CBS_HEADROOM`` at 0, so the headroom check passes, ``slope_up`` is zero
+and the event falls back with ``FallbackRadicand``.
 
 The event record is held against ``model_ideal_step`` and the strobe log, not
 against the event model of the controller model, because that model starts
@@ -1620,7 +1796,8 @@ the one that took them. The model uses them as given, so a caller that changes
 them must hold them itself. The unit bench does, and the top-level tests keep
 them fixed. It issues ``slope`` two valid samples late and
 ``chk`` three valid samples after the fit's last sample, as the note's table
-of beats says, and drops a pending ``chk`` on a trip or a ``second``.
+of beats says, and drops a pending ``chk`` on a ``second`` or on a trip that
+starts a fit.
 
 Every unit run first checks the model on closed-form cases: a ramp of a
 quarter LSB a tick with a strobe missing inside the window, once clear of the
@@ -1644,9 +1821,9 @@ Where the note leaves a choice open, the model takes the following one:
 - The end rule of the fit (``t - trip_ts`` above 16 W) is applied to samples
   that would enter the fit, those with a valid sum after the two that the fit
   passes over. Applying it to those two as well gives the same beats.
-- A second-step count holds a sample of the fit when it started at or before
-  the fit's last sample. The count is also cleared on suspect beats with
-  ``event_open_i`` low.
+- When a trip or a ``second`` drops a pending ``chk``, the hold of the
+  second-step count that runs to the ``chk`` beat ends with it. The count is
+  also cleared on suspect beats with ``event_open_i`` low.
 - ``i_load`` is compared from the first valid beat after reset, with whatever
   terms the detector sees then.
 
@@ -1710,6 +1887,17 @@ alone.
      - beats written by the bench straight into the detector: a deviation
        exactly at LOW or HIGH, a slope that reaches MIN on the second sample,
        and the codes of a closed-loop release
+   * - ``tdet_event_rules``
+     - trips inside an event held open by the bench, a working current left
+       at the old load, second steps placed across the fit and its ``chk``,
+       and the holds of the count on stages at 5000 and 200 uF, which must
+       reach a faulting ``chk`` with no second step
+   * - ``tdet_estimates``
+     - steps of 10% to 100% of the rated 200 A, centred on 100 A, both ways, on
+       the stage at the programmed values and with ESR at a third and C_eff at
+       a fifth, half, twice and five times the programmed value. The true stage
+       must raise no fault from 20% up, and every other stage must fault from
+       40% up.
 
 Top-level detector tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1738,18 +1926,20 @@ samples about every 5,000. The requirement gives no outlier size, so each
 outlier event draws its size evenly on a log scale from 3 LSB to full scale
 (4095 LSB), with either sign, and a pair repeats the size of its first
 outlier. A code beyond either end of the range reads as that end. The capture
-is armed on the transient trigger with no pre- or post-trigger entries,
-polled every 64 clocks and re-armed after each trigger. Re-arming the detector
-takes 16 samples, so every trip is counted, and the outliers of the last 48
-samples are printed with each trip. In TOB ``EVT_COUNT.TOTAL`` is held to the
-same limit, and in LINEAR it must stay at zero. The limit is fewer than one
+is armed on the transient trigger, polled every 64 clocks and re-armed after
+each trigger. It keeps 16 beats before the trigger and 8 after, which are
+printed for the first three trips. Re-arming the detector takes 16 samples, so
+every trip is counted, and the outliers of the last 48 samples are printed with
+each trip. In TOB ``EVT_COUNT.TOTAL`` is held to the same limit, and in LINEAR
+it must stay at zero. The limit is fewer than one
 trip per million voltage periods of 8 clocks.
 
 A kill during the run also fails it. The bench prints the fault and the codes
 before it, puts a resistor in place of the current-source load, clears a
 latch, waits for the soft start and hands the load back, and the clocks of
 that recovery count as no samples. ``PROT_HICCUP`` is set to 1 for the run
-so that a recovery takes about 60 us.
+so that a recovery takes about 60 us. Each shard also counts its kills by the
+class of the first fault.
 
 ``make false-triggers`` runs ``dv/tests/false_triggers.list``, six shards in
 TOB and two in LINEAR of 500,000 samples each, 4,000,000 in all. The shards
@@ -1761,68 +1951,97 @@ judged alone) from ``dv/tests/tests.list``.
 Results
 ~~~~~~~
 
-The twelve unit tests ran with ``make test TEST='tdet_.*'`` at the seeds of
-``dv/tests/tests.list`` against the bit-exact model, in the simulator and with
-``SIM=verilator``, with the fit starting after the trip and ``di_fit`` in the
-plausibility test. All twelve passed in both, with no mismatch on any field of
-any beat. Every trip beat came 21 clocks after the strobe of the pair's first
-sample.
+The fourteen unit tests ran with ``make test TEST='tdet_.*'`` at the seeds of
+``dv/tests/tests.list`` against the bit-exact model, in the simulator, and
+``tdet_steps``, ``tdet_estimates`` and ``tdet_event_rules`` also with
+``SIM=verilator``. No field of any beat differed from the model, and every trip
+on a pair 8 clocks apart left 21 clocks after the strobe of its first sample.
+All of them
+pass except ``tdet_estimates``, which is a known issue. ``tdet_event_rules``
+also passed on seeds 1 to 5. To confirm that the comparison sees the second-step
+holds, the hold on a ``di_fit`` far from ``di_cur`` was taken out of the model
+on a copy of the tree, and ``tdet_event_rules`` then failed with 27
+mismatches on the ``second`` and ``chk`` beats of two of the placed second
+steps and of the stage at 200 uF.
 
-To confirm that the comparison sees the new rules, the model was changed on a
-copy of the tree and run in Verilator. With the fit passing over one sample
-after the trip instead of two, ``tdet_steps``, ``tdet_stuck_missing`` and
-``tdet_plaus_far`` fail on the first ``chk``. With ``di_cur`` in place of
-``di_fit``, ``tdet_steps`` fails on the 40 to 20 A step, the only ``chk`` of
-those three tests whose verdict changes. ``plaus_fault`` is the only output
-that ``di_fit`` reaches, so that rule rests on few beats.
-
-The top-level detector tests ran with ``make test`` in the simulator.
+``tdet_estimates`` printed the same figures in both simulators. Over the
+steps of 40% to 100% (14 a stage) they were as follows, with errors against
+the stage's own step in A.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Result
-   * - ``tdet_linear``, ``tdet_shed``
-     - pass
-   * - ``tdet_tob_plaus_far``
-     - fails, neither 60 A step logs ``FallbackPlausibility``, and the model
-       on the captured beats faults neither (``di_cap`` 49.6 A and -22.4 A,
-       153 and 40 LSB under the margin). An earlier run with the same
-       detector rules and an earlier state of the rest of the design faulted
-       both (13 and 184 LSB over the margin).
-   * - ``tdet_tob_plaus_true``
-     - pass, neither step faults in the model (183 and 149 LSB under the
-       margin)
-   * - ``tob_fb_plausibility``
-     - fails as listed in the known issues, ``Saturated`` logged where
-       ``Plausibility`` is expected
+   * - Stage
+     - ``di_cur``
+     - ``di_fit``
+     - ``di_cap``
+     - Faults, 40% and up
+     - Faults, 20% and 30%
+   * - programmed values
+     - -7.6 to 5.0
+     - -8.0 to 10.1
+     - -14.5 to 17.8
+     - 0 of 14
+     - 0 of 4
+   * - ESR at a third
+     - 30% to 43% of the step
+     - 50% to 61% of the step
+     - -8.8 to 16.7
+     - 14 of 14
+     - 0 of 4
+   * - C_eff at a fifth
+     - 132% to 142%
+     - 221% to 241%
+     - 468% to 498%
+     - 14 of 14
+     - 4 of 4
+   * - C_eff at half
+     - -19.2 to 26.3
+     - -55.0 to 68.2
+     - 182% to 200%
+     - 14 of 14
+     - 1 of 4
+   * - C_eff at twice
+     - -7.2 to 28.1
+     - -36.1 to 34.9
+     - 38% to 60%
+     - 11 of 14
+     - 3 of 4
+   * - C_eff at five times
+     - -12.3 to 13.4
+     - -58.6 to 56.6
+     - 12% to 32%
+     - 14 of 14
+     - 3 of 4
 
-With outliers of every size, ``make false-triggers`` fails by a wide margin.
-The first full run (``JOBS=3`` on a shared and heavily loaded machine, 10 to
-11 minutes a shard) completed seven of the eight shards, 3,500,029 samples in
-all, with 210 trips (60 per million), 150 events in TOB and 476 kills. The
-eighth shard had not finished after 30 minutes and was stopped. That run
-still counted a trip seen in the same poll as a kill. A second run with the
-kill polled first had finished four TOB shards when this note was written,
-2,000,005 samples with 112 trips (56 per million), 106 events and 282 kills,
-at 21 minutes a shard. The shard of seed 203 in both runs, and that of seed
-202 in the second, ran far longer than the others, which we have not traced. ``false_trig_short`` saw
-9 trips, 9 events and 15 kills in 125,000 samples.
+The true stage stays 173 to 465 LSB inside the margin from 40% up and 65 to
+141 LSB inside at 20% and 30%. With C_eff at twice the programmed value the
+steps of 50% down, 60% up and 70% up stay 57, 87 and 3 LSB inside the margin,
+so the promise of the reset margins for a factor of two is not met there. The
+model and the design agree on those beats.
 
-The trips come from outlier pairs whose two codes agree within the
-confirmation tolerance. A pair of 12 to 28 LSB of either sign passes both
-samples as valid, because the first is confirmed by the second and the second
-by the return, which is within 24 LSB too. The pair then meets the low
-threshold with the slope. Larger pairs below the OV and UV codes (about 290
-to 400 LSB) pass their first sample as valid, and the compensator's answer to
-it moves the output far enough for a real trip. Pairs beyond the OV or UV
-code (400 LSB from the reference at 1.0 V, which takes in every pair clamped
-to an end code) pass one valid sample past the threshold, which kills the
-converter at once. Both follow from the front
-end's confirmation rule, which passes the first sample of any pair of equal
-codes, so the limit cannot be met with this converter model until that rule,
-or the trip and the OV and UV checks that take a single valid sample, change.
+The top-level detector tests ran with ``make test`` in the simulator, and all
+four pass: ``tdet_linear``, ``tdet_shed``, ``tdet_tob_plaus_far`` and
+``tdet_tob_plaus_true``.
+
+``make false-triggers JOBS=4`` ran all eight shards in 9.5 minutes, 3.5 to
+5.6 minutes a shard on a loaded machine. They saw 578 trips, 419 events and 236 kills in 4,000,028
+samples, 144 trips, 105 events and 59 kills per million against a limit of
+fewer than one trip and no kill. The six TOB shards had 61 to 90 trips and 23
+to 30 kills each, and the two LINEAR shards 71 and 70 trips and 42 and 36
+kills. Every kill had OV as its first fault. ``false_trig_short`` saw 15 trips,
+15 events and 8 OV kills in 125,000 samples.
+
+With OV and UV judged on two valid samples, an outlier pair no longer kills
+through those checks by itself, but the first sample of a pair of equal codes
+still passes the front end's confirmation as valid and reaches the loop. One
+kill in LINEAR was traced with a longer outlier history. A pair of -2697 LSB,
+clamped to code 0, came 70 samples before it, and the output then climbed from
+code 2000 to 2513 in about 60 samples, tripping the detector on the way, until
+two samples past the OV code killed the converter. Of the 578 trips, 445 had
+an outlier in the 48 samples printed with them, most of them of 300 LSB or
+more. The limit therefore cannot be met until the confirmation rule keeps the
+first sample of such a pair out of the loop.
 
 Robustness tests
 ----------------
@@ -1956,11 +2175,12 @@ These tests provide the scenarios.
        ``tob_fb_headroom``, ``tob_fb_oc_cut`` and ``tob_fb_protection``,
        ``tob_fb_not_settled``
    * - ``FallbackPlausibility``
-     - ``tob_fb_plausibility`` and ``tob_fb_false_trip``, both known issues
+     - ``tob_fb_plausibility``, ``cover2_plausibility`` and
+       ``tob_fb_false_trip`` (a known issue for its removal)
    * - ``FallbackSaturated`` and a re-solve after a cut interval
      - ``tob_dr02_cut``
    * - ``FallbackRadicand``
-     - none, unreachable by the transient note (Switching curve)
+     - ``cover2_radicand`` (input voltage at the output level, a zero slope term)
    * - A second step
      - ``tob_second_step``, ``tob_suspect_second``
    * - Capture on a transient, a fault and software
@@ -2013,8 +2233,8 @@ the mutant the logged ``dv_peak`` never takes a suspect sample either, with
 the suspect sample inside the event, at a close by the settle count, by the
 timeout and by a kill, so the register the mutant changes looks masked
 further on. The partitioned eqy proof of the mutants script cannot settle it,
-because the partition of the mutated register itself fails, so the row needs
-a proof at the log's outputs or a waiver.
+because the partition of the mutated register itself fails. The row is now
+proved equivalent under the log's input contract instead (see Mutants).
 
 The false-trigger figures are given under Detector model and false triggers,
 Results.

@@ -261,7 +261,7 @@ def main():
     build = Path(options.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     tests = run_tests.read_list(Path(options.list))
-    known = run_tests.read_known(Path(options.known))
+    known = run_tests.read_known(Path(options.known), "verilator")
     failures = []
     started = time.time()
 

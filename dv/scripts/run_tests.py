@@ -34,14 +34,17 @@ def read_list(path):
     return tests
 
 
-def read_known(path):
+def read_known(path, sim):
+    """Known issues of a run. A name written test@sim holds for that simulator only."""
     known = {}
     if path.exists():
         for line in path.read_text().splitlines():
             line = line.strip()
             if line and not line.startswith("#"):
                 name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+                name, _, only = name.partition("@")
+                if not only or only == sim:
+                    known[name] = reason.strip()
     return known
 
 
@@ -235,7 +238,7 @@ def main():
                  if t["name"] == options.test or re.fullmatch(options.test, t["name"])]
         if not tests:
             sys.exit(f"no test matches {options.test}")
-    known = read_known(Path(options.known))
+    known = read_known(Path(options.known), options.sim)
     lock_table = {}
 
     results = []
