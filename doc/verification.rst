@@ -1336,8 +1336,11 @@ proof and two property tests failed early. The
 build of ``tb_top`` with coverage alone took 829 s and 38 minutes of CPU time
 at a load average of 3 to 15, and the top-level tests add about 2,000 s of
 simulation, so coverage at four jobs needs about 22 minutes on an idle machine.
-We have not run the whole shape on an idle machine, so it is not shown to fit
-in 30 minutes.
+The whole shape then ran once on a fresh clone with an empty HOME
+(``bash .ci/run``), with nothing else on the machine: formal 259 s, test
+787 s, mutants 379 s and coverage 2,083 s, 35 minutes in all, with 233 steps
+and tests passing and none failing. That is over the half hour CI aims at.
+The coverage build of ``tb_top`` takes most of it.
 
 Transient tests
 ---------------
