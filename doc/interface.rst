@@ -338,7 +338,8 @@ The access types are:
      - ``DPWM_DEAD``
      - RW, shadow
      - 0x00000404
-     - [5:0] high-to-low dead time (4), [13:8] low-to-high dead time (4), ticks
+     - [5:0] high-to-low dead time (4), [13:8] low-to-high dead time (4), ticks,
+       [16] COMP_OFF, 1 switches the dead-time compensation off (0)
    * - 0x060
      - ``DPWM_MINTIME``
      - RW, shadow
@@ -531,11 +532,18 @@ The access types are:
      - RW, shadow
      - 0x07D001F4
      - [15:0] MIN (500), [31:16] MAX (2000), uF
-   * - 0x0F8 to 0x0FC
-     - reserved
-     -
-     -
-     -
+   * - 0x0F8
+     - ``TDET_FALSE``
+     - RW, shadow
+     - 0x00000006
+     - [11:0] BAND, false-trip band around the pre-trip deviation in voltage
+       LSB, 0 switches the false-trip check off (6)
+   * - 0x0FC
+     - ``COMP_STEP``
+     - RW, shadow
+     - 0x00000020
+     - [7:0] STEP, largest change of the compensator's error input from one
+       valid sample to the next in voltage LSB, 0 switches the limit off (32)
    * - 0x100 to 0x118
      - ``COEF0_B0`` .. ``COEF0_A3``
      - RW
@@ -711,7 +719,7 @@ and reset values, and a test reads every register against it.
 Shadow registers and commit
 ---------------------------
 
-Software writes the shadow registers (``MODE`` to ``PEST_C_BOUNDS``) and then
+Software writes the shadow registers (``MODE`` to ``COMP_STEP``) and then
 writes 1 to ``COMMIT`` bit 0. The units keep working from the configuration of
 the last commit until the commit is applied. The apply copies every shadow
 register into the configuration in use at one clock edge, so the units never

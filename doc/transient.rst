@@ -853,6 +853,12 @@ reason that holds:
    * - ``Vin - Vo`` below ``CBS_HEADROOM``
      - ``FallbackHeadroom``
 
+The reason codes in ``EVT_INFO.FALLBACK`` are ``FallbackNone`` (0),
+``FallbackVoltInvalid`` (1), ``FallbackSumInvalid`` (2),
+``FallbackPlausibility`` (3), ``FallbackHeadroom`` (4), ``FallbackRadicand``
+(5), ``FallbackProtection`` (6), ``FallbackSaturated`` (7),
+``FallbackNotSettled`` (8) and ``FallbackFalseTrip`` (9).
+
 ``Vin`` is the latest valid input voltage code times 4 mV and ``Vo`` the
 reference, compared one clock after they change. A kill at the trip gives the
 record in the clock after the trip beat, which is the only clock in which

@@ -82,6 +82,8 @@ static const tb_reg_t reg_table[] = {
     REG(PEST_GAIN),
     REG(PEST_L_BOUNDS),
     REG(PEST_C_BOUNDS),
+    REG(TDET_FALSE),
+    REG(COMP_STEP),
     {"COEF0_B0", AG_COEF_OFFSET(0, AG_COEF_B0)},
     {"COEF0_B1", AG_COEF_OFFSET(0, AG_COEF_B1)},
     {"COEF0_B2", AG_COEF_OFFSET(0, AG_COEF_B2)},

@@ -273,6 +273,7 @@ localparam int TbFallbackRadicand = 5;
 localparam int TbFallbackProtection = 6;
 localparam int TbFallbackSaturated = 7;
 localparam int TbFallbackNotSettled = 8;
+localparam int TbFallbackFalseTrip = 9;
 
 function automatic string tb_fallback_name(input int reason);
   case (reason)
@@ -285,6 +286,7 @@ function automatic string tb_fallback_name(input int reason);
     TbFallbackProtection:   return "Protection";
     TbFallbackSaturated:    return "Saturated";
     TbFallbackNotSettled:   return "NotSettled";
+    TbFallbackFalseTrip:    return "FalseTrip";
     default:                return $sformatf("reason %0d", reason);
   endcase
 endfunction

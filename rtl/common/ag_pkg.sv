@@ -130,7 +130,8 @@ package ag_pkg;
     FallbackRadicand     = 4'd5,
     FallbackProtection   = 4'd6,
     FallbackSaturated    = 4'd7,
-    FallbackNotSettled   = 4'd8
+    FallbackNotSettled   = 4'd8,
+    FallbackFalseTrip    = 4'd9
   } fallback_e;
 
   // Sensor channel index used in fault reports
@@ -251,6 +252,7 @@ package ag_pkg;
     logic [MinTimeW-1:0] min_on;
     logic [MinTimeW-1:0] min_off;
     logic                dither_en;
+    logic                dt_comp_en;  // dead-time compensation per phase and edge
   } cfg_dpwm_t;
 
   typedef struct packed {
@@ -258,6 +260,7 @@ package ag_pkg;
     duty_t      duty_min;
     duty_t      duty_max;
     logic       bank;
+    logic [7:0] err_step;   // largest error step between valid samples, 0 is off
   } cfg_comp_t;
 
   typedef coef_t [1:0][NumCoef-1:0] coef_banks_t;
@@ -327,6 +330,7 @@ package ag_pkg;
     isum_val_t  plaus_abs;      // absolute margin, current LSB
     isum_val_t  second_step;    // second-step size, current LSB
     logic [7:0] second_count;   // samples beyond it
+    dev_t       false_band;     // false-trip band around the pre-trip level, 0 is off
   } cfg_tdet_t;
 
   typedef struct packed {
@@ -386,6 +390,7 @@ package ag_pkg;
     logic      plaus_fault;  // with chk, the two estimates disagree
     logic      second;       // second step while an event is open
     isum_val_t di_second;    // new step size against i_base, with second
+    logic      false_trip;   // first valid sample after the trip pair is back in the band
   } tdet_t;
 
   // SOLVER REQUEST AND RESULT

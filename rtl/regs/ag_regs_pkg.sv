@@ -84,9 +84,9 @@ package ag_regs_pkg;
   localparam int unsigned NumIrq = 6;
 
   // SHADOW BANK
-  // The bank spans 48 words up to 0x0FC, and its last two are reserved.
+  // The bank spans 48 words up to 0x0FC.
   localparam reg_addr_t ShadowBase = 12'h040;
-  localparam int unsigned NumShadow = 46;
+  localparam int unsigned NumShadow = 48;
   localparam int unsigned ShadowIdxW = 6;
 
   typedef enum logic [ShadowIdxW-1:0] {
@@ -135,13 +135,17 @@ package ag_regs_pkg;
     ShCbsTimeout     = 6'd42,
     ShPestGain       = 6'd43,
     ShPestLBounds    = 6'd44,
-    ShPestCBounds    = 6'd45
+    ShPestCBounds    = 6'd45,
+    ShTdetFalse      = 6'd46,
+    ShCompStep       = 6'd47
   } shadow_idx_e;
 
   typedef reg_word_t [NumShadow-1:0] shadow_words_t;
 
   // Writable bits of each shadow word, index 0 on the right
   localparam shadow_words_t ShadowMask = {
+    32'h0000_00FF,  // COMP_STEP
+    32'h0000_0FFF,  // TDET_FALSE
     32'hFFFF_FFFF,  // PEST_C_BOUNDS
     32'hFFFF_FFFF,  // PEST_L_BOUNDS
     32'h0000_000F,  // PEST_GAIN
@@ -180,7 +184,7 @@ package ag_regs_pkg;
     32'hFFFF_FFFF,  // COMP_DUTY_LIM
     32'h0000_0107,  // COMP_CFG
     32'h0001_FFFF,  // DPWM_MINTIME
-    32'h0000_3F3F,  // DPWM_DEAD
+    32'h0001_3F3F,  // DPWM_DEAD
     32'h0000_03FF,  // DPWM_PERIOD
     32'h0000_FFFF,  // PLANT_VIN
     32'h0000_FFFF,  // PLANT_ESR
@@ -191,6 +195,8 @@ package ag_regs_pkg;
   };
 
   localparam shadow_words_t ShadowReset = {
+    32'h0000_0020,  // COMP_STEP 32
+    32'h0000_0006,  // TDET_FALSE 6
     32'h07D0_01F4,  // PEST_C_BOUNDS 500, 2000
     32'h00F0_003C,  // PEST_L_BOUNDS 60, 240
     32'h0000_0002,  // PEST_GAIN 2
@@ -229,7 +235,7 @@ package ag_regs_pkg;
     32'h8000_0000,  // COMP_DUTY_LIM 0, 0x8000
     32'h0000_0002,  // COMP_CFG rate 2, bank 0
     32'h0001_0A0A,  // DPWM_MINTIME 10, 10, dither on
-    32'h0000_0404,  // DPWM_DEAD 4, 4
+    32'h0000_0404,  // DPWM_DEAD 4, 4, compensation on
     32'h0000_014D,  // DPWM_PERIOD 333
     32'h0000_2EE0,  // PLANT_VIN 12000
     32'h0000_012C,  // PLANT_ESR 300
@@ -354,7 +360,9 @@ package ag_regs_pkg;
   } period_reg_t;
 
   typedef struct packed {
-    logic [17:0]      reserved_31;
+    logic [14:0]      reserved_31;
+    logic             comp_off;
+    logic [1:0]       reserved_15;
     logic [DeadW-1:0] lh;
     logic [1:0]       reserved_7;
     logic [DeadW-1:0] hl;
@@ -373,6 +381,11 @@ package ag_regs_pkg;
     logic [4:0]  reserved_7;
     logic [2:0]  rate;
   } comp_cfg_reg_t;
+
+  typedef struct packed {
+    logic [23:0] reserved_31;
+    logic [7:0]  step;
+  } comp_step_reg_t;
 
   typedef struct packed {
     duty_t duty_max;
@@ -429,6 +442,11 @@ package ag_regs_pkg;
     logic [3:0]  reserved_15;
     logic [11:0] band;
   } tdet_release_reg_t;
+
+  typedef struct packed {
+    logic [19:0] reserved_31;
+    logic [11:0] band;
+  } tdet_false_reg_t;
 
   typedef struct packed {
     logic       reserved_31;

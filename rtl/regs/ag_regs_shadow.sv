@@ -128,19 +128,23 @@ module ag_regs_shadow
   assign cfg_dpwm_o.dead_lh   = dead_reg.lh;
   assign cfg_dpwm_o.min_on    = min_time_reg.min_on;
   assign cfg_dpwm_o.min_off   = min_time_reg.min_off;
-  assign cfg_dpwm_o.dither_en = min_time_reg.dither;
+  assign cfg_dpwm_o.dither_en  = min_time_reg.dither;
+  assign cfg_dpwm_o.dt_comp_en = ~dead_reg.comp_off;
 
   // COMPENSATOR
-  comp_cfg_reg_t comp_cfg_reg;
-  duty_lim_reg_t duty_lim_reg;
+  comp_cfg_reg_t  comp_cfg_reg;
+  duty_lim_reg_t  duty_lim_reg;
+  comp_step_reg_t comp_step_reg;
 
   assign comp_cfg_reg         = comp_cfg_reg_t'(active_q[ShCompCfg]);
   assign duty_lim_reg         = duty_lim_reg_t'(active_q[ShCompDutyLim]);
+  assign comp_step_reg        = comp_step_reg_t'(active_q[ShCompStep]);
 
   assign cfg_comp_o.rate_log2 = comp_cfg_reg.rate;
   assign cfg_comp_o.duty_min  = duty_lim_reg.duty_min;
   assign cfg_comp_o.duty_max  = duty_lim_reg.duty_max;
   assign cfg_comp_o.bank      = comp_cfg_reg.bank;
+  assign cfg_comp_o.err_step  = comp_step_reg.step;
 
   // PHASE MANAGER
   value16_reg_t  rotate_reg;
@@ -249,12 +253,14 @@ module ag_regs_shadow
   value16_reg_t      tdet_slope_reg;
   tdet_plaus_reg_t   tdet_plaus_reg;
   tdet_second_reg_t  tdet_second_reg;
+  tdet_false_reg_t   tdet_false_reg;
 
   assign tdet_thresh_reg          = pair12_reg_t'(active_q[ShTdetThresh]);
   assign tdet_release_reg         = tdet_release_reg_t'(active_q[ShTdetRelease]);
   assign tdet_slope_reg           = value16_reg_t'(active_q[ShTdetSlope]);
   assign tdet_plaus_reg           = tdet_plaus_reg_t'(active_q[ShTdetPlaus]);
   assign tdet_second_reg          = tdet_second_reg_t'(active_q[ShTdetSecond]);
+  assign tdet_false_reg           = tdet_false_reg_t'(active_q[ShTdetFalse]);
 
   assign cfg_tdet_o.th_high       = dev_t'(tdet_thresh_reg.low);
   assign cfg_tdet_o.th_low        = dev_t'(tdet_thresh_reg.high);
@@ -266,6 +272,7 @@ module ag_regs_shadow
   assign cfg_tdet_o.plaus_abs     = tdet_plaus_reg.abs_margin;
   assign cfg_tdet_o.second_step   = tdet_second_reg.step;
   assign cfg_tdet_o.second_count  = tdet_second_reg.count;
+  assign cfg_tdet_o.false_band    = dev_t'(tdet_false_reg.band);
 
   // SOLVER AND EVENT SEQUENCER
   cbs_window_reg_t cbs_window_reg;
@@ -320,10 +327,12 @@ module ag_regs_shadow
     plant_vin_reg.reserved_31,
     period_reg.reserved_31,
     dead_reg.reserved_31,
+    dead_reg.reserved_15,
     dead_reg.reserved_7,
     min_time_reg.reserved_31,
     comp_cfg_reg.reserved_31,
     comp_cfg_reg.reserved_7,
+    comp_step_reg.reserved_31,
     rotate_reg.reserved_31,
     balance_reg.reserved_31,
     balance_reg.reserved_15,
@@ -365,6 +374,7 @@ module ag_regs_shadow
     tdet_plaus_reg.reserved_15,
     tdet_second_reg.reserved_31,
     tdet_second_reg.reserved_15,
+    tdet_false_reg.reserved_31,
     cbs_window_reg.reserved_31,
     cbs_window_reg.reserved_15,
     cbs_tmax_reg.reserved_31,

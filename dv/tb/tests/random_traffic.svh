@@ -10,11 +10,10 @@ typedef struct {
 } mdl_plain_reg_t;
 
 function automatic int unsigned mdl_unmapped_addr();
-  case ($urandom_range(4, 0))
+  case ($urandom_range(3, 0))
     0: return 12'h03C;
-    1: return 12'h0F8 + 4 * $urandom_range(1, 0);
-    2: return 12'h11C;
-    3: return 12'h13C + 4 * $urandom_range(48, 0);
+    1: return 12'h11C;
+    2: return 12'h13C + 4 * $urandom_range(48, 0);
     default:
     if ($urandom_range(1, 0)) return 12'h224 + 4 * $urandom_range(2, 0);
     else return 12'h25C + 4 * $urandom_range(871, 0);

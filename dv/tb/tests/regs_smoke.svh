@@ -48,7 +48,7 @@ task automatic test_regs_smoke();
   // errors
   ag_apb_read(12'h03c, value, slverr);
   tb_check(slverr, "no PSLVERR on an unmapped read");
-  ag_apb_write(12'h0f8, 0, slverr);
+  ag_apb_write(12'h11c, 0, slverr);
   tb_check(slverr, "no PSLVERR on a reserved write");
   ag_apb_write(12'h224, 0, slverr);
   tb_check(slverr, "no PSLVERR on a write to a reserved word of the event range");
