@@ -554,8 +554,15 @@ it moves the hold's start to ``t_r + e_j - u_j``, which is earlier than
 
 and the first ramp ends at ``t_r + G``. Each phase's feasible starts reach back
 without a gap from its own latest start, so ``G`` is exact for the model of
-this section, and the ramp bound still holds at ``t_r + G``. The hold margin is
-then ::
+this section, and the ramp bound still holds at ``t_r + G``.
+
+The hold cannot start before the takeover. When ``t_r + G`` is below zero, the
+hold is due at once, so ``G`` becomes ``-t_r``. The first ramp then has no
+length and the hold runs at the present current, ``H = -delta'`` high first
+and ``H = delta'`` low first. This is the usual case for a re-solve made in a
+hold, whose phases already run on their carriers. When ``t_r`` itself is zero
+or below, the summed current is past the ramp bound at the takeover, no
+earlier start exists, and ``G`` is zero. The hold margin is then ::
 
   H = H_r + m1 G    high first
   H = H_r + m2 G    low first
@@ -572,7 +579,8 @@ and low first ::
   t_hold = (-Q' - (H^2 - delta'^2) / (2 m2) - H^2 / (2 m1)) / H
   t_on   = H / m1
 
-``limited`` is set. The hold bound is applied only when ``H_r`` is above zero.
+``limited`` is set. The hold bound is applied only when ``H_r`` and ``t_r``
+are both above zero.
 When ``H`` is zero or negative, or below one current LSB (the load alone, or
 the load with the hold's ripple, is outside the window), the hold is
 ``T_HOLD_MAX`` and ``cut`` is set. ``hold_duty`` is ``duty_ff`` in every
@@ -723,7 +731,8 @@ would delay the unlimited instants by nine clocks.
        instants (20 to 23)
    * - 20 to 24
      - ``m G`` and ``G T`` (20 and 21); ``H`` and the first ramp of the
-       limited solution (22), held to 23; early result register (24)
+       limited solution (22), a start before the takeover moved to it (23);
+       early result register (24)
    * - 24 to 37
      - ``1 / H`` (24 to 31), ``H / (2 k)`` and ``H / m_second`` (25 to 27),
        ``A / H`` (33 to 35), hold and last ramp (36 and 37)

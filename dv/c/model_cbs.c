@@ -34,6 +34,14 @@ static double limit_instant(double t_s, double max_s, int *cut) {
   return t;
 }
 
+/* An instant above its maximum after rounding counts as the maximum, a
+   negative one as zero, and any other keeps its fraction of a tick */
+static double in_range(double t_s, double max_s) {
+  double top = nearest_tick(max_s);
+  if (nearest_tick(t_s) > top) return top;
+  return t_s < 0.0 ? 0.0 : t_s;
+}
+
 /* CARRIERS
    Ripple of one phase about its own average, in summed-current units, at a
    carrier position q (s) with the high side in the first D T. */
@@ -67,7 +75,7 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   double i_hi = plant->phases * plant->i_max_a;
   double i_lo = plant->phases * plant->i_min_a;
   double delta, v_c, charge, tau, slope, dp, qp, m_curve, radicand, root;
-  double t_on, t_off, t_hold = 0.0, head;
+  double t_on, t_off, t_hold = 0.0, head, ramp;
   int high_first, limited, forced;
 
   if (!options) {
@@ -147,12 +155,13 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   }
   detail->ramp_margin_a = head;
 
-  /* hold bound: an earlier hold for a phase whose carrier would carry it out */
-  if (options->carriers > 0 && head > 0.0) {
+  /* hold bound: an earlier hold for a phase whose carrier would carry it out,
+     only with a level above the load and a ramp bound after the takeover */
+  ramp = high_first ? (head + dp) / m1 : (head - dp) / m2;
+  if (options->carriers > 0 && head > 0.0 && ramp > 0.0) {
     double k = m1 * m2 / (m1 + m2);
     double period = options->period_s;
     double edge_at = duty * period;
-    double ramp = high_first ? (head + dp) / m1 : (head - dp) / m2;
     double offset_max = detail->offset_max_a, offset_min = detail->offset_min_a;
     double shift = 0.0;
     for (int j = 0; j < options->carriers; j++) {
@@ -174,6 +183,8 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
     }
     if (shift < 0.0) shift += options->hold_shift_extra_s;
     if (shift > 0.0) shift = 0.0;
+    /* the hold starts no earlier than the takeover, at the present current */
+    if (ramp + shift < 0.0) shift = -ramp;
     detail->hold_shift_s = shift;
     head += (high_first ? m1 : m2) * shift;
   }
@@ -231,16 +242,19 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   out->t_off_s = limit_instant(t_off, plant->t_off_max_s, &out->cut);
   out->t_hold_s = limit_instant(t_hold, plant->t_hold_max_s, &out->cut);
 
-  /* end condition: the sum ends at the load plus the summed ripple there */
+  /* end condition: the sum ends at the load plus the summed ripple there,
+     from the instants in range but not yet rounded */
   detail->last_before_s = high_first ? out->t_off_s : out->t_on_s;
   if (options->carriers > 0) {
-    double ripple = model_cbs_end_ripple(plant, options,
-                                         out->t_on_s + out->t_hold_s + out->t_off_s);
+    double on = in_range(t_on, plant->t_on_max_s);
+    double off = in_range(t_off, plant->t_off_max_s);
+    double ripple =
+        model_cbs_end_ripple(plant, options, on + in_range(t_hold, plant->t_hold_max_s) + off);
     detail->end_ripple_a = ripple;
     if (high_first)
-      out->t_off_s = limit_instant(out->t_off_s - ripple / m2, plant->t_off_max_s, &out->cut);
+      out->t_off_s = limit_instant(off - ripple / m2, plant->t_off_max_s, &out->cut);
     else
-      out->t_on_s = limit_instant(out->t_on_s + ripple / m1, plant->t_on_max_s, &out->cut);
+      out->t_on_s = limit_instant(on + ripple / m1, plant->t_on_max_s, &out->cut);
   }
 }
 

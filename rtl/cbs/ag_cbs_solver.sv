@@ -57,7 +57,6 @@ module ag_cbs_solver
   localparam int unsigned StTicks = CbsEarlyLatency - 1;
   localparam int unsigned StTest = 13;
   localparam int unsigned StTerms = 9;
-  localparam int unsigned StLevel = 22;
   localparam int unsigned StLimited = 37;
   localparam int unsigned StSolution = 39;
   localparam int unsigned StChange = CbsLatency - 1;
@@ -561,19 +560,6 @@ module ag_cbs_solver
   );
 
   // STAGES 13 TO 37: HOLD AND LAST RAMP OF THE LIMITED SOLUTION
-  logic signed [CurW+3:0] hold_level_h;
-  logic signed [TqW-1:0] first_limited_h;
-
-  ag_cbs_solver_delay #(
-      .Width(CurW + 4 + TqW),
-      .Depth(StTicks - StLevel)
-  ) u_delay_level (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i({hold_level, first_limited}),
-      .data_o({hold_level_h, first_limited_h})
-  );
-
   logic signed [TqW-1:0] first_lim;
   logic signed [TqW-1:0] hold_lim;
   logic signed [TqW-1:0] second_lim;
@@ -587,8 +573,8 @@ module ag_cbs_solver
       .inv_first_i (inv_first),
       .inv_second_i(inv_second),
       .valid_i     (valid_q[StTicks]),
-      .hold_level_i(hold_level_h),
-      .first_i     (first_limited_h),
+      .hold_level_i(hold_level),
+      .first_i     (first_limited),
       .first_o     (first_lim),
       .hold_o      (hold_lim),
       .second_o    (second_lim),

@@ -44,7 +44,7 @@ module ag_cbs_solver_window
     input  logic        [         RW-1:0]         rad_i,           // radicand of that side
     // Stage 13
     output logic                                  limited_o,       // P above the ramp margin
-    // Stage 22
+    // Stage 23
     output logic signed [     CurW+3:0]         hold_level_o,    // H, saturated where it is used
     output logic signed [        TqW-1:0]         first_o,         // first ramp of the limited solution
     output logic                                  lowered_o        // the hold bound lowered H
@@ -287,9 +287,10 @@ module ag_cbs_solver_window
   logic [MtW-1:0] m1t_l;
   logic [MtW-1:0] m2t_l;
   period_t period_l;
+  logic signed [XW-1:0] delta_l;
 
   ag_cbs_solver_delay #(
-      .Width(NumPhases * EW + 2 * EW + NumPhases * CycW + NumPhases + 3 * CycW + 1 + 2 * MtW + PeriodW),
+      .Width(NumPhases * EW + 2 * EW + NumPhases * CycW + NumPhases + 3 * CycW + 1 + 2 * MtW + PeriodW + XW),
       .Depth(3)
   ) u_delay_side_terms (
       .clk_i (clk_i),
@@ -305,7 +306,8 @@ module ag_cbs_solver_window
         duty_prod_i,
         m1t_i,
         m2t_i,
-        period_i
+        period_i,
+        delta_i
       }),
       .data_o({
         offset_l,
@@ -318,7 +320,8 @@ module ag_cbs_solver_window
         duty_prod_l,
         m1t_l,
         m2t_l,
-        period_l
+        period_l,
+        delta_l
       })
   );
 
@@ -351,6 +354,7 @@ module ag_cbs_solver_window
   phase_mask_t take_m_q;
   period_t period_m_q;
   logic [CycW-1:0] duty_prod_m_q;
+  logic signed [XW:0] present_m_q;  // level of the present current over the load, -x
 
   always_ff @(posedge clk_i) begin
     limited_m_q <= high_l_q ?
@@ -374,6 +378,7 @@ module ag_cbs_solver_window
     take_m_q      <= take_l;
     period_m_q    <= period_l;
     duty_prod_m_q <= duty_prod_l;
+    present_m_q   <= high_l_q ? -(XW + 1)'(delta_l) : (XW + 1)'(delta_l);
   end
 
   // The squares are below 2^(HsqW - 1) and the radicand below 2^40 in Q.10.
@@ -421,8 +426,13 @@ module ag_cbs_solver_window
   phase_mask_t take_o_q;
   logic [CycW-1:0] duty_prod_n_q;
   logic [CycW-1:0] duty_prod_o_q;
+  logic bound_n_q;
 
+  // The hold bound needs a level above the load and a ramp bound after the
+  // takeover. Past the ramp bound already, the current has no earlier hold
+  // start to give, so G stays zero.
   always_ff @(posedge clk_i) begin
+    bound_n_q     <= (hr_m_q > 0) && (ramp_m_q > 0);
     edge_n_q      <= edge_m_q;
     edge_o_q      <= edge_n_q;
     drop_n_q      <= drop_m_q;
@@ -468,8 +478,6 @@ module ag_cbs_solver_window
   end
 
   // STAGES 18 AND 19: G, THE EARLIEST OF THEM, FROM TWO OF FOUR
-  // The hold bound applies only where the ramp margin leaves a level above
-  // the load.
   start_t [1:0] earliest_r_q;
   logic lowered_r_q;
 
@@ -488,6 +496,17 @@ module ag_cbs_solver_window
   cur_t hr_r;
   logic [MtW-1:0] mt_r;
   period_t period_r;
+  logic bound_r;
+
+  ag_cbs_solver_delay #(
+      .Width(1),
+      .Depth(4)
+  ) u_delay_bound (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(bound_n_q),
+      .data_o(bound_r)
+  );
 
   ag_cbs_solver_delay #(
       .Width(CurW + MtW + PeriodW),
@@ -501,14 +520,16 @@ module ag_cbs_solver_window
 
   start_t earliest_s_q;
   logic lowered_s_q;
+  logic bound_s_q;
   cur_t hr_s_q;
   logic [MtW-1:0] mt_s_q;
   period_t period_s_q;
 
   always_ff @(posedge clk_i) begin
-    earliest_s_q <= (hr_r <= 0) ? '0 :
+    earliest_s_q <= !bound_r ? '0 :
         (earliest_r_q[1] < earliest_r_q[0]) ? earliest_r_q[1] : earliest_r_q[0];
-    lowered_s_q  <= lowered_r_q && (hr_r > 0);
+    lowered_s_q  <= lowered_r_q && bound_r;
+    bound_s_q    <= bound_r;
     hr_s_q       <= hr_r;
     mt_s_q       <= mt_r;
     period_s_q   <= period_r;
@@ -546,6 +567,7 @@ module ag_cbs_solver_window
   tq_t ramp_u;
   cur_t hr_u;
   logic lowered_u;
+  logic bound_u;
 
   ag_cbs_solver_delay #(
       .Width(TqW),
@@ -558,13 +580,13 @@ module ag_cbs_solver_window
   );
 
   ag_cbs_solver_delay #(
-      .Width(CurW + 1),
+      .Width(CurW + 2),
       .Depth(2)
   ) u_delay_hr_u (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({hr_s_q, lowered_s_q}),
-      .data_o({hr_u, lowered_u})
+      .data_i({hr_s_q, lowered_s_q, bound_s_q}),
+      .data_o({hr_u, lowered_u, bound_u})
   );
 
   // STAGE 22: H AND THE FIRST RAMP
@@ -572,6 +594,7 @@ module ag_cbs_solver_window
   logic signed [CurW+3:0] hold_level_v_q;
   tq_t first_v_q;
   logic lowered_v_q;
+  logic bound_v_q;
 
   assign level_drop_cur = level_drop[CycW+8-CurFracW+CurW+3:CycW+8-CurFracW];
 
@@ -579,6 +602,35 @@ module ag_cbs_solver_window
     hold_level_v_q <= (CurW + 4)'(hr_u) + level_drop_cur;
     first_v_q      <= tq_sat((TrW + 2)'(ramp_u) + (TrW + 2)'(start_ticks >>> (CycW - 4)));
     lowered_v_q    <= lowered_u;
+    bound_v_q      <= bound_u;
+  end
+
+  // STAGE 23: HOLD NO EARLIER THAN THE TAKEOVER
+  // A start before the takeover means the hold is due at once, so the first
+  // ramp has no length and the level is the present current, H = -x.
+  logic signed [XW:0] present_v;
+
+  ag_cbs_solver_delay #(
+      .Width(XW + 1),
+      .Depth(9)
+  ) u_delay_present (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(present_m_q),
+      .data_o(present_v)
+  );
+
+  logic start_past;
+  logic signed [CurW+3:0] hold_level_w_q;
+  tq_t first_w_q;
+  logic lowered_w_q;
+
+  assign start_past = bound_v_q && (first_v_q < 0);
+
+  always_ff @(posedge clk_i) begin
+    hold_level_w_q <= start_past ? (CurW + 4)'(present_v) <<< (CurFracW - 10) : hold_level_v_q;
+    first_w_q      <= start_past ? '0 : first_v_q;
+    lowered_w_q    <= lowered_v_q;
   end
 
   logic unused_drop;
@@ -587,9 +639,9 @@ module ag_cbs_solver_window
 
   // OUTPUTS
   assign limited_o = limited_m_q;
-  assign hold_level_o = hold_level_v_q;
-  assign first_o = first_v_q;
-  assign lowered_o = lowered_v_q;
+  assign hold_level_o = hold_level_w_q;
+  assign first_o = first_w_q;
+  assign lowered_o = lowered_w_q;
 
   // ASSERTIONS
   `AG_ASSERT_NEVER(StartAhead_A, !$isunknown(earliest_s_q) && earliest_s_q > 0)
