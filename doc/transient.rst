@@ -594,6 +594,10 @@ carrier position at an edge (``q_j`` within a tick of 0 or ``D T``) or an
 excess within a tick's slope of the threshold can flip a phase's test, so a
 check there compares with both outcomes.
 
+A phase may pass its window by at most 1.0 A during an event. This covers the
+rounding of the ramp ends to ticks and the solver's accuracy, about four ticks
+of one phase's high-side slope at 12 V in, 1.5 V out and 120 nH.
+
 End condition
 ~~~~~~~~~~~~~
 
@@ -682,12 +686,13 @@ edge, and the time each phase needs before its edge is then
 normalized offset below the extreme and ``rate`` equal to ``1 - D`` high first
 and ``D`` low first. No divide is needed per phase.
 
-The reciprocals of ``m1``, ``m2``, ``m1 T``, ``m2 T`` and ``H`` use the shared
-table-seeded Newton reciprocal (8 clocks), and ``1 / T`` comes from one that
-runs in the background on the committed period. ``1 / (m T)`` is the plant's
-inverse slope times ``1 / T``, which keeps the ramp bound exact over many
-cycles. The reciprocals of ``m1 T`` and ``m2 T`` serve only the slope ratios
-of the end condition. The square root has its own
+The reciprocals of ``m1``, ``m2`` and ``H`` use the shared table-seeded Newton
+reciprocal (8 clocks), and ``1 / T`` comes from one that runs in the background
+on the committed period. ``1 / (m T)`` is the plant's inverse slope times
+``1 / T``, which keeps the ramp bound exact over many cycles. The slope ratios
+of the end condition are each slope times the plant's inverse of the other
+(``m2 inv_m1`` and ``m1 inv_m2``, stages 2 to 4), since only a request with
+those inverses has phases that take part. The square root has its own
 six-stage unit with the shared seed table and one Newton step of the inverse
 square root (relative error at most 1.1e-4), because the shared 15-clock root
 would delay the unlimited instants by nine clocks.

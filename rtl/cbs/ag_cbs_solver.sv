@@ -368,8 +368,6 @@ module ag_cbs_solver
   logic signed [CurW-1:0] o_min;
   logic [NumPhases-1:0][CycW-1:0] phase_takeover;
   phase_mask_t take_f;
-  logic [MtW-1:0] m1t_d;
-  logic [MtW-1:0] m2t_d;
   logic [MtW-1:0] m1t_f;
   logic [MtW-1:0] m2t_f;
   logic [CycW-1:0] duty_f;
@@ -390,8 +388,6 @@ module ag_cbs_solver
       .m1_i        (m1_q),
       .m2_i        (m2_q),
       .duty_i      (duty_wide_q),
-      .m1t_d_o     (m1t_d),
-      .m2t_d_o     (m2t_d),
       .offset_o    (offset),
       .offset_max_o(offset_max),
       .offset_min_o(offset_min),
@@ -883,13 +879,12 @@ module ag_cbs_solver
       .rst_ni      (rst_ni),
       .inv_period_i(inv_period_q),
       .n_i         (n_q),
-      .valid_d_i   (valid_q[4]),
-      .m1t_d_i     (m1t_d),
-      .m2t_d_i     (m2t_d),
+      .m1_i        (m1_q),
+      .m2_i        (m2_q),
+      .inv_m1_i    (inv_m1_q),
+      .inv_m2_i    (inv_m2_q),
       .phase_i     (phase_takeover),
       .take_i      (take_f),
-      .m1t_i       (m1t_f),
-      .m2t_i       (m2t_f),
       .duty_i      (duty_f),
       .duty_rest_i (duty_rest_f),
       .period_i    (period_f),

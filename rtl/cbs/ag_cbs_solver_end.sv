@@ -3,9 +3,8 @@ module ag_cbs_solver_end
   import ag_pkg::*;
 #(
     localparam int unsigned InvTW = 21,  // Q0.28
+    localparam int unsigned MW = 26,  // Q10.16 current LSB per tick
     localparam int unsigned CycW = 20,  // Q0.20 cycle
-    localparam int unsigned MtW = 24,  // Q16.8 current LSB per cycle
-    localparam int unsigned CycLsbW = 32,  // Q0.32 cycles per current LSB
     localparam int unsigned TqW = 20  // signed Q15.4 ticks
 ) (
     input  logic                                  clk_i,
@@ -13,15 +12,13 @@ module ag_cbs_solver_end
     // Stage 1
     input  logic        [       InvTW-1:0]        inv_period_i,
     input  phase_cnt_t                            n_i,
-    // Stage 4
-    input  logic                                  valid_d_i,
-    input  logic        [         MtW-1:0]        m1t_d_i,
-    input  logic        [         MtW-1:0]        m2t_d_i,
+    input  logic        [          MW-1:0]        m1_i,
+    input  logic        [          MW-1:0]        m2_i,
+    input  logic        [       InvMW-1:0]        inv_m1_i,
+    input  logic        [       InvMW-1:0]        inv_m2_i,
     // Stage 9
     input  logic        [NumPhases-1:0][CycW-1:0] phase_i,      // carrier phase at the takeover
     input  phase_mask_t                           take_i,
-    input  logic        [         MtW-1:0]        m1t_i,
-    input  logic        [         MtW-1:0]        m2t_i,
     input  logic        [        CycW-1:0]        duty_i,
     input  logic        [          CycW:0]        duty_rest_i,
     input  period_t                               period_i,
@@ -41,14 +38,13 @@ module ag_cbs_solver_end
   localparam int unsigned StCoef = StEnd + 4;  // coefficients meet the sums
   localparam int unsigned SumW = CycW + 3;  // Q3.20
   localparam int unsigned RatioW = 24;  // Q8.16
-  localparam int unsigned RatioProdW = MtW + 1 + CycLsbW;  // Q16.40
+  localparam int unsigned RatioProdW = MW + 1 + InvMW;  // Q.36
+  localparam int unsigned RatioShift = 20;
   localparam int unsigned TnW = 27;  // Q11.16 ticks per cycle
   localparam int unsigned TermCoefW = 31;  // Q15.16
   localparam int unsigned TermW = TermCoefW + 1 + SumW + 1;  // Q.36
   localparam int unsigned TsumW = TqW + 1;
   localparam int unsigned EndProdW = TsumW + InvTW;
-  localparam int unsigned RecipW = 25;
-  localparam int unsigned ShiftW = $clog2(MtW);
 
   typedef logic signed [TqW-1:0] tq_t;
   typedef logic [TermCoefW-1:0] coef_t;
@@ -135,113 +131,61 @@ module ag_cbs_solver_end
       .p_o   (half_off)
   );
 
-  // Slope ratios m2 / m1 and m1 / m2 in Q8.16, from the reciprocals of m T,
-  // ready in stage 12 and used from stage 13
-  logic [RecipW-1:0] recip_m1t;
-  logic [RecipW-1:0] recip_m2t;
-  logic [ShiftW-1:0] shift_m1t;
-  logic [ShiftW-1:0] shift_m2t;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [       1:0] recip_valid;
-  logic [       1:0] recip_zero;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ag_newton_recip #(
-      .InW  (MtW),
-      .FracW(RecipW - 1)
-  ) u_recip_m1t (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_d_i),
-      .x_i    (m1t_d_i),
-      .valid_o(recip_valid[0]),
-      .recip_o(recip_m1t),
-      .shift_o(shift_m1t),
-      .zero_o (recip_zero[0])
-  );
-
-  ag_newton_recip #(
-      .InW  (MtW),
-      .FracW(RecipW - 1)
-  ) u_recip_m2t (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_d_i),
-      .x_i    (m2t_d_i),
-      .valid_o(recip_valid[1]),
-      .recip_o(recip_m2t),
-      .shift_o(shift_m2t),
-      .zero_o (recip_zero[1])
-  );
-
-  // 1 / (Q16.8 x) = recip 2^(shift - 39), here in Q0.32
-  function automatic logic [CycLsbW-1:0] cycles_per_lsb(logic [RecipW-1:0] recip,
-                                                        logic [ShiftW-1:0] shift);
-    logic [RecipW+2**ShiftW-1:0] wide;
-    wide = ((RecipW + 2 ** ShiftW)'(recip) << shift) >> 7;
-    if (wide[RecipW+2**ShiftW-1:CycLsbW] != '0) begin
-      return '1;
-    end
-    return CycLsbW'(wide);
-  endfunction
-
-  logic [CycLsbW-1:0] cyc_m1_m_q;
-  logic [CycLsbW-1:0] cyc_m2_m_q;
-
-  always_ff @(posedge clk_i) begin
-    cyc_m1_m_q <= cycles_per_lsb(recip_m1t, shift_m1t);
-    cyc_m2_m_q <= cycles_per_lsb(recip_m2t, shift_m2t);
-  end
-
-  logic [MtW-1:0] m1t_m;
-  logic [MtW-1:0] m2t_m;
-
-  ag_cbs_solver_delay #(
-      .Width(2 * MtW),
-      .Depth(4)
-  ) u_delay_slopes (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i({m1t_i, m2t_i}),
-      .data_o({m1t_m, m2t_m})
-  );
-
+  // Slope ratios m2 / m1 and m1 / m2 in Q8.16, each slope times the other's
+  // inverse, ready in stage 4 and held to stage 16. Only a request with the
+  // plant's inverse slopes has phases that take part, and the other requests
+  // leave the ratios unused.
   logic signed [RatioProdW-1:0] ratio_on_prod;
   logic signed [RatioProdW-1:0] ratio_off_prod;
 
   ag_cbs_solver_mul #(
-      .AW(MtW + 1),
-      .BW(CycLsbW)
+      .AW(MW + 1),
+      .BW(InvMW)
   ) u_mul_ratio_on (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   ($signed({1'b0, m2t_m})),
-      .b_i   (cyc_m1_m_q),
+      .a_i   ($signed({1'b0, m2_i})),
+      .b_i   (inv_m1_i),
       .p_o   (ratio_on_prod)
   );
 
   ag_cbs_solver_mul #(
-      .AW(MtW + 1),
-      .BW(CycLsbW)
+      .AW(MW + 1),
+      .BW(InvMW)
   ) u_mul_ratio_off (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   ($signed({1'b0, m1t_m})),
-      .b_i   (cyc_m2_m_q),
+      .a_i   ($signed({1'b0, m1_i})),
+      .b_i   (inv_m2_i),
       .p_o   (ratio_off_prod)
   );
 
-  logic [RatioW-1:0] ratio_on_p_q;
-  logic [RatioW-1:0] ratio_off_p_q;
+  logic [RatioW-1:0] ratio_on_d_q;
+  logic [RatioW-1:0] ratio_off_d_q;
 
   always_ff @(posedge clk_i) begin
-    ratio_on_p_q  <= (ratio_on_prod[RatioProdW-1:RatioW+24] != '0) ? '1 : ratio_on_prod[RatioW+23:24];
-    ratio_off_p_q <= (ratio_off_prod[RatioProdW-1:RatioW+24] != '0) ? '1 : ratio_off_prod[RatioW+23:24];
+    ratio_on_d_q <= (ratio_on_prod[RatioProdW-1:RatioW+RatioShift] != '0) ? '1 :
+        ratio_on_prod[RatioW+RatioShift-1:RatioShift];
+    ratio_off_d_q <= (ratio_off_prod[RatioProdW-1:RatioW+RatioShift] != '0) ? '1 :
+        ratio_off_prod[RatioW+RatioShift-1:RatioShift];
   end
 
   logic unused_ratio;
 
-  assign unused_ratio = ^{ratio_on_prod[23:0], ratio_off_prod[23:0]};
+  assign unused_ratio = ^{ratio_on_prod[RatioShift-1:0], ratio_off_prod[RatioShift-1:0]};
+
+  logic [RatioW-1:0] ratio_on_p_q;
+  logic [RatioW-1:0] ratio_off_p_q;
+
+  ag_cbs_solver_delay #(
+      .Width(2 * RatioW),
+      .Depth(16 - 4)
+  ) u_delay_ratio (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({ratio_on_d_q, ratio_off_d_q}),
+      .data_o({ratio_on_p_q, ratio_off_p_q})
+  );
 
   // Stages 17 and 18: (T / N) times the ratios, Q15.16
   logic [TnW-1:0] t_per_n_p;

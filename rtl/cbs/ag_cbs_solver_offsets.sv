@@ -23,9 +23,6 @@ module ag_cbs_solver_offsets
     input  logic        [       MW-1:0]           m1_i,
     input  logic        [       MW-1:0]           m2_i,
     input  logic        [       DW-1:0]           duty_i,
-    // Stage 4
-    output logic        [      MtW-1:0]           m1t_d_o,
-    output logic        [      MtW-1:0]           m2t_d_o,
     // Stage 9
     output logic signed [NumPhases-1:0][  EW-1:0] offset_o,       // o_j / ((m1 + m2) T)
     output logic signed [       EW-1:0]           offset_max_o,
@@ -416,8 +413,6 @@ module ag_cbs_solver_offsets
       .data_o(duty_prod_o)
   );
 
-  assign m1t_d_o      = m1t_d_q;
-  assign m2t_d_o      = m2t_d_q;
   assign offset_o     = offset_i_q;
   assign offset_max_o = max_i_q;
   assign offset_min_o = min_i_q;
