@@ -243,7 +243,7 @@ EQUIV_UNITS := ag_reset_sync ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_co
 TDET_PARTS := ag_tdet_window ag_tdet_observer ag_tdet_capfit
 CBS_SOLVER_PARTS := ag_cbs_solver_terms ag_cbs_solver_carrier ag_cbs_solver_state \
   ag_cbs_solver_offsets ag_cbs_solver_window ag_cbs_solver_sqrt ag_cbs_solver_instants \
-  ag_cbs_solver_hold ag_cbs_solver_end
+  ag_cbs_solver_hold ag_cbs_solver_end ag_cbs_solver_result
 comma := ,
 empty :=
 space := $(empty) $(empty)

@@ -657,7 +657,52 @@ on-time of zero switches the rule off.
 Pipeline
 ~~~~~~~~
 
-Stage ``n`` is the register written ``n`` clocks after the request.
+Stage ``n`` is the register written ``n`` clocks after the request. The solver
+is split by stage into these files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Stages
+     - Contents
+   * - ``rtl/cbs/ag_cbs_solver.sv``
+     - 1
+     - Request, slopes, reciprocals of ``m1`` and ``m2``, the parts below
+   * - ``rtl/cbs/ag_cbs_solver_terms.sv``
+     - background
+     - ``m1``, ``m2``, ``k`` and ``D`` from the plant's inverse slopes
+   * - ``rtl/cbs/ag_cbs_solver_carrier.sv``
+     - background
+     - Carrier positions and ``1 / T``
+   * - ``rtl/cbs/ag_cbs_solver_state.sv``
+     - 2 to 11
+     - State, projection and radicands
+   * - ``rtl/cbs/ag_cbs_solver_offsets.sv``
+     - 2 to 9
+     - Carrier phases and offsets
+   * - ``rtl/cbs/ag_cbs_solver_window.sv``
+     - 3 to 23
+     - Ramp margins, limit test, hold bound and ``H``
+   * - ``rtl/cbs/ag_cbs_solver_sqrt.sv``
+     - 12 to 17
+     - Square root
+   * - ``rtl/cbs/ag_cbs_solver_instants.sv``
+     - 13 to 23
+     - Unlimited instants
+   * - ``rtl/cbs/ag_cbs_solver_hold.sv``
+     - 13 to 37
+     - Hold and last ramp of the limited solution
+   * - ``rtl/cbs/ag_cbs_solver_result.sv``
+     - 24 to 39, 47
+     - Early result, minimum on-time rule, maxima and the result
+   * - ``rtl/cbs/ag_cbs_solver_end.sv``
+     - 2 to 46
+     - End condition
+   * - ``rtl/cbs/ag_cbs_solver_mul.sv``, ``rtl/cbs/ag_cbs_solver_delay.sv``
+     - any
+     - Multiplier from registered part products, delay line
+
 Products wider than about 18 by 18 bits are formed from registered part
 products of their operand halves and added up in the following clock. The
 widest operand of ``D delta'^2``, ``x^2 / m`` and the ramp bound in cycles is
