@@ -556,13 +556,13 @@ and the first ramp ends at ``t_r + G``. Each phase's feasible starts reach back
 without a gap from its own latest start, so ``G`` is exact for the model of
 this section, and the ramp bound still holds at ``t_r + G``.
 
-The hold cannot start before the takeover. When ``t_r + G`` is below zero, the
-hold is due at once, so ``G`` becomes ``-t_r``. The first ramp then has no
+The hold cannot start before the takeover. When ``t_r`` is zero or below, the
+summed current is already past the ramp bound at the takeover, no earlier
+start exists and ``G`` is zero. Otherwise, when ``t_r + G`` is below zero, the
+hold is due at once and ``G`` becomes ``-t_r``. The first ramp then has no
 length and the hold runs at the present current, ``H = -delta'`` high first
 and ``H = delta'`` low first. This is the usual case for a re-solve made in a
-hold, whose phases already run on their carriers. When ``t_r`` itself is zero
-or below, the summed current is past the ramp bound at the takeover, no
-earlier start exists, and ``G`` is zero. The hold margin is then ::
+hold, whose phases already run on their carriers. The hold margin is then ::
 
   H = H_r + m1 G    high first
   H = H_r + m2 G    low first
