@@ -360,8 +360,7 @@ typedef struct {
    instant, whose slope is up to m1 a tick, so one tick of the end moves a
    high-first t_off by up to m1 / m2 ticks. The check therefore takes the end
    from the design's own first interval and hold, and lets the last interval
-   before the move be any whole tick within 1 tick + 1% of the model's, as the
-   end is taken from rounded instants. */
+   before the move be any whole tick within 1 tick + 1% of the model's. */
 static int end_matches(const model_cbs_solution_t *trial, const model_cbs_detail_t *trial_detail,
                        const model_cbs_options_t *options, const answer_t *dut) {
   int high = trial->high_first;
