@@ -554,8 +554,15 @@ it moves the hold's start to ``t_r + e_j - u_j``, which is earlier than
 
 and the first ramp ends at ``t_r + G``. Each phase's feasible starts reach back
 without a gap from its own latest start, so ``G`` is exact for the model of
-this section, and the ramp bound still holds at ``t_r + G``. The hold margin is
-then ::
+this section, and the ramp bound still holds at ``t_r + G``.
+
+The hold cannot start before the takeover. When ``t_r`` is zero or below, the
+summed current is already past the ramp bound at the takeover, no earlier
+start exists and ``G`` is zero. Otherwise, when ``t_r + G`` is below zero, the
+hold is due at once and ``G`` becomes ``-t_r``. The first ramp then has no
+length and the hold runs at the present current, ``H = -delta'`` high first
+and ``H = delta'`` low first. This is the usual case for a re-solve made in a
+hold, whose phases already run on their carriers. The hold margin is then ::
 
   H = H_r + m1 G    high first
   H = H_r + m2 G    low first
@@ -572,7 +579,8 @@ and low first ::
   t_hold = (-Q' - (H^2 - delta'^2) / (2 m2) - H^2 / (2 m1)) / H
   t_on   = H / m1
 
-``limited`` is set. The hold bound is applied only when ``H_r`` is above zero.
+``limited`` is set. The hold bound is applied only when ``H_r`` and ``t_r``
+are both above zero.
 When ``H`` is zero or negative, or below one current LSB (the load alone, or
 the load with the hold's ripple, is outside the window), the hold is
 ``T_HOLD_MAX`` and ``cut`` is set. ``hold_duty`` is ``duty_ff`` in every
@@ -585,6 +593,10 @@ of a re-solve made after a hold has started are still those at the origin. A
 carrier position at an edge (``q_j`` within a tick of 0 or ``D T``) or an
 excess within a tick's slope of the threshold can flip a phase's test, so a
 check there compares with both outcomes.
+
+A phase may pass its window by at most 1.0 A during an event. This covers the
+rounding of the ramp ends to ticks and the solver's accuracy, about four ticks
+of one phase's high-side slope at 12 V in, 1.5 V out and 120 nH.
 
 End condition
 ~~~~~~~~~~~~~
@@ -645,7 +657,52 @@ on-time of zero switches the rule off.
 Pipeline
 ~~~~~~~~
 
-Stage ``n`` is the register written ``n`` clocks after the request.
+Stage ``n`` is the register written ``n`` clocks after the request. The solver
+is split by stage into these files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Stages
+     - Contents
+   * - ``rtl/cbs/ag_cbs_solver.sv``
+     - 1
+     - Request, slopes, reciprocals of ``m1`` and ``m2``, the parts below
+   * - ``rtl/cbs/ag_cbs_solver_terms.sv``
+     - background
+     - ``m1``, ``m2``, ``k`` and ``D`` from the plant's inverse slopes
+   * - ``rtl/cbs/ag_cbs_solver_carrier.sv``
+     - background
+     - Carrier positions and ``1 / T``
+   * - ``rtl/cbs/ag_cbs_solver_state.sv``
+     - 2 to 11
+     - State, projection and radicands
+   * - ``rtl/cbs/ag_cbs_solver_offsets.sv``
+     - 2 to 9
+     - Carrier phases and offsets
+   * - ``rtl/cbs/ag_cbs_solver_window.sv``
+     - 3 to 23
+     - Ramp margins, limit test, hold bound and ``H``
+   * - ``rtl/cbs/ag_cbs_solver_sqrt.sv``
+     - 12 to 17
+     - Square root
+   * - ``rtl/cbs/ag_cbs_solver_instants.sv``
+     - 13 to 23
+     - Unlimited instants
+   * - ``rtl/cbs/ag_cbs_solver_hold.sv``
+     - 13 to 37
+     - Hold and last ramp of the limited solution
+   * - ``rtl/cbs/ag_cbs_solver_result.sv``
+     - 24 to 39, 47
+     - Early result, minimum on-time rule, maxima and the result
+   * - ``rtl/cbs/ag_cbs_solver_end.sv``
+     - 2 to 46
+     - End condition
+   * - ``rtl/cbs/ag_cbs_solver_mul.sv``, ``rtl/cbs/ag_cbs_solver_delay.sv``
+     - any
+     - Multiplier from registered part products, delay line
+
 Products wider than about 18 by 18 bits are formed from registered part
 products of their operand halves and added up in the following clock. The
 widest operand of ``D delta'^2``, ``x^2 / m`` and the ramp bound in cycles is
@@ -674,12 +731,13 @@ edge, and the time each phase needs before its edge is then
 normalized offset below the extreme and ``rate`` equal to ``1 - D`` high first
 and ``D`` low first. No divide is needed per phase.
 
-The reciprocals of ``m1``, ``m2``, ``m1 T``, ``m2 T`` and ``H`` use the shared
-table-seeded Newton reciprocal (8 clocks), and ``1 / T`` comes from one that
-runs in the background on the committed period. ``1 / (m T)`` is the plant's
-inverse slope times ``1 / T``, which keeps the ramp bound exact over many
-cycles. The reciprocals of ``m1 T`` and ``m2 T`` serve only the slope ratios
-of the end condition. The square root has its own
+The reciprocals of ``m1``, ``m2`` and ``H`` use the shared table-seeded Newton
+reciprocal (8 clocks), and ``1 / T`` comes from one that runs in the background
+on the committed period. ``1 / (m T)`` is the plant's inverse slope times
+``1 / T``, which keeps the ramp bound exact over many cycles. The slope ratios
+of the end condition are each slope times the plant's inverse of the other
+(``m2 inv_m1`` and ``m1 inv_m2``, stages 2 to 4), since only a request with
+those inverses has phases that take part. The square root has its own
 six-stage unit with the shared seed table and one Newton step of the inverse
 square root (relative error at most 1.1e-4), because the shared 15-clock root
 would delay the unlimited instants by nine clocks.
@@ -723,7 +781,8 @@ would delay the unlimited instants by nine clocks.
        instants (20 to 23)
    * - 20 to 24
      - ``m G`` and ``G T`` (20 and 21); ``H`` and the first ramp of the
-       limited solution (22), held to 23; early result register (24)
+       limited solution (22), a start before the takeover moved to it (23);
+       early result register (24)
    * - 24 to 37
      - ``1 / H`` (24 to 31), ``H / (2 k)`` and ``H / m_second`` (25 to 27),
        ``A / H`` (33 to 35), hold and last ramp (36 and 37)
