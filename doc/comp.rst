@@ -14,8 +14,9 @@ Compensator
 Pipeline
 ~~~~~~~~
 
-Every voltage beat with ``ok`` high is added to a running sum while ``run_i`` is high,
-``freeze_i`` is low and ``preset_i`` is low. The beat that completes R samples forms
+Every voltage beat with ``ok`` high passes the error step limit (below), and its
+limited code is added to a running sum while ``run_i`` is high, ``freeze_i`` is low
+and ``preset_i`` is low. The beat that completes R samples forms
 ``e[n] = vref - (sum >> RATE)`` in the same clock and queues it, with the bank and
 the duty limits of that clock, in a two-entry pending queue. Two entries are needed
 because a freeze can stall a running update while the next one waits, and the first
@@ -86,6 +87,79 @@ Rules
 - ``sat_o`` is set when ``acc >>> 20`` lies above ``DUTY_MAX << 6`` or below
   ``DUTY_MIN << 6``. If DUTY_MIN is above DUTY_MAX the output is DUTY_MAX.
 - ``bank_o`` is the bank of the last completed update (0 after reset).
+
+Error step limit
+~~~~~~~~~~~~~~~~
+
+The front end's confirmation passes the first sample of an outlier pair of equal
+codes as valid (Sense front end, Confirmation). Taken at full size, a pair of
+-2697 LSB clamped to code 0 drives the duty to its limit, and the output climbs to an
+OV kill. The compensator therefore limits how far its input may move from one valid
+sample to the next, to ``COMP_STEP.STEP`` LSB. It limits the step and not the level,
+because a level clamp would also cap the loop's own large-signal recovery after a
+fallback, during ramps and in soft start.
+
+The limiter holds one code, c, which is the limited code of the last valid beat. For
+a beat with ``ok`` high and code x:
+
+- c = x on the first valid beat after reset, on every valid beat while ``run_i`` is
+  low, and while STEP is 0,
+- otherwise c = min(max(x, c - STEP), c + STEP).
+
+The average takes c in place of x, so ``e[n] = vref - (sum of R limited codes >>
+RATE)``, and that e enters the error history. The following cases are settled by the
+rule as it stands:
+
+- A beat with ``ok`` low leaves c unchanged. The first valid sample after one or
+  more suspect samples is limited against the last valid sample, by STEP and not by
+  a multiple of it.
+- The limiter follows every valid beat, also those that the average does not count
+  because ``freeze_i`` or ``preset_i`` is high. A freeze does not hold c, so at the
+  handback c is the last valid sample of the event and not a stale pre-event one.
+  A preset neither loads nor clears c.
+- ``run_i`` is high during soft start, and the limit applies as in steady state.
+- The limit acts on the voltage code before the error is formed, so the reference's
+  own move is not inside it. A reference step or ramp enters e in full at the next
+  update. With vref held the rule is a limit on the step of e.
+
+The bounds c - STEP and c + STEP are formed from the newest c and registered in every
+clock, so the clock of the beat only compares the code with them and selects. STEP is
+therefore read in the clock before the beat, and a change of STEP acts from the second
+clock after it. The timing above is unchanged.
+
+The reset value of 32 is well above any real move of the output between two samples
+(24 ns) on the default plant:
+
+- the reference at the largest ``VREF_SLEW`` (65.5 mV/us) moves 3.1 LSB a sample,
+  and the output follows it no faster, so ramps and soft start are not limited,
+- a 100 A load step with the testbench's 100 ns edges puts 60 LSB across the ESR
+  over four samples, about 15 LSB a sample, and a 40 A step about 6 LSB,
+- the difference of two samples with 2 LSB rms of noise has 2.8 LSB rms.
+
+A load step with an edge shorter than two samples and above about 100 A is limited
+for a sample or two, which delays part of its ESR jump in the average by one sample.
+
+With STEP at 32 a full-scale pair enters as one sample 32 LSB off. The first sample
+moves c by 32, the second is suspect, and the next valid sample brings c back, since
+the output has moved by far less than 32 LSB in between. One average at R = 4 is then
+8 LSB (4 mV) off for one update, wherever the pair falls. The reset bank turns that
+into duty steps of +1.35%, +0.72% and -0.72% on the next three updates (b0 e =
+56,656 LSB of Q2.22 first). A phase takes a duty only at its own carrier start, and
+the starts are 125 ns apart against 96 ns between updates, so each step reaches one
+phase at most. The phase that takes the +1.35% gains 13.5 ns of on-time, which is
+12 V x 13.5 ns / 120 nH = 1.35 A, and the next one 0.72 A. Until the loop takes the
+2.1 A back, within about a crossover period, the output moves by 0.6 mV across the
+0.3 mOhm ESR and by up to about 0.7 mV on the 1000 uF.
+
+``dv/scripts/comp_outlier.py`` runs this on a per-clock model of the default plant:
+eight phases that latch the duty at their carrier starts, the integer arithmetic at
+R = 4 with the reset bank, 26 clocks from the strobe to a duty that a carrier start
+can take, at 40 A and without noise, dither or dead time. It places the pair at 336
+successive samples, which covers every alignment with the average and the carriers,
+and compares each run with one without the pair. The excursion is 0.42 to 1.38 mV.
+**A full-scale equal outlier pair moves the output of the default plant by at most
+1.4 mV** with the reset coefficients and STEP at its reset value. Without the limit
+the same model climbs by 551 to 661 mV.
 
 Formats
 ~~~~~~~

@@ -115,8 +115,9 @@ Compensator arithmetic
 ----------------------
 
 The compensator runs once per control period of R valid voltage samples, where
-R is ``2^COMP_CFG.RATE``. The average is ``v_avg = (sum of R valid codes) >> RATE``
-and the error is ``e[n] = vref - v_avg`` (signed, 0.5 mV per LSB), where ``vref``
+R is ``2^COMP_CFG.RATE``. The average is ``v_avg = (sum of R valid codes) >> RATE``,
+each code taken after the step limit of ``COMP_STEP`` (Compensator and plant terms,
+Error step limit), and the error is ``e[n] = vref - v_avg`` (signed, 0.5 mV per LSB), where ``vref``
 is the integer part of the reference at the update. Suspect samples are not
 counted. With the output history ``u`` held as signed Q2.22 duty::
 
