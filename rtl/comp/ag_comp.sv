@@ -62,6 +62,62 @@ module ag_comp
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic signed [OutW-1:0] out_t;
 
+  // ERROR STEP LIMIT
+  // The bounds are formed from the next limited code in the clock before it
+  // is needed, so the beat's own clock only compares and selects.
+  localparam int unsigned BoundW = VCodeW + 2;
+
+  typedef logic signed [BoundW-1:0] bound_t;
+
+  logic   valid_beat;
+  logic   limit_free;
+  logic   above;
+  logic   below;
+  logic   seeded_q;
+  logic   limit_on_q;
+  vcode_t limited;
+  vcode_t limited_q;
+  vcode_t limited_next;
+  bound_t bound_hi_q;
+  bound_t bound_lo_q;
+  bound_t code_wide;
+
+  assign valid_beat = vout_i.beat & vout_i.ok;
+  assign limit_free = ~seeded_q | ~limit_on_q | ~run_i;
+  assign code_wide = bound_t'({1'b0, vout_i.code});
+  assign above = (code_wide > bound_hi_q);
+  assign below = (code_wide < bound_lo_q);
+
+  always_comb begin
+    if (limit_free) begin
+      limited = vout_i.code;
+    end else if (above) begin
+      limited = vcode_t'(bound_hi_q);
+    end else if (below) begin
+      limited = vcode_t'(bound_lo_q);
+    end else begin
+      limited = vout_i.code;
+    end
+  end
+
+  assign limited_next = valid_beat ? limited : limited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seeded_q   <= 1'b0;
+      limit_on_q <= 1'b0;
+      limited_q  <= '0;
+      bound_hi_q <= '0;
+      bound_lo_q <= '0;
+    end else begin
+      seeded_q   <= seeded_q | valid_beat;
+      limit_on_q <= (cfg_i.err_step != '0);
+      limited_q  <= limited_next;
+      bound_hi_q <= bound_t'({1'b0, limited_next}) + bound_t'({1'b0, cfg_i.err_step});
+      bound_lo_q <= bound_t'({1'b0, limited_next}) - bound_t'({1'b0, cfg_i.err_step});
+    end
+  end
+
   // SAMPLE AVERAGE
   rate_t  rate;
   rate_t  rate_q;
@@ -76,9 +132,9 @@ module ag_comp
   logic   last;
 
   assign rate = (cfg_i.rate_log2 > rate_t'(RateMax)) ? rate_t'(RateMax) : cfg_i.rate_log2;
-  assign take = vout_i.beat & vout_i.ok & run_i & ~freeze_i & ~preset_i;
+  assign take = valid_beat & run_i & ~freeze_i & ~preset_i;
   assign restart = (count_q == '0) | (rate != rate_q);
-  assign sum_next = restart ? sum_t'(vout_i.code) : sum_q + sum_t'(vout_i.code);
+  assign sum_next = restart ? sum_t'(limited) : sum_q + sum_t'(limited);
   assign count_next = restart ? count_t'(1) : count_q + count_t'(1);
   assign last = (count_next == (count_t'(1) << rate));
   assign average = vcode_t'(sum_next >> rate);
@@ -565,10 +621,12 @@ module ag_comp
   // ASSERTIONS
   // The u[n-1] read, which also moves the history down, must follow the
   // clamp of the previous update.
-  logic result_in_flight;
+  logic   result_in_flight;
+  bound_t limited_wide;
 
   assign result_in_flight = (op_valid_q & op_last_q) | (part_valid_q & part_last_q) | acc_done |
       low_done_q | out_done_q;
+  assign limited_wide = bound_t'({1'b0, limited});
 
   `AG_ASSERT_NEVER(PendOverrun_A, push && (pend_count_q == 2'(PendDepth)) && !start)
   `AG_ASSERT_NEVER(StartWhileBusy_A, start && busy_q)
@@ -577,7 +635,11 @@ module ag_comp
   `AG_ASSERT(ClampedInRange_A, fire |-> (out_clamped >= 0))
   `AG_ASSERT_KNOWN(DutyKnown_A, duty_o)
   `AG_ASSERT_KNOWN(UpdateKnown_A, update_o)
+  `AG_ASSERT(
+      StepHeld_A,
+      valid_beat && !limit_free |-> (limited_wide <= bound_hi_q) && (limited_wide >= bound_lo_q))
   `AG_COVER(BackToBack_C, start && result_in_flight)
+  `AG_COVER(StepLimited_C, valid_beat && !limit_free && (above || below))
   `AG_COVER(SatHigh_C, fire && over_max)
   `AG_COVER(SatLow_C, fire && under_min)
 
