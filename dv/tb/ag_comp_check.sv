@@ -61,6 +61,8 @@ module ag_comp_check
   int unsigned         late_choices;  // updates matched on a later reference or bank
   int unsigned         dropped;       // updates flushed by a preset or a stop
   int unsigned         strays;
+  int                  limited;         // last limited code, -1 before the first valid beat
+  int                  step_prev;       // COMP_STEP.STEP of the previous clock
   int                  trace_file = 0;  // set by a test to log every matched update
   int                  trace_tag = -1;  // logged with each update while not negative
 
@@ -137,9 +139,23 @@ module ag_comp_check
       pending_count = 0;
       sum           = '0;
       count         = 0;
+      limited       = -1;
+      step_prev     = 0;
     end else begin
       choice_t now;
+      int      code;
       now = current_choice();
+
+      // error step limit, on every valid beat
+      code = int'(vout_i.code);
+      if (vout_i.beat && vout_i.ok) begin
+        if (limited >= 0 && step_prev != 0 && run_i) begin
+          if (code > limited + step_prev) code = limited + step_prev;
+          else if (code < limited - step_prev) code = limited - step_prev;
+        end
+        limited = code;
+      end
+      step_prev = int'(cfg_i.err_step);
 
       // preset and stop
       if (preset_i) begin
@@ -164,7 +180,7 @@ module ag_comp_check
 
       // averaging of valid samples
       if (run_i && !freeze_i && !preset_i && vout_i.beat && vout_i.ok) begin
-        sum = sum + (VCodeW + 5)'(vout_i.code);
+        sum = sum + (VCodeW + 5)'(code);
         count++;
         samples++;
         if (count >= (1 << cfg_i.rate_log2)) begin
