@@ -1050,13 +1050,28 @@ curve, and one or two LSB of noise flip the solver's rounding of a short
 high-side pulse between none and the minimum on-time. In the second part the
 sequencer therefore no longer re-solves on every sample of a first interval,
 and a ``chk`` or a refresh asks for a re-solve only when the load mean differs
-from the working load of the last request by more than 1/32 of that load. The
+from the working load of the last request by more than 1/8 of that load. The
 new ``i_work`` and estimate are taken in either case. The comparison is
 registered, which is exact because the mean only changes on a usable beat.
 Without this rule a ``chk`` that moved ``i_work`` by 1% during the low-side
 last interval of an 80 A step up loaded a 10-clock high-side pulse, and the
 overshoot that followed more than doubled ``t_off``. ``second``, the end of a
 cut interval and a dropped re-solve still ask as before.
+
+The bound must lie above the disagreement of the estimates themselves, and it
+can, since a further step in the last interval is reported as ``second``. On an
+80 A step up the high interval ends before ``chk``, so the last request is
+usually the first solve, whose working load is the trip estimate, and the mean of eight observed
+samples differs from it by that estimate's error. On the 80 A step of the
+sequence test at seeds 2 to 12 the trip estimate was 1.1% low on average with
+1.9% rms about that, the means lay within -1.4 and +2.3% of the load, and the
+means differed from the load of the last request by 2.1% on average and by up
+to 5.7%, with the load unchanged. With a bound of 1/32 five of those draws
+re-solved in the last interval, four of them loaded a 10 or 11-clock high-side
+pulse, and three failed the test (``t_off`` of 320 to 393 against an ideal
+near 250). A bound of 1/8 lies more than eight standard deviations of that
+disagreement above its mean, so only a gross estimate is corrected in the
+second part.
 
 ``second`` and ``chk`` on the same beat count as ``second`` alone, and that
 ``chk`` is ignored together with its ``plaus_fault``. A trigger that finds no
