@@ -501,9 +501,10 @@ module ag_cbs_seq
   // Near the end of a sequence the solution flips between ending on the
   // running side and a minimum on-time pulse on a few LSB of noise. In the
   // second part we therefore re-solve on triggers only, and on a chk or refresh
-  // only when the load mean moved by more than 1/32 of the working load of the
-  // last request. The mean settles a beat ahead, so the comparison is
-  // registered.
+  // only when the load mean moved by more than 1/8 of the working load of the
+  // last request. The bound sits above the few percent by which the trip
+  // estimate and the observed means disagree on an unchanged load. The mean
+  // settles a beat ahead, so the comparison is registered.
   logic                  in_second_part;
   logic                  load_trigger;
   logic                  load_moved_q;
@@ -521,7 +522,7 @@ module ag_cbs_seq
       load_moved_q  <= 1'b0;
       solved_load_q <= '0;
     end else begin
-      load_moved_q <= load_move_abs > (solved_abs >> 5);
+      load_moved_q <= load_move_abs > (solved_abs >> 3);
       if (req_o.valid) begin
         solved_load_q <= req_o.i_load;
       end
