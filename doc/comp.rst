@@ -16,12 +16,14 @@ Pipeline
 
 Every voltage beat with ``ok`` high passes the error step limit (below), and its
 limited code is added to a running sum while ``run_i`` is high, ``freeze_i`` is low
-and ``preset_i`` is low. The beat that completes R samples forms
-``e[n] = vref - (sum >> RATE)`` in the same clock and queues it, with the bank and
-the duty limits of that clock, in a two-entry pending queue. Two entries are needed
-because a freeze can stall a running update while the next one waits, and the first
-beat after the freeze can add another. From there the update runs through a
-pipelined MAC with one 24 x 24 signed multiplier:
+and ``preset_i`` is low. The beat that completes R samples queues the average
+``sum >> RATE`` and the reference of that clock, with the bank and the duty limits,
+in a two-entry pending queue. The error ``e[n] = vref - (sum >> RATE)`` is formed
+as the update starts, which keeps the subtract off the beat's path through the
+step limit and the sum. Two entries are needed because a freeze can stall a running
+update while the next one waits, and the first beat after the freeze can add
+another. From there the update runs through a pipelined MAC with one 24 x 24 signed
+multiplier:
 
 - one product is issued per clock in the order b0, b1, b2, b3, a3, a2, a1, so seven
   clocks per update,
@@ -138,6 +140,17 @@ The reset value of 32 is well above any real move of the output between two samp
 
 A load step with an edge shorter than two samples and above about 100 A is limited
 for a sample or two, which delays part of its ESR jump in the average by one sample.
+
+We ran the closed-loop tests with the reset value while the testbench's compensator
+checker still held the unlimited arithmetic. Every update of ``cold_start``,
+``prebias_start``, the ``steady_*`` points, ``vref_ramp``, ``ramp_steps``,
+``load_step_linear``, ``current_balance``, the ``rotate_*`` tests,
+``tob_handback_*``, ``tob_latency`` and ``tob_mode_pairs`` matched it, so the limit
+never acted there and their results are those of the design without it. It acted
+only on the injected outlier pairs of ``sensor_noise_loop`` and at the tone starts
+of the frequency-response drive (``comp_freq``), where the forced code steps by
+tens of LSB as one tone ends and the next begins. The tones are measured after 256 samples of settling and still
+agree with the programmed coefficients within 0.01 dB and 0.1 degree.
 
 With STEP at 32 a full-scale pair enters as one sample 32 LSB off. The first sample
 moves c by 32, the second is suspect, and the next valid sample brings c back, since
