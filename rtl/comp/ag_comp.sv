@@ -126,7 +126,6 @@ module ag_comp
   count_t count_q;
   count_t count_next;
   vcode_t average;
-  err_t   err_new;
   logic   take;
   logic   restart;
   logic   last;
@@ -138,7 +137,6 @@ module ag_comp
   assign count_next = restart ? count_t'(1) : count_q + count_t'(1);
   assign last = (count_next == (count_t'(1) << rate));
   assign average = vcode_t'(sum_next >> rate);
-  assign err_new = err_t'({1'b0, vref_i}) - err_t'({1'b0, average});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,30 +155,36 @@ module ag_comp
   // PENDING UPDATES
   // Two entries, because a freeze stalls a running update while the next
   // one may already wait, and the first beats after the freeze can add a
-  // third before the backlog drains.
+  // third before the backlog drains. An entry keeps the average and the
+  // reference, and the error is formed as the update starts, to keep the
+  // subtract off the beat's path through the step limit and the sum.
   localparam int unsigned PendDepth = 2;
 
   typedef struct packed {
-    err_t  err;
-    logic  bank;
-    duty_t duty_min;
-    duty_t duty_max;
+    vcode_t average;
+    vcode_t vref;
+    logic   bank;
+    duty_t  duty_min;
+    duty_t  duty_max;
   } pend_t;
 
   pend_t       pend_q       [PendDepth];
   pend_t       pend_new;
   pend_t       pend_head;
+  err_t        head_err;
   logic  [1:0] pend_count_q;
   logic        push;
   logic        start;
   logic        busy_q;
 
   assign push = take & last;
+  assign head_err = err_t'({1'b0, pend_head.vref}) - err_t'({1'b0, pend_head.average});
   assign start = (pend_count_q != '0) & ~busy_q & ~freeze_i & ~preset_i;
   assign pend_head = pend_q[0];
 
   always_comb begin
-    pend_new.err      = err_new;
+    pend_new.average  = average;
+    pend_new.vref     = vref_i;
     pend_new.bank     = cfg_i.bank;
     pend_new.duty_min = cfg_i.duty_min;
     pend_new.duty_max = cfg_i.duty_max;
@@ -276,7 +280,7 @@ module ag_comp
         err_hist_q[i] <= '0;
       end
     end else if (start) begin
-      err_hist_q[0] <= pend_head.err;
+      err_hist_q[0] <= head_err;
       for (int i = 1; i < NumErr; i++) begin
         err_hist_q[i] <= err_hist_q[i-1];
       end
@@ -326,7 +330,7 @@ module ag_comp
 
   always_comb begin
     case (step)
-      StepB0:  data_sel = hist_t'(pend_head.err);
+      StepB0:  data_sel = hist_t'(head_err);
       StepA3:  data_sel = out_hist_q[2];
       StepA2:  data_sel = out_hist_q[1];
       StepA1:  data_sel = out_hist_q[0];
