@@ -149,8 +149,9 @@ checker still held the unlimited arithmetic. Every update of ``cold_start``,
 never acted there and their results are those of the design without it. It acted
 only on the injected outlier pairs of ``sensor_noise_loop`` and at the tone starts
 of the frequency-response drive (``comp_freq``), where the forced code steps by
-tens of LSB as one tone ends and the next begins. The tones are measured after 256 samples of settling and still
-agree with the programmed coefficients within 0.01 dB and 0.1 degree.
+tens of LSB as one tone ends and the next begins. The tones are measured after 256
+samples of settling and still agree with the programmed coefficients within 0.01 dB
+and 0.1 degree.
 
 With STEP at 32 a full-scale pair enters as one sample 32 LSB off. The first sample
 moves c by 32, the second is suspect, and the next valid sample brings c back, since
@@ -170,8 +171,8 @@ R = 4 with the reset bank, 26 clocks from the strobe to a duty that a carrier st
 can take, at 40 A and without noise, dither or dead time. It places the pair at 336
 successive samples, which covers every alignment with the average and the carriers,
 and compares each run with one without the pair. The excursion is 0.42 to 1.38 mV.
-**A full-scale equal outlier pair moves the output of the default plant by at most
-1.4 mV** with the reset coefficients and STEP at its reset value. Without the limit
+A full-scale equal outlier pair therefore moves the output of the default plant by
+at most 1.4 mV with the reset coefficients and STEP at its reset value. Without the limit
 the same model climbs by 551 to 661 mV.
 
 Formats
