@@ -62,6 +62,62 @@ module ag_comp
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic signed [OutW-1:0] out_t;
 
+  // ERROR STEP LIMIT
+  // The bounds are formed from the next limited code in the clock before it
+  // is needed, so the beat's own clock only compares and selects.
+  localparam int unsigned BoundW = VCodeW + 2;
+
+  typedef logic signed [BoundW-1:0] bound_t;
+
+  logic   valid_beat;
+  logic   limit_free;
+  logic   above;
+  logic   below;
+  logic   seeded_q;
+  logic   limit_on_q;
+  vcode_t limited;
+  vcode_t limited_q;
+  vcode_t limited_next;
+  bound_t bound_hi_q;
+  bound_t bound_lo_q;
+  bound_t code_wide;
+
+  assign valid_beat = vout_i.beat & vout_i.ok;
+  assign limit_free = ~seeded_q | ~limit_on_q | ~run_i;
+  assign code_wide = bound_t'({1'b0, vout_i.code});
+  assign above = (code_wide > bound_hi_q);
+  assign below = (code_wide < bound_lo_q);
+
+  always_comb begin
+    if (limit_free) begin
+      limited = vout_i.code;
+    end else if (above) begin
+      limited = vcode_t'(bound_hi_q);
+    end else if (below) begin
+      limited = vcode_t'(bound_lo_q);
+    end else begin
+      limited = vout_i.code;
+    end
+  end
+
+  assign limited_next = valid_beat ? limited : limited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seeded_q   <= 1'b0;
+      limit_on_q <= 1'b0;
+      limited_q  <= '0;
+      bound_hi_q <= '0;
+      bound_lo_q <= '0;
+    end else begin
+      seeded_q   <= seeded_q | valid_beat;
+      limit_on_q <= (cfg_i.err_step != '0);
+      limited_q  <= limited_next;
+      bound_hi_q <= bound_t'({1'b0, limited_next}) + bound_t'({1'b0, cfg_i.err_step});
+      bound_lo_q <= bound_t'({1'b0, limited_next}) - bound_t'({1'b0, cfg_i.err_step});
+    end
+  end
+
   // SAMPLE AVERAGE
   rate_t  rate;
   rate_t  rate_q;
@@ -70,19 +126,17 @@ module ag_comp
   count_t count_q;
   count_t count_next;
   vcode_t average;
-  err_t   err_new;
   logic   take;
   logic   restart;
   logic   last;
 
   assign rate = (cfg_i.rate_log2 > rate_t'(RateMax)) ? rate_t'(RateMax) : cfg_i.rate_log2;
-  assign take = vout_i.beat & vout_i.ok & run_i & ~freeze_i & ~preset_i;
+  assign take = valid_beat & run_i & ~freeze_i & ~preset_i;
   assign restart = (count_q == '0) | (rate != rate_q);
-  assign sum_next = restart ? sum_t'(vout_i.code) : sum_q + sum_t'(vout_i.code);
+  assign sum_next = restart ? sum_t'(limited) : sum_q + sum_t'(limited);
   assign count_next = restart ? count_t'(1) : count_q + count_t'(1);
   assign last = (count_next == (count_t'(1) << rate));
   assign average = vcode_t'(sum_next >> rate);
-  assign err_new = err_t'({1'b0, vref_i}) - err_t'({1'b0, average});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,30 +155,36 @@ module ag_comp
   // PENDING UPDATES
   // Two entries, because a freeze stalls a running update while the next
   // one may already wait, and the first beats after the freeze can add a
-  // third before the backlog drains.
+  // third before the backlog drains. An entry keeps the average and the
+  // reference, and the error is formed as the update starts, to keep the
+  // subtract off the beat's path through the step limit and the sum.
   localparam int unsigned PendDepth = 2;
 
   typedef struct packed {
-    err_t  err;
-    logic  bank;
-    duty_t duty_min;
-    duty_t duty_max;
+    vcode_t average;
+    vcode_t vref;
+    logic   bank;
+    duty_t  duty_min;
+    duty_t  duty_max;
   } pend_t;
 
   pend_t       pend_q       [PendDepth];
   pend_t       pend_new;
   pend_t       pend_head;
+  err_t        head_err;
   logic  [1:0] pend_count_q;
   logic        push;
   logic        start;
   logic        busy_q;
 
   assign push = take & last;
+  assign head_err = err_t'({1'b0, pend_head.vref}) - err_t'({1'b0, pend_head.average});
   assign start = (pend_count_q != '0) & ~busy_q & ~freeze_i & ~preset_i;
   assign pend_head = pend_q[0];
 
   always_comb begin
-    pend_new.err      = err_new;
+    pend_new.average  = average;
+    pend_new.vref     = vref_i;
     pend_new.bank     = cfg_i.bank;
     pend_new.duty_min = cfg_i.duty_min;
     pend_new.duty_max = cfg_i.duty_max;
@@ -220,7 +280,7 @@ module ag_comp
         err_hist_q[i] <= '0;
       end
     end else if (start) begin
-      err_hist_q[0] <= pend_head.err;
+      err_hist_q[0] <= head_err;
       for (int i = 1; i < NumErr; i++) begin
         err_hist_q[i] <= err_hist_q[i-1];
       end
@@ -270,7 +330,7 @@ module ag_comp
 
   always_comb begin
     case (step)
-      StepB0:  data_sel = hist_t'(pend_head.err);
+      StepB0:  data_sel = hist_t'(head_err);
       StepA3:  data_sel = out_hist_q[2];
       StepA2:  data_sel = out_hist_q[1];
       StepA1:  data_sel = out_hist_q[0];
@@ -565,10 +625,12 @@ module ag_comp
   // ASSERTIONS
   // The u[n-1] read, which also moves the history down, must follow the
   // clamp of the previous update.
-  logic result_in_flight;
+  logic   result_in_flight;
+  bound_t limited_wide;
 
   assign result_in_flight = (op_valid_q & op_last_q) | (part_valid_q & part_last_q) | acc_done |
       low_done_q | out_done_q;
+  assign limited_wide = bound_t'({1'b0, limited});
 
   `AG_ASSERT_NEVER(PendOverrun_A, push && (pend_count_q == 2'(PendDepth)) && !start)
   `AG_ASSERT_NEVER(StartWhileBusy_A, start && busy_q)
@@ -577,7 +639,11 @@ module ag_comp
   `AG_ASSERT(ClampedInRange_A, fire |-> (out_clamped >= 0))
   `AG_ASSERT_KNOWN(DutyKnown_A, duty_o)
   `AG_ASSERT_KNOWN(UpdateKnown_A, update_o)
+  `AG_ASSERT(
+      StepHeld_A,
+      valid_beat && !limit_free |-> (limited_wide <= bound_hi_q) && (limited_wide >= bound_lo_q))
   `AG_COVER(BackToBack_C, start && result_in_flight)
+  `AG_COVER(StepLimited_C, valid_beat && !limit_free && (above || below))
   `AG_COVER(SatHigh_C, fire && over_max)
   `AG_COVER(SatLow_C, fire && under_min)
 
