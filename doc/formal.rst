@@ -346,7 +346,8 @@ assertions like any other and are proved with the rest.
 - ``SolveInTime``, ``RemovalLoadInTime`` and ``RemovalInTime`` bound the event
   clock in the solve and run states, when a removal is loaded, and, together
   with the override's remaining ticks, while it runs. ``RemovalOneInterval``
-  states that a removal is a single interval.
+  states that a removal is a single interval, also when an abort precedes it
+  while the removal waits for its count.
 - ``IdleNoOverride``, ``WindDownNoLoad`` and ``SettleNoOverride`` state which
   states may still hold a loaded or running override, ``OverrideTicks`` ties
   the override's busy flag to its remaining ticks, and ``RecordedClosed``

@@ -145,8 +145,8 @@ when ``2048 N >= (2 MIN - 1) D`` and at most -MIN when
 
 ``dir_up`` is high for a droop (a step up of the load). ``trip_ts`` is the strobe
 time of the first sample of the pair. After a trip the detector is disarmed. It
-re-arms once ``TDET_RELEASE.COUNT`` consecutive valid samples after the trip
-sample have had ``|dev| <= TDET_RELEASE.BAND``. A valid sample outside the band
+re-arms on a false trip (below), or once ``TDET_RELEASE.COUNT`` consecutive
+valid samples after the trip sample have had ``|dev| <= TDET_RELEASE.BAND``. A valid sample outside the band
 restarts that count, and suspect samples neither count nor restart it, so a
 COUNT of zero re-arms on the first sample inside the band. The detector starts
 armed after reset and whenever ``run_i`` rises. ``dir_up``, ``trip_ts``,
@@ -155,6 +155,58 @@ armed after reset and whenever ``run_i`` rises. ``dir_up``, ``trip_ts``,
 A single outlier cannot trip the detector, because a trip needs two valid
 deviating samples and the sense front end's confirmation rule passes at most
 one sample of an outlier pair.
+
+False trip
+~~~~~~~~~~
+
+A pair of equal outliers moves ``v`` alone, as the ESR jump at a real step's
+edge does, so the pair itself cannot tell the two apart. The next valid sample
+can. A real step keeps its deviation, because the ESR jump stays while the
+current is unchanged and the capacitor adds to it, while the output under an
+outlier pair never moved. The trip is not delayed for this check.
+
+The pre-trip level ``dev_base`` is the mean of the deviations of the four valid
+samples before the first sample of the pair, rounded down. The deviations enter
+a history of their own on every valid sample, zero after reset, so
+``dev_base`` is formed exactly as ``i_base`` is from the observer's history.
+
+After a trip that starts a fit (Capacitor estimate) the detector checks the
+next beat. When it is a valid sample and::
+
+  |dev - dev_base| <= TDET_FALSE.BAND
+
+``false_trip`` is high on that beat. When the next beat is suspect no check is
+made, because the next valid sample would be strobed after the provisional
+override has reached the gates. A BAND of zero switches the check off. At the
+nominal spacing the checked sample is strobed 16 clocks after the first sample
+of the pair, before the provisional override takes the gates at about clock 24,
+so the override cannot pull a real step back toward the band. Its beat leaves
+the detector at clock 29.
+
+On a false trip the detector
+
+- re-arms at once and stays armed through trips that come while the event is
+  still open, so the first trip after the event's close is taken (a trip that
+  starts a fit disarms it as usual),
+- ends the running fit without ``chk``, as ``second`` does,
+- holds the second-step count at zero until the next trip that starts a fit,
+- gives a trip whose pair begins within four valid samples after the checked
+  sample the ``i_base`` and ``dev_base`` of the false trip, because the
+  history before such a pair still holds the outliers. That trip's ``di_cur``
+  is taken against the same ``i_base``.
+
+The reset BAND of 6 LSB is half of ``TDET_THRESH.LOW`` (12). With noise of
+2 LSB rms on every sample, ``dev - dev_base`` has about 2.2 LSB rms (the mean
+of four samples adds 1 LSB rms). The smallest real trip has both samples of its
+pair at least LOW from the reference with a slope that makes the deviation grow,
+so its next sample is at least LOW out. Half of LOW leaves a margin of 6 LSB,
+2.7 standard deviations, on both sides. An outlier pair then misses the band in
+about 0.7% of cases and is left to the plausibility check, and a step whose
+next sample lies at LOW is taken for a false trip about as rarely. A step of
+10% of the rated current (20 A) on the default plant trips at about 12 LSB and
+its next sample lies about 14 LSB out, 3.6 standard deviations past the band.
+A step that is nevertheless taken for a false trip trips again on its next
+pair, because the detector re-arms at once.
 
 Load-current observer
 ~~~~~~~~~~~~~~~~~~~~~
@@ -311,8 +363,9 @@ inside the fit shows at once on the observer and has counted on at least two
 samples of the fit unless it came on the last one. After a false trip the
 observer drifts back to the load over the fit, and a count that starts on its
 last sample is left to the plausibility check. After a ``chk`` with
-``plaus_fault`` the count is held at zero until the next trip that starts a fit,
-because the observer has then been found to disagree with the plant terms.
+``plaus_fault`` or a ``false_trip`` the count is held at zero until the next
+trip that starts a fit, because the observer has then been found to disagree
+with the plant terms or has read outliers as load.
 
 Solver
 ------
@@ -1096,7 +1149,10 @@ dropped, and the linear loop takes the rest.
 Fallback during the override
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``chk`` with ``plaus_fault``: ``FallbackPlausibility``, then the removal below.
+- ``chk`` with ``plaus_fault``: ``FallbackPlausibility``, then the landing or
+  the removal below.
+- ``false_trip``: ``FallbackFalseTrip``, then the removal below (see also False
+  trip, below).
 - Any ``oc_cut_i`` bit: ``FallbackProtection``, then the removal below.
 - A result with ``radicand_neg``: ``FallbackRadicand``, then the removal below.
 - ``kill_i`` or ``run_i`` low, or a commit applied while the event is open
@@ -1130,9 +1186,45 @@ from, and the load reaches the DPWM two clocks later, so the running interval
 is counted four clocks ahead. The event hands back when that interval ends.
 When the smaller count is zero or negative the override is aborted and the
 event hands back at once.
-During the removal ``freeze_o`` stays high, results and ``chk`` are ignored and
-a ``second`` only updates ``i_work`` and the ``second`` bit. A kill, ``run_i``
-low or a commit still closes the event at once.
+
+A plausibility fault says that the observer and the capacitor fit disagree.
+Taken in the trip's direction, the fit is kept when it lies between the load
+before the event (``i_base``) and the observed load mean, each widened by
+107 current LSB (10 A, the reset ``TDET_PLAUS.ABS``). An offset of the voltage
+code moves the observer alone and leaves the fit there, while a wrong
+programmed ESR throws the fit past ``i_base``. With the fit kept, the override
+is landed instead of removed:
+
+- ``i_work`` becomes the fit's load ``i_base + di_cap``, held between
+  ``i_base`` and the load mean, and is the estimate used,
+- a re-solve is asked for from the fault's beat or the next usable sample, as
+  at ``chk``,
+- the result starts a new first interval outside the second part, so that
+  interval is re-solved on every usable sample,
+- later ``chk`` beats and low-side refreshes no longer change ``i_work``.
+
+The sequence then ends and hands back as usual. A removal alone would hand back
+with the charge the override added still on the output, about 40 mV after an
+override that added 70 A for 13 samples, and the compensator's restart from a
+zero error history would turn that into a swing of several hundred mV. With the
+fit rejected, the removal follows against the observed load, as above.
+
+After a kept fit or a false trip, the distance count is taken against a
+reference load from the fault's beat on: the landing's ``i_work``, or
+``i_base`` after a false trip (no load change). The counts of earlier beats are
+dropped. After a false trip the override is aborted in the clock of the fault,
+and in every clock of a wait of six clocks, after which the removal is loaded,
+once the count from the fault's own beat has come through. A fault beat without
+a valid sum leaves the added count ``E`` alone to set the removal. The timeout
+still hands back at once during the wait.
+
+Whatever ended the event, at most 5 A of the current the override added may
+remain after its removal or landing, taken over the switching period that
+follows it.
+
+During the removal ``freeze_o`` stays high, results, ``chk`` and ``false_trip``
+are ignored and a ``second`` only updates ``i_work`` and the ``second`` bit. A
+kill, ``run_i`` low or a commit still closes the event at once.
 
 The timeout is the exception. It aborts the override and hands back at once,
 because an override that is still running at the timeout has already run for
@@ -1148,7 +1240,7 @@ never replace it. Reasons that come in the same clock are taken in this order:
      - Order
    * - Solve, run
      - kill, ``run_i`` low or commit; timeout; ``oc_cut_i``; ``plaus_fault``;
-       ``radicand_neg`` of a result
+       ``false_trip``; ``radicand_neg`` of a result
    * - Settle
      - kill, ``run_i`` low or commit; ``second``; settle count reached; timeout
 
@@ -1156,11 +1248,42 @@ So a settle count that is reached in the clock of a timeout closes the event
 clean, and a kill in the clock of a timeout logs ``FallbackProtection`` with
 ``interrupted``.
 
+False trip
+~~~~~~~~~~
+
+A ``false_trip`` in the solve or run state ends the event as a false trip. The
+load never changed, so the sequencer
+
+- records ``FallbackFalseTrip``,
+- aborts the provisional override or the result that replaced it, and ignores
+  every result still under way,
+- sets ``i_work`` to the trip's ``i_base``, so the working load equals the
+  load before the event and the handback presets the compensator to the
+  pre-event duty, whichever way the preset moves that duty with the load,
+- removes the current the override added as after any fallback (above),
+- hands back and closes in the next clock, without a settle phase.
+
+The record carries ``FallbackFalseTrip``, so the estimator ignores the event,
+and its own measurement stops at the ``false_trip`` beat. A ``false_trip``
+after a fallback at the trip, or in any other state, changes nothing in the
+sequencer. A trip that comes while the false trip's event is still open is
+ignored, and the detector, which stays armed, trips again on the next pair
+after the close (False trip, under Detector).
+
+The check comes one sample after the trip, so the provisional override runs
+its high sides (or low sides) for at most 8 clocks before the abort reaches the
+gates. On the default plant (eight phases, 12 V to 1 V) that adds at most
+18 A, whose ESR drop and charge move the output by about 6 mV. The false-trip
+bound is 10 mV: no false trip may take the output more than 10 mV from the
+reference, ripple included.
+
 Handback and settle
 ~~~~~~~~~~~~~~~~~~~
 
 The handback follows the end of the override, its abort, or a fallback at the
-trip. In its clock ``preset_o`` is high and ``freeze_o`` is low. The
+trip. In its clock ``preset_o`` is high and ``freeze_o`` is low. After a false
+trip the event closes in the next clock, and the settle phase below is left
+out. The
 compensator then restarts with its output at the preset duty and a zero error
 history.
 
@@ -1319,6 +1442,9 @@ same side across that load. When the first result finds its first interval
 already covered, the other side follows at once and the first interval ends after
 about 40 clocks. Ramp samples are taken by their strobe time (below), so such an
 interval still gives two of them and the event is used.
+
+A ``false_trip`` ends the measurement of its event. No later beat of the event
+counts, and the window stays as it was.
 
 A beat with a valid sum counts even when its voltage sample is suspect. Such a
 beat carries the deviation of the last valid voltage sample, and it cannot open
