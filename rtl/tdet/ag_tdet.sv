@@ -23,12 +23,17 @@ module ag_tdet
   localparam int unsigned SlotW = 2;
   localparam int unsigned NumSlots = 1 << SlotW;
   localparam int unsigned LagSamples = 2;  // the slope leaves with the second valid sample after
+  localparam int unsigned BaseSamples = 4;  // deviations in the pre-trip level
+  localparam int unsigned HistDepth = BaseSamples + 1;  // and the first sample of the pair
+  localparam int unsigned StaleW = 3;
 
   localparam isum_val_t LoadMax = {1'b0, {(ISumW - 1) {1'b1}}};
   localparam isum_val_t LoadMin = {1'b1, {(ISumW - 1) {1'b0}}};
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic signed [ISumW+1:0] wide_i_t;
+  typedef logic signed [DevW+2:0] wide_dev_t;
+  typedef logic [StaleW-1:0] stale_t;
 
   function automatic isum_val_t sat_current(wide_i_t value);
     if (value > wide_i_t'(LoadMax)) return LoadMax;
@@ -253,6 +258,33 @@ module ag_tdet
       .base_o   (load_base)
   );
 
+  // PRE-TRIP LEVEL
+  dev_t      dev_hist_q[HistDepth];  // valid deviations, newest first
+  wide_dev_t dev_sum;
+  dev_t      dev_base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < HistDepth; i++) begin
+        dev_hist_q[i] <= '0;
+      end
+    end else if (ok_s2_q) begin
+      dev_hist_q[0] <= dev_s2_q;
+      for (int i = 1; i < HistDepth; i++) begin
+        dev_hist_q[i] <= dev_hist_q[i-1];
+      end
+    end
+  end
+
+  always_comb begin
+    dev_sum = '0;
+    for (int i = 1; i < HistDepth; i++) begin
+      dev_sum = dev_sum + wide_dev_t'(dev_hist_q[i]);
+    end
+  end
+
+  assign dev_base = dev_t'(dev_sum >>> 2);
+
   // TRIP
   logic            armed_q;
   logic      [7:0] band_count_q;
@@ -262,7 +294,15 @@ module ag_tdet
   logic            droop;
   logic            rise;
   logic            trip;
+  logic            keep_armed;
   isum_val_t       di_cur;
+  logic            false_trip;
+  logic            after_false_q;  // a false trip came and no fit has started since
+  stale_t          stale_q;  // valid samples until the history is clear of the false pair
+  isum_val_t       i_base_used;
+  dev_t            dev_base_used;
+  isum_val_t       i_base_q;
+  dev_t            dev_base_q;
 
   always_comb begin
     droop = level_s2_q.pos && prev_level_q.pos &&
@@ -274,8 +314,14 @@ module ag_tdet
     trip = ok_s2_q && prev_valid_q && armed_q && run_s2_q && (droop || rise);
   end
 
+  // A pair that begins before the history has dropped the false pair takes the
+  // false trip's own levels.
+  assign i_base_used = (stale_q != '0) ? i_base_q : load_base;
+  assign dev_base_used = (stale_q != '0) ? dev_base_q : dev_base;
+  assign keep_armed = after_false_q && open_s2_q;
+
   assign di_cur = sat_current(
-      ((wide_i_t'(load_prev) + wide_i_t'(i_load)) >>> 1) - wide_i_t'(load_base)
+      ((wide_i_t'(load_prev) + wide_i_t'(i_load)) >>> 1) - wide_i_t'(i_base_used)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,10 +333,10 @@ module ag_tdet
       if (beat_s2_q) begin
         prev_valid_q <= ok_s2_q;
       end
-      if (trip) begin
+      if (trip && !keep_armed) begin
         armed_q      <= 1'b0;
         band_count_q <= '0;
-      end else if (run_rise) begin
+      end else if (run_rise || false_trip) begin
         armed_q      <= 1'b1;
         band_count_q <= '0;
       end else if (ok_s2_q && !armed_q) begin
@@ -324,32 +370,35 @@ module ag_tdet
   ts_t       trip_ts_stage_q;
   isum_val_t i_base_stage_q;
   isum_val_t di_cur_stage_q;
+  dev_t      dev_base_stage_q;
   logic      dir_up_q;
   ts_t       trip_ts_q;
-  isum_val_t i_base_q;
   isum_val_t di_cur_q;
 
   always_ff @(posedge clk_i) begin
-    dir_up_stage_q  <= droop;
-    trip_ts_stage_q <= prev_ts_q;
-    i_base_stage_q  <= load_base;
-    di_cur_stage_q  <= di_cur;
+    dir_up_stage_q   <= droop;
+    trip_ts_stage_q  <= prev_ts_q;
+    i_base_stage_q   <= i_base_used;
+    dev_base_stage_q <= dev_base_used;
+    di_cur_stage_q   <= di_cur;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trip_q    <= 1'b0;
-      dir_up_q  <= 1'b0;
-      trip_ts_q <= '0;
-      i_base_q  <= '0;
-      di_cur_q  <= '0;
+      trip_q     <= 1'b0;
+      dir_up_q   <= 1'b0;
+      trip_ts_q  <= '0;
+      i_base_q   <= '0;
+      dev_base_q <= '0;
+      di_cur_q   <= '0;
     end else begin
       trip_q <= trip;
       if (trip_q) begin
-        dir_up_q  <= dir_up_stage_q;
-        trip_ts_q <= trip_ts_stage_q;
-        i_base_q  <= i_base_stage_q;
-        di_cur_q  <= di_cur_stage_q;
+        dir_up_q   <= dir_up_stage_q;
+        trip_ts_q  <= trip_ts_stage_q;
+        i_base_q   <= i_base_stage_q;
+        dev_base_q <= dev_base_stage_q;
+        di_cur_q   <= di_cur_stage_q;
       end
     end
   end
@@ -378,6 +427,47 @@ module ag_tdet
         fit_ts_q   <= trip_ts_stage_q;
         fit_base_q <= i_base_stage_q;
         fit_cur_q  <= di_cur_stage_q;
+      end
+    end
+  end
+
+  // FALSE TRIP
+  // The beat after a trip that starts a fit is checked against the pre-trip
+  // level. A suspect beat there ends the check, because the next valid sample
+  // comes after the provisional override has reached the gates.
+  logic      check_q;
+  wide_dev_t false_gap;
+  logic      false_near;
+
+  assign false_gap = wide_dev_t'(dev_s2_q) - wide_dev_t'(dev_base_q);
+  assign false_near = false_gap <= wide_dev_t'(cfg_i.false_band) &&
+      false_gap >= -wide_dev_t'(cfg_i.false_band);
+  assign false_trip = check_q && beat_s2_q && ok_s2_q && cfg_i.false_band != '0 && false_near;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q       <= 1'b0;
+      after_false_q <= 1'b0;
+      stale_q       <= '0;
+    end else begin
+      if (fit_start_q) begin
+        check_q <= 1'b1;
+      end else if (beat_s2_q || run_rise) begin
+        check_q <= 1'b0;
+      end
+
+      if (fit_start || run_rise) begin
+        after_false_q <= 1'b0;
+      end else if (false_trip) begin
+        after_false_q <= 1'b1;
+      end
+
+      if (run_rise) begin
+        stale_q <= '0;
+      end else if (false_trip) begin
+        stale_q <= stale_t'(BaseSamples);
+      end else if (ok_s2_q && stale_q != '0) begin
+        stale_q <= stale_q - 1'b1;
       end
     end
   end
@@ -476,7 +566,7 @@ module ag_tdet
       .start_i      (fit_start),
       .trip_ts_i    (fit_ts_q),
       .i_base_i     (fit_base_q),
-      .drop_i       (second),
+      .drop_i       (second || false_trip),
       .join_o       (fit_join),
       .open_o       (fit_open),
       .pair_o       (fit_pair),
@@ -527,7 +617,7 @@ module ag_tdet
       end
       if (fit_start) begin
         faulted_q <= 1'b0;
-      end else if (fault) begin
+      end else if (fault || false_trip) begin
         faulted_q <= 1'b1;
       end
     end
@@ -556,6 +646,7 @@ module ag_tdet
       tdet_d.plaus_fault = fault;
       tdet_d.second      = second;
       tdet_d.di_second   = second ? sat_current(wide_i_t'(i_load) - wide_i_t'(i_base_q)) : '0;
+      tdet_d.false_trip  = false_trip;
     end
   end
 
@@ -599,8 +690,9 @@ module ag_tdet
   `AG_ASSERT(BeatTiming_A, vout_i.beat |-> ##3 tdet_o.beat)
   `AG_ASSERT(BeatOnlyAfterInput_A, tdet_o.beat |-> $past(vout_i.beat, 3))
   `AG_ASSERT(OkFollowsInput_A, tdet_o.beat |-> tdet_o.ok == $past(vout_i.ok, 3))
-  `AG_ASSERT_NEVER(PulseWithoutOk_A,
-                   !tdet_o.ok && (tdet_o.trip || tdet_o.chk || tdet_o.second || tdet_o.plaus_fault))
+  `AG_ASSERT_NEVER(
+      PulseWithoutOk_A,
+      !tdet_o.ok && (tdet_o.trip || tdet_o.chk || tdet_o.second || tdet_o.plaus_fault || tdet_o.false_trip))
   `AG_ASSERT_NEVER(PulseWithoutBeat_A, !tdet_o.beat && tdet_o.ok)
   `AG_ASSERT(TripNeedsPair_A, trip |-> prev_valid_q && ok_s2_q)
   `AG_ASSERT(PairKnown_A, ok_s2_q && prev_valid_q |-> !$isunknown({prev_level_q, prev_ts_q}))
@@ -616,5 +708,9 @@ module ag_tdet
   `AG_COVER(SecondInFit_C, chk && plaus_fault && overlap)
   `AG_COVER(HeldWhileDue_C, fit_due && fit_run_q != 2'd2 && ok_s2_q && open_s2_q)
   `AG_ASSERT_NEVER(SecondWhileDue_A, second && fit_due && fit_run_q != 2'd2)
+  `AG_ASSERT_NEVER(FalseWithChk_A, tdet_o.false_trip && (tdet_o.chk || tdet_o.trip))
+  `AG_ASSERT(FalseRearms_A, false_trip |=> armed_q)
+  `AG_COVER(FalseTrip_C, false_trip)
+  `AG_COVER(TripAfterFalse_C, fit_start && stale_q != '0)
 
 endmodule

@@ -279,6 +279,8 @@ module tb_tdet;
     cfg.plaus_abs = isum_val_t'(tm_reset("TDET_PLAUS.ABS"));
     cfg.second_step = isum_val_t'(tm_reset("TDET_SECOND.STEP"));
     cfg.second_count = 8'(tm_reset("TDET_SECOND.COUNT"));
+    // The detector model has no false-trip check, so the bench keeps it off.
+    cfg.false_band = '0;
   endfunction
 
   // INPUT BEATS
