@@ -110,7 +110,8 @@ module ag_transient_props
   // a valid sample with a beat.
   always_comb begin
     if (first_q) assume (!rst_ni);
-    assume (tdet_i.ok || !(tdet_i.trip || tdet_i.chk || tdet_i.second || tdet_i.plaus_fault));
+    assume (tdet_i.ok || !(tdet_i.trip || tdet_i.chk || tdet_i.second || tdet_i.plaus_fault ||
+                           tdet_i.false_trip));
     assume (tdet_i.beat || !tdet_i.ok);
   end
 
@@ -140,7 +141,7 @@ module ag_transient_props
   RemovalInTime :
   assert property (@(posedge clk_i) !rst_ni || !in_remove || removal_end <= limit_wide + TickMax + wide_t'(2));
   RemovalOneInterval :
-  assert property (@(posedge clk_i) !rst_ni || !in_remove || override_cmd.load || (hold_len == '0 && last_len == '0));
+  assert property (@(posedge clk_i) !rst_ni || !in_remove || override_cmd.load || override_cmd.abort || !override_state.busy || (hold_len == '0 && last_len == '0));
   RemovalLoadInTime :
   assert property (@(posedge clk_i) !rst_ni || !in_remove || !override_cmd.load || elapsed_wide <= limit_wide + wide_t'(1));
   IdleNoOverride :
@@ -178,7 +179,7 @@ module ag_transient_props
   `AG_ASSERT(SolveInTime, in_solve |-> elapsed_wide <= limit_wide + CloseBound - wide_t'(2))
   `AG_ASSERT(RemovalInTime, in_remove |-> removal_end <= limit_wide + TickMax + wide_t'(2))
   `AG_ASSERT(RemovalOneInterval,
-             in_remove && !override_cmd.load |-> hold_len == '0 && last_len == '0)
+             in_remove && !override_cmd.load && !override_cmd.abort && override_state.busy |-> hold_len == '0 && last_len == '0)
   `AG_ASSERT(RemovalLoadInTime,
              in_remove && override_cmd.load |-> elapsed_wide <= limit_wide + wide_t'(1))
   `AG_ASSERT(IdleNoOverride, !event_open_o |-> !override_cmd.load && !override_state.busy)

@@ -60,6 +60,12 @@ module ag_cbs_seq
   localparam int unsigned RiseProdW = ISumW + InvPartW + 1;
   localparam int unsigned AgeW = 8;
 
+  // After a fault that discredits the observed load, the removal waits until
+  // the distance count from the fault's own beat has come through the excess
+  // pipeline.
+  localparam int unsigned WaitW = 3;
+  localparam logic [WaitW-1:0] RemoveWait = WaitW'(6);
+
   typedef logic [ElapsedW-1:0] elapsed_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic signed [HeadroomW-1:0] headroom_t;
@@ -158,6 +164,8 @@ module ag_cbs_seq
   logic                       cut_on_d;
   logic                       cut_off_d;
   logic                       cut_hold_d;
+  logic       [    WaitW-1:0] wait_q;  // clocks until the removal is loaded
+  logic       [    WaitW-1:0] wait_d;
 
   // INPUT TERMS
   logic                       tob;
@@ -169,6 +177,7 @@ module ag_cbs_seq
   logic                       chk_ok;
   logic                       chk_bad;
   logic                       second_beat;
+  logic                       false_beat;
   dev_t                       dev_abs;
   logic                       in_band;
 
@@ -181,6 +190,7 @@ module ag_cbs_seq
   assign second_beat     = tdet_i.beat && tdet_i.second;
   assign chk_ok          = tdet_i.beat && tdet_i.chk && !tdet_i.plaus_fault && !second_beat;
   assign chk_bad         = tdet_i.beat && tdet_i.chk && tdet_i.plaus_fault && !second_beat;
+  assign false_beat      = tdet_i.beat && tdet_i.false_trip;
   assign dev_abs         = tdet_i.dev[DevW-1] ? -tdet_i.dev : tdet_i.dev;
   assign in_band         = dev_abs <= cfg_i.settle_band;
   assign provisional_seg = dir_up_q ? CbsSegHigh : CbsSegLow;
@@ -398,6 +408,77 @@ module ag_cbs_seq
 
   assign excess_clear = accept || reopen_q;
 
+  // LOAD AFTER A FAULT
+  // After a plausibility fault the fit is taken for the load when it lies
+  // between the load before the event and the observed load, within a margin
+  // of the detector's reset ABS. An offset of the voltage moves the observer
+  // alone and leaves the fit there, while a wrong ESR throws the fit past the
+  // load before the event. A fit outside that range leaves the observed load.
+  localparam isum_val_t FitMargin = isum_val_t'(107);
+
+  typedef logic signed [ISumW+1:0] wide_load_t;
+
+  isum_val_t  fit_load;
+  wide_load_t fit_wide;
+  wide_load_t base_wide;
+  wide_load_t mean_wide;
+  logic       fit_short;  // fit on the far side of the load before the event
+  logic       fit_long;  // fit past the observed load
+  logic       fit_ok;
+  isum_val_t  land_load;
+  logic       land;
+
+  assign fit_load  = add_sat(i_base_q, tdet_i.di_cap);
+  assign fit_wide  = wide_load_t'(fit_load);
+  assign base_wide = wide_load_t'(i_base_q);
+  assign mean_wide = wide_load_t'(load_mean);
+
+  always_comb begin
+    if (dir_up_q) begin
+      fit_short = fit_wide < base_wide - wide_load_t'(FitMargin);
+      fit_long  = fit_wide > mean_wide + wide_load_t'(FitMargin);
+      land_load = fit_load;
+      if (fit_wide < base_wide) land_load = i_base_q;
+      if (fit_wide > mean_wide) land_load = load_mean;
+    end else begin
+      fit_short = fit_wide > base_wide + wide_load_t'(FitMargin);
+      fit_long  = fit_wide < mean_wide - wide_load_t'(FitMargin);
+      land_load = fit_load;
+      if (fit_wide > base_wide) land_load = i_base_q;
+      if (fit_wide < mean_wide) land_load = load_mean;
+    end
+  end
+
+  assign fit_ok = !fit_short && !fit_long;
+  assign land   = chk_bad && fit_ok;
+
+  // REMOVAL REFERENCE
+  // A plausibility fault whose fit is kept, or a false trip, discredits the
+  // observed load, so from that beat on the surplus is taken against the
+  // fit's load or, after a false trip, against the load before the event.
+  logic      rebase;
+  isum_val_t ref_now;
+  logic      ref_hold_q;
+  isum_val_t ref_q;
+  isum_val_t excess_load;
+
+  assign rebase = (state_q == EvtSolve || state_q == EvtRun) && !interrupt && !timeout
+      && oc_cut_i == '0 && (land || false_beat);
+  assign ref_now = land ? land_load : i_base_q;
+  assign excess_load = rebase ? ref_now : ref_hold_q ? ref_q : load_mean;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_hold_q <= 1'b0;
+      ref_q      <= '0;
+    end else if (excess_clear) begin
+      ref_hold_q <= 1'b0;
+    end else if (rebase) begin
+      ref_hold_q <= 1'b1;
+      ref_q      <= ref_now;
+    end
+  end
+
   // SECOND PART
   // A result loaded while the last interval runs starts a new sequence, whose
   // first interval still belongs to the second part of the event. Its requests
@@ -406,7 +487,7 @@ module ag_cbs_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       second_part_q <= 1'b0;
-    end else if (accept || reopen_q) begin
+    end else if (accept || reopen_q || rebase) begin
       second_part_q <= 1'b0;
     end else if (state_q == EvtRun && track_last) begin
       second_part_q <= 1'b1;
@@ -419,12 +500,13 @@ module ag_cbs_seq
       .terms_i         (terms_i),
       .n_active_i      (n_active_i),
       .clear_i         (excess_clear),
+      .rebase_i        (rebase),
       .dir_up_i        (dir_up_q),
       .override_state_i(override_state_i),
       .sample_i        (sample_ok),
       .isum_i          (tdet_i.isum),
       .age_i           (now_i - tdet_i.ts),
-      .load_i          (load_mean),
+      .load_i          (excess_load),
       .ticks_o         (excess_ticks)
   );
 
@@ -529,8 +611,9 @@ module ag_cbs_seq
   end
 
   assign in_second_part = track_last || second_part_q;
-  assign load_trigger = (chk_ok || refresh) && (!in_second_part || load_moved_q);
-  assign resolve_due = (track_first && !in_second_part) || pending_q || load_trigger || second_beat;
+  assign load_trigger = (chk_ok || refresh) && !ref_hold_q && (!in_second_part || load_moved_q);
+  assign resolve_due = (track_first && !in_second_part) || pending_q || load_trigger || second_beat
+      || land;
 
   // A second step opens a new solve only in an event that has not fallen back
   assign reenter_ok = fallback_q == FallbackNone || fallback_q == FallbackSaturated;
@@ -540,9 +623,9 @@ module ag_cbs_seq
   always_comb begin
     if (second_beat) begin
       i_work_next = add_sat(tdet_i.i_base, tdet_i.di_second);
-    end else if (chk_ok) begin
-      i_work_next = load_mean;
-    end else if (refresh) begin
+    end else if (land) begin
+      i_work_next = land_load;
+    end else if ((chk_ok || refresh) && !ref_hold_q) begin
       i_work_next = load_mean;
     end else begin
       i_work_next = i_work_q;
@@ -697,6 +780,7 @@ module ag_cbs_seq
     duty_hold_d      = duty_hold_q;
     elapsed_d        = elapsed_q + elapsed_t'(elapsed_q != '1);
     settle_d         = settle_q;
+    wait_d           = '0;
     override_d       = '0;
     load_result      = 1'b0;
     cut_on_d         = 1'b0;
@@ -781,13 +865,27 @@ module ag_cbs_seq
           override_d.abort = 1'b1;
           close_after_d    = 1'b1;
           state_d          = EvtHandback;
-        end else if (oc_cut_i != '0 || chk_bad) begin
+        end else if (oc_cut_i != '0 || (chk_bad && !fit_ok)) begin
           if (fallback_q == FallbackNone) begin
             fallback_d = (oc_cut_i != '0) ? FallbackProtection : FallbackPlausibility;
           end
           override_d = removal;
           state_d    = excess ? EvtRemove : EvtHandback;
+        end else if (false_beat) begin
+          // A false trip saw no load change, so the working load goes back to
+          // the load before the event and the event closes after the handback.
+          if (fallback_q == FallbackNone) fallback_d = FallbackFalseTrip;
+          i_work_d         = i_base_q;
+          close_after_d    = 1'b1;
+          override_d.abort = 1'b1;
+          wait_d           = RemoveWait;
+          state_d          = EvtRemove;
         end else begin
+          // A plausibility fault with a fit to keep lands the override on the
+          // fit's load, because a removal alone would hand back with the
+          // charge the override added still on the output.
+          if (land && fallback_q == FallbackNone) fallback_d = FallbackPlausibility;
+
           // new estimates
           i_work_d = i_work_next;
           if (second_beat) begin
@@ -795,9 +893,9 @@ module ag_cbs_seq
             second_d         = 1'b1;
             pending_d        = 1'b1;
             pending_second_d = 1'b1;
-          end else if (chk_ok || (refresh)) begin
+          end else if (chk_ok || refresh || land) begin
             di_est_d = add_sat(i_work_next, -i_base_q);
-            if (load_trigger) pending_d = 1'b1;
+            if (load_trigger || land) pending_d = 1'b1;
           end
 
           // an interval cut at its maximum ended
@@ -877,7 +975,7 @@ module ag_cbs_seq
           if (state_q == EvtRun && state_d == EvtRun && sample_ok && resolve_due && resolve_fits)
           begin
             req_valid        = 1'b1;
-            req_trigger      = !track_first || pending_q || load_trigger || second_beat;
+            req_trigger      = !track_first || pending_q || load_trigger || second_beat || land;
             pending_d        = 1'b0;
             pending_second_d = 1'b0;
           end
@@ -900,6 +998,17 @@ module ag_cbs_seq
           interrupted_d    = 1'b1;
           override_d.abort = 1'b1;
           state_d          = EvtClose;
+        end else if (wait_q != '0) begin
+          wait_d           = wait_q - 1'b1;
+          override_d.abort = 1'b1;
+          if (timeout) begin
+            close_after_d = 1'b1;
+            wait_d        = '0;
+            state_d       = EvtHandback;
+          end else if (wait_q == WaitW'(1)) begin
+            override_d = removal;
+            if (!excess) state_d = EvtHandback;
+          end
         end else begin
           if (second_beat) begin
             i_work_d = i_work_next;
@@ -1021,6 +1130,7 @@ module ag_cbs_seq
       duty_hold_q      <= '0;
       elapsed_q        <= '0;
       settle_q         <= '0;
+      wait_q           <= '0;
       override_q       <= '0;
       cut_on_q         <= 1'b0;
       cut_off_q        <= 1'b0;
@@ -1046,6 +1156,7 @@ module ag_cbs_seq
       duty_hold_q      <= duty_hold_d;
       elapsed_q        <= elapsed_d;
       settle_q         <= settle_d;
+      wait_q           <= wait_d;
       override_q       <= override_d;
       cut_on_q         <= cut_on_d;
       cut_off_q        <= cut_off_d;
@@ -1095,7 +1206,7 @@ module ag_cbs_seq
 
   // Detector fields the sequencer does not read, and the dropped bits of the trip estimate
   logic unused_inputs;
-  assign unused_inputs = ^{tdet_i.slope, tdet_i.di_cap, vin_i.why, vin_i.ts, cfg_i.i_max,
+  assign unused_inputs = ^{tdet_i.slope, vin_i.why, vin_i.ts, cfg_i.i_max,
                            cfg_i.i_min, sol_i.limited, sol_i.headroom_low,
                            override_state_i.release_edge, override_state_i.high,
                            override_state_i.hold, early_i.t_hold, early_i.limited, early_i.cut,
@@ -1125,7 +1236,11 @@ module ag_cbs_seq
              override_d.load && accept |-> override_d.high_first == tdet_i.dir_up)
   `AG_ASSERT(
       RemovalAfterFallback,
-      state_q != EvtRemove && state_d == EvtRemove |-> override_d.load && fallback_d != FallbackNone)
+      state_q != EvtRemove && state_d == EvtRemove |-> (override_d.load || override_d.abort) && fallback_d != FallbackNone)
+  `AG_ASSERT(
+      FalseTripWorksNoLoad,
+      state_q != EvtRemove && state_d == EvtRemove && false_beat && fallback_q == FallbackNone |-> i_work_d == i_base_q)
+  `AG_ASSERT_NEVER(LoadWhileWaiting, state_q == EvtRemove && wait_q > WaitW'(1) && override_d.load)
   `AG_ASSERT(
       RemovalOneSide,
       override_d.load && state_d == EvtRemove |-> (override_d.t_on == '0) == dir_up_q && override_d.t_hold == '0 && override_d.high_first != dir_up_q)
@@ -1146,6 +1261,8 @@ module ag_cbs_seq
   `AG_COVER(CoverProvisionalDown, override_d.load && accept && !tdet_i.dir_up)
   `AG_COVER(CoverProvisionalCovered, load_result && provisional_q && first_short)
   `AG_COVER(CoverRemoval, state_q != EvtRemove && state_d == EvtRemove)
+  `AG_COVER(CoverFalseTrip, state_q != EvtRemove && state_d == EvtRemove && false_beat)
+  `AG_COVER(CoverWaitedRemoval, state_q == EvtRemove && wait_q == WaitW'(1) && override_d.load)
   `AG_COVER(CoverCutEnds, track_cut_end)
   `AG_COVER(CoverReenterFromSettle, state_q == EvtSettle && state_d == EvtSolve)
   `AG_COVER(CoverReenterFromRun, state_q == EvtRun && state_d == EvtSolve)

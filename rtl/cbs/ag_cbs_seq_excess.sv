@@ -7,6 +7,7 @@ module ag_cbs_seq_excess
     input plant_terms_t terms_i,
     input phase_cnt_t n_active_i,
     input logic clear_i,  // count from zero again
+    input logic rebase_i,  // drop the distance counts of earlier beats, load_i changes here
     input logic dir_up_i,  // direction of the open event
     input override_state_t override_state_i,
     input logic sample_i,  // usable detector beat
@@ -192,8 +193,11 @@ module ag_cbs_seq_excess
   assign over_diff = dir_up_i ? over_t'(isum_i) - over_t'(load_i) : over_t'(load_i) - over_t'(isum_i);
   assign inv_removing = dir_up_i ? inv_m2_q : inv_m1_q;
 
+  // A rebase drops the beats still in the pipe, which were taken against the
+  // old load. Until the rebasing beat comes through, the added count alone
+  // sets the removal.
   always_comb begin
-    if (clear_i) begin
+    if (clear_i || rebase_i) begin
       above_d = ExcessMax;
     end else if (beat_c_q) begin
       above_d = add_sat(over_c_q, drift_c_q);
@@ -237,10 +241,10 @@ module ag_cbs_seq_excess
       beat_a_q  <= sample_i && !clear_i;
       over_b_q  <= OverProdW'(over_a_q) * $signed({1'b0, inv_removing});
       drift_b_q <= DriftW'(step_q) * $signed({1'b0, age_a_q});
-      beat_b_q  <= beat_a_q && !clear_i;
+      beat_b_q  <= beat_a_q && !clear_i && !rebase_i;
       over_c_q  <= excess_sat(DriftW'(over_b_q));
       drift_c_q <= excess_sat(drift_b_q);
-      beat_c_q  <= beat_b_q && !clear_i;
+      beat_c_q  <= beat_b_q && !clear_i && !rebase_i;
       above_q   <= above_d;
       smaller_q <= (above_q < added_q) ? above_q : added_q;
       if (clear_i || whole <= 0) begin
@@ -268,6 +272,7 @@ module ag_cbs_seq_excess
   // CHECKS
   `AG_ASSERT_NEVER(HighAndLow, run_high && run_low)
   `AG_ASSERT(ClearedAtEvent, clear_i |=> added_q == '0 && ticks_o == '0)
+  `AG_ASSERT(RebaseDropsOld, rebase_i |=> above_q == ExcessMax && !beat_c_q)
   `AG_ASSERT(NeverAboveAdded, smaller_q <= $past(added_q))
   `AG_ASSERT_KNOWN(TicksKnown, ticks_o)
 

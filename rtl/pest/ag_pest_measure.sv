@@ -128,6 +128,21 @@ module ag_pest_measure
     end
   end
 
+  // FALSE TRIP
+  // The event of a false trip saw no load change, so its beats are not
+  // measured from that beat on.
+  logic false_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      false_q <= 1'b0;
+    end else if (open_rise) begin
+      false_q <= 1'b0;
+    end else if (tdet_i.beat && tdet_i.false_trip && event_open_i) begin
+      false_q <= 1'b1;
+    end
+  end
+
   // BEAT CLASSIFICATION
   // A ramp sample must be strobed late enough that every phase current in its
   // sum was sampled on the new side, and strobed inside the interval. Its beat
@@ -143,7 +158,8 @@ module ag_pest_measure
   logic                  ramp_sample;
   logic                  crossed;
 
-  assign usable = tdet_i.beat && tdet_i.isum_ok && event_open_i && !open_rise;
+  assign usable = tdet_i.beat && tdet_i.isum_ok && event_open_i && !open_rise && !false_q
+      && !tdet_i.false_trip;
   assign full = usable && tdet_i.ok;
   assign since_start = $signed(tdet_i.ts - first_start_q);
   assign since_end = $signed(tdet_i.ts - end_ts_q);
