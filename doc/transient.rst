@@ -171,11 +171,16 @@ a history of their own on every valid sample, zero after reset, so
 ``dev_base`` is formed exactly as ``i_base`` is from the observer's history.
 
 After a trip that starts a fit (Capacitor estimate) the detector checks the
-next beat. When it is a valid sample and::
+next beat. ``false_trip`` is high on that beat when it is a valid sample, both
+samples of the pair lie at least ``2 TDET_FALSE.BAND`` beyond ``dev_base`` in
+the trip's direction, and::
 
   |dev - dev_base| <= TDET_FALSE.BAND
 
-``false_trip`` is high on that beat. When the next beat is suspect no check is
+The first condition keeps a deviation that creeps over ``TDET_THRESH.HIGH``
+from counting as a false trip. Its pair lies next to the pre-trip level, and
+so does the sample after it. This happens after a step whose capacitor slope
+stays below ``TDET_SLOPE.MIN``, for example 25 A on one phase. When the next beat is suspect no check is
 made, because the next valid sample would be strobed after the provisional
 override has reached the gates. A BAND of zero switches the check off. At the
 nominal spacing the checked sample is strobed 16 clocks after the first sample
@@ -202,7 +207,9 @@ pair at least LOW from the reference with a slope that makes the deviation grow,
 so its next sample is at least LOW out. Half of LOW leaves a margin of 6 LSB,
 2.7 standard deviations, on both sides. An outlier pair then misses the band in
 about 0.7% of cases and is left to the plausibility check, and a step whose
-next sample lies at LOW is taken for a false trip about as rarely. A step of
+next sample lies at LOW is taken for a false trip about as rarely. Twice the
+band is LOW, so an outlier pair that trips on LOW from a level at the reference
+stands just clear, and a larger one clears it by its own size. A step of
 10% of the rated current (20 A) on the default plant trips at about 12 LSB and
 its next sample lies about 14 LSB out, 3.6 standard deviations past the band.
 A step that is nevertheless taken for a false trip trips again on its next

@@ -320,6 +320,20 @@ module ag_tdet
   assign dev_base_used = (stale_q != '0) ? dev_base_q : dev_base;
   assign keep_armed = after_false_q && open_s2_q;
 
+  // PAIR JUMP
+  // A false trip needs a pair that stands clear of the pre-trip level, which a
+  // deviation that creeps over the high threshold does not.
+  wide_dev_t pair_low;  // pair sample nearer the pre-trip level, droop side
+  wide_dev_t pair_high;  // and rise side
+  wide_dev_t jump_min;
+  logic      jumped;
+
+  assign pair_low = (dev_hist_q[0] < dev_s2_q) ? wide_dev_t'(dev_hist_q[0]) : wide_dev_t'(dev_s2_q);
+  assign pair_high = (dev_hist_q[0] > dev_s2_q) ? wide_dev_t'(dev_hist_q[0]) : wide_dev_t'(dev_s2_q);
+  assign jump_min = wide_dev_t'(cfg_i.false_band) <<< 1;
+  assign jumped = level_s2_q.pos ? (pair_low - wide_dev_t'(dev_base_used) >= jump_min)
+                                 : (wide_dev_t'(dev_base_used) - pair_high >= jump_min);
+
   assign di_cur = sat_current(
       ((wide_i_t'(load_prev) + wide_i_t'(i_load)) >>> 1) - wide_i_t'(i_base_used)
   );
@@ -371,6 +385,8 @@ module ag_tdet
   isum_val_t i_base_stage_q;
   isum_val_t di_cur_stage_q;
   dev_t      dev_base_stage_q;
+  logic      jumped_stage_q;
+  logic      jumped_q;
   logic      dir_up_q;
   ts_t       trip_ts_q;
   isum_val_t di_cur_q;
@@ -380,6 +396,7 @@ module ag_tdet
     trip_ts_stage_q  <= prev_ts_q;
     i_base_stage_q   <= i_base_used;
     dev_base_stage_q <= dev_base_used;
+    jumped_stage_q   <= jumped;
     di_cur_stage_q   <= di_cur;
   end
 
@@ -390,6 +407,7 @@ module ag_tdet
       trip_ts_q  <= '0;
       i_base_q   <= '0;
       dev_base_q <= '0;
+      jumped_q   <= 1'b0;
       di_cur_q   <= '0;
     end else begin
       trip_q <= trip;
@@ -398,6 +416,7 @@ module ag_tdet
         trip_ts_q  <= trip_ts_stage_q;
         i_base_q   <= i_base_stage_q;
         dev_base_q <= dev_base_stage_q;
+        jumped_q   <= jumped_stage_q;
         di_cur_q   <= di_cur_stage_q;
       end
     end
@@ -442,7 +461,8 @@ module ag_tdet
   assign false_gap = wide_dev_t'(dev_s2_q) - wide_dev_t'(dev_base_q);
   assign false_near = false_gap <= wide_dev_t'(cfg_i.false_band) &&
       false_gap >= -wide_dev_t'(cfg_i.false_band);
-  assign false_trip = check_q && beat_s2_q && ok_s2_q && cfg_i.false_band != '0 && false_near;
+  assign false_trip = check_q && beat_s2_q && ok_s2_q && cfg_i.false_band != '0 && jumped_q
+      && false_near;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
