@@ -146,11 +146,12 @@ when ``2048 N >= (2 MIN - 1) D`` and at most -MIN when
 ``dir_up`` is high for a droop (a step up of the load). ``trip_ts`` is the strobe
 time of the first sample of the pair. After a trip the detector is disarmed. It
 re-arms on a false trip (below), or once ``TDET_RELEASE.COUNT`` consecutive
-valid samples after the trip sample have had ``|dev| <= TDET_RELEASE.BAND``. A valid sample outside the band
-restarts that count, and suspect samples neither count nor restart it, so a
-COUNT of zero re-arms on the first sample inside the band. The detector starts
-armed after reset and whenever ``run_i`` rises. ``dir_up``, ``trip_ts``,
-``i_base`` and ``di_cur`` keep the values of the last trip on the other beats.
+valid samples after the trip sample have had ``|dev| <= TDET_RELEASE.BAND``. A
+valid sample outside the band restarts that count, and suspect samples neither
+count nor restart it, so a COUNT of zero re-arms on the first sample inside the
+band. The detector starts armed after reset and whenever ``run_i`` rises.
+``dir_up``, ``trip_ts``, ``i_base`` and ``di_cur`` keep the values of the last
+trip on the other beats.
 
 A single outlier cannot trip the detector, because a trip needs two valid
 deviating samples and the sense front end's confirmation rule passes at most
@@ -177,16 +178,17 @@ the trip's direction, and::
 
   |dev - dev_base| <= TDET_FALSE.BAND
 
-The first condition keeps a deviation that creeps over ``TDET_THRESH.HIGH``
-from counting as a false trip. Its pair lies next to the pre-trip level, and
-so does the sample after it. This happens after a step whose capacitor slope
-stays below ``TDET_SLOPE.MIN``, for example 25 A on one phase. When the next beat is suspect no check is
-made, because the next valid sample would be strobed after the provisional
-override has reached the gates. A BAND of zero switches the check off. At the
-nominal spacing the checked sample is strobed 16 clocks after the first sample
-of the pair, before the provisional override takes the gates at about clock 24,
-so the override cannot pull a real step back toward the band. Its beat leaves
-the detector at clock 29.
+The condition on the pair keeps a deviation that creeps over
+``TDET_THRESH.HIGH`` from counting as a false trip. Its pair lies next to the
+pre-trip level, and so does the sample after it. This happens after a step whose
+capacitor slope stays below ``TDET_SLOPE.MIN``, for example 25 A on one phase.
+
+When the next beat is suspect no check is made, because the next valid sample
+would be strobed after the provisional override has reached the gates. A BAND of
+zero switches the check off. At the nominal spacing the checked sample is
+strobed 16 clocks after the first sample of the pair, before the provisional
+override takes the gates at about clock 24, so the override cannot pull a real
+step back toward the band. Its beat leaves the detector at clock 29.
 
 On a false trip the detector
 
@@ -1288,11 +1290,10 @@ Handback and settle
 ~~~~~~~~~~~~~~~~~~~
 
 The handback follows the end of the override, its abort, or a fallback at the
-trip. In its clock ``preset_o`` is high and ``freeze_o`` is low. After a false
-trip the event closes in the next clock, and the settle phase below is left
-out. The
-compensator then restarts with its output at the preset duty and a zero error
-history.
+trip. In its clock ``preset_o`` is high and ``freeze_o`` is low. The compensator
+then restarts with its output at the preset duty and a zero error history. After
+a false trip the event closes in the next clock, and the settle phase below is
+left out.
 
 The preset duty is the pre-event duty moved by the change of the steady duty
 between the load before the event (``i_base``) and the working load. The steady
