@@ -217,21 +217,25 @@ of the fit. The override's own response cancels, so the slope of ``z`` is
 
 Every time in the fit is a difference modulo 2^16: ``t_k - t_(k-1)`` in ``S``,
 the offset ``t_k - t_1`` from the first sample of the fit in ``N`` and ``D``,
-and ``t - trip_ts`` in the end rule below. A fit spans at most 16 W clocks, so
+and ``t - trip_ts`` in the end rule below. A fit spans at most 32 W clocks, so
 none of them wraps.
 
-The fit starts after the trip. It passes over the first two valid samples
-after the trip sample, whatever their sums, and then takes every valid sample
-with a valid sum. The load edge is often still moving across the pair and the
-two samples after it, and the ESR term of ``z`` would turn that movement into
-slope (``tau_esr`` times the load's own rate of change). Once W
+The fit starts after the trip and takes every valid sample with a valid sum
+from the first valid sample after the trip sample on. That sample is at least
+16 clocks after the step, where the load edge of the tests has ended. Once 2 W
 samples are in, with ``N`` and ``D`` formed over their timestamps and ``z`` as
 above, ::
 
   di_cap = floor(-N / (256 D) + 1/2) - i_base,
 
 where the rounded quotient saturates to 16 bits and ``di_cap`` to 15 bits. A
-later sample with ``t - trip_ts`` above 16 W ends the fit without ``chk``.
+later sample with ``t - trip_ts`` above 32 W ends the fit without ``chk``.
+
+The fit takes 2 W samples because the voltage noise sets the spread of
+``di_cap``. With 2 LSB rms of noise and samples 8 clocks apart, W samples give
+about 6.4 A rms on the default plant and 2 W samples about 2.3 A. At 6.4 A a
+clean step of 30 to 45 A fell back on plausibility about once in a hundred
+steps, because the margin there is about 17 A.
 A trip starts a new fit when ``event_open_i`` was low in the clock of its input
 beat, and a second step (``second``, below) ends the fit. Both drop a ``chk``
 not yet issued, including one that falls on the trip beat or on the ``second``
@@ -260,14 +264,16 @@ saturated to 15 bits, and ``plaus_fault`` is high with ``chk`` when::
 
 We compare with ``di_fit`` rather than ``di_cur``, because a pair on a load edge
 that is still moving sees only part of the step. With valid sums the first two
-samples of the fit follow the trip sample by three and four sample periods,
-where the load edge has ended and the observer still rests mainly on the ESR
-jump. An invalid sum moves both estimates to the same later samples. A wrong
-C_eff moves ``di_cap`` more than ``di_fit`` there only as long as the summed
-current is still well short of the load. The provisional override closes most
-of that gap within about four samples of the trip, so a C_eff five times too
-large is not caught on 60 A steps (design review, F-11). ``di_fit`` has no field
-of its own in ``tdet_t``.
+samples of the fit follow the trip sample by one and two sample periods, where
+the load edge has ended and the observer still rests mainly on the ESR jump.
+With a wrong C_eff the observer drifts toward the capacitor estimate with the
+time constant ESR C_eff, so the earlier these samples are, the further the two
+estimates stay apart. An invalid sum moves both estimates to the same later
+samples. A wrong C_eff moves ``di_cap`` more than ``di_fit`` only as long as
+the summed current is still well short of the load. The provisional override
+closes most of that gap within about four samples of the trip, so a C_eff five
+times too large is not caught on 60 A steps up (design review, F-11).
+``di_fit`` has no field of its own in ``tdet_t``.
 
 ``plaus_fault`` stays low when the second-step count that runs at the ``chk``
 beat (that beat included) holds a sample of the fit. Such a fit saw two steps,
@@ -294,15 +300,16 @@ zero acts as one. A sample inside the step restarts the count, and samples with
 an invalid sum neither count nor restart it. The count is cleared in every clock
 in which ``event_open_i`` is low.
 
-From a trip that starts a fit through the second sample of that fit, or until
+From a trip that starts a fit through the W-th sample of that fit, or until
 the fit ends before it, the count is held at zero and no sample counts. When
-``di_fit`` (Plausibility) then differs from the ``di_cur`` of the fit's own trip
-by more than ``TDET_SECOND.STEP``, the count stays held through the ``chk``
-beat, or until the fit ends without ``chk``. With a wrong ESR or C_eff the
-observer leaves the trip's own estimate from the first samples of the fit, and
-that disagreement is what the plausibility check must judge. A real second step
-after the fit's first two samples leaves ``di_fit`` next to ``di_cur``, so it
-still counts.
+the observer's ``i_load`` of that sample, less the ``i_base`` of the fit's own
+trip, then differs from the ``di_cur`` of that trip by more than
+``floor(TDET_SECOND.STEP / 2)``, the count stays held through the ``chk`` beat,
+or until the fit ends without ``chk``. With a wrong ESR or C_eff the observer
+leaves the trip's own estimate over the fit, and that disagreement is what the
+plausibility check must judge. Half the step is used there because the drift
+goes on through the second half of the fit. A real second step after the fit's
+W-th sample leaves the observer there next to ``di_cur``, so it still counts.
 
 From the sample after the last sample of the fit through the ``chk`` beat, a
 count continues only when at least two of its samples are samples of the fit.

@@ -1805,24 +1805,22 @@ Every unit run first checks the model on closed-form cases: a ramp of a
 quarter LSB a tick with a strobe missing inside the window, once clear of the
 timestamp's wrap and once across it, must give a slope of 256, and a 1000 LSB
 load step on an ideal capacitor with ESR must trip on the second sample, give
-``chk`` fourteen samples after the step and ``di_cap`` within 50 LSB of the step.
-The step is run again with the sum invalid on the first sample after the trip,
-which the fit passes over, so ``chk`` keeps its beat, and on the fit's first
-candidate, which moves ``chk`` one sample later.
+``chk`` twenty samples after the step and ``di_cap`` within 50 LSB of the step.
+The step is run again with the sum invalid on the fit's first and on its third
+candidate, and each moves ``chk`` one sample later.
 The settings come from the reset values of ``sw/ag_regs.h`` (``tm_reset``).
 
 Where the note leaves a choice open, the model takes the following one:
 
-- The closing step of the fit (whether W samples are in, and ``N`` and ``D``
+- The closing step of the fit (whether 2 W samples are in, and ``N`` and ``D``
   over them) takes W as it stood in the clock before the beat. The fit's end
   rule takes the W of the sample's own slope window.
 - A refresh of ``c_gain``, ``esr_gain`` or ``inv_tau`` published in the clock
   of a beat first acts on the next beat.
 - The window, the pair and the observer keep running while ``run_i`` is low. A
   rise of ``run_i`` re-arms the detector and re-seeds ``v_c`` only.
-- The end rule of the fit (``t - trip_ts`` above 16 W) is applied to samples
-  that would enter the fit, those with a valid sum after the two that the fit
-  passes over. Applying it to those two as well gives the same beats.
+- The end rule of the fit (``t - trip_ts`` above 32 W) is applied to samples
+  that would enter the fit, those with a valid sum after the trip sample.
 - When a trip or a ``second`` drops a pending ``chk``, the hold of the
   second-step count that runs to the ``chk`` beat ends with it. The count is
   also cleared on suspect beats with ``event_open_i`` low.

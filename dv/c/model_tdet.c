@@ -8,6 +8,7 @@
 #include "../../sw/ag_regs.h"
 
 #define TDET_WIN_MAX 8
+#define TDET_FIT_MAX (2 * TDET_WIN_MAX)
 #define TDET_HIST 6
 #define TDET_TS_MASK 0xffff
 #define TDET_SLOPE_MAX 32767
@@ -53,7 +54,6 @@ static struct {
 
   /* capacitor fit */
   int fit_on;
-  int fit_skip; /* valid samples still to pass over after the trip */
   int fit_n;
   int fit_trip_ts;
   int fit_i_base;
@@ -63,8 +63,8 @@ static struct {
   int fit_last_ts;
   int fit_last_isum;
   i64 fit_sum; /* S */
-  i64 fit_t[TDET_WIN_MAX];
-  i64 fit_z[TDET_WIN_MAX];
+  i64 fit_t[TDET_FIT_MAX];
+  i64 fit_z[TDET_FIT_MAX];
   int fit_i_load[2]; /* observer at the first two samples of the fit */
 
   /* chk waiting for its beat */
@@ -78,8 +78,8 @@ static struct {
   int sec_run;
   int sec_sign;
   int sec_fit_n;      /* samples of the fit in the running count */
-  int sec_hold_start; /* from a trip that starts a fit through the fit's second sample */
-  int sec_hold_split; /* di_fit away from the trip's di_cur, through chk */
+  int sec_hold_start; /* from a trip that starts a fit through the fit's W-th sample */
+  int sec_hold_split; /* observer there away from the trip's di_cur, through chk */
   int sec_hold_chk;   /* from the sample after the fit's last through the chk beat */
   int sec_hold_fault; /* after a chk with plaus_fault, until a trip starts a fit */
 } st;
@@ -226,8 +226,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
      Between the fit's last sample and chk only a count that holds two samples
      of the fit goes on. */
   int second = 0;
-  int fit_take = st.fit_on && st.fit_skip == 0 && in->isum_ok &&
-                 ts_diff(in->ts, st.fit_trip_ts) <= 16 * w;
+  int fit_take = st.fit_on && in->isum_ok && ts_diff(in->ts, st.fit_trip_ts) <= 32 * w;
   int sec_hold = st.sec_hold_fault || st.sec_hold_start || st.sec_hold_split ||
                  (st.sec_hold_chk && (st.sec_run == 0 || st.sec_fit_n < 2));
   if (sec_hold) st.sec_run = 0;
@@ -322,10 +321,8 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   /* CAPACITOR FIT */
   i64 tau_esr = (i64)floor_div((i128)terms.c_gain * terms.esr_gain, 1 << 20);
   if (second || fit_trip) st.fit_on = 0;
-  if (st.fit_on && st.fit_skip > 0) {
-    st.fit_skip--;
-  } else if (st.fit_on && in->isum_ok) {
-    if (ts_diff(in->ts, st.fit_trip_ts) > 16 * w) {
+  if (st.fit_on && in->isum_ok) {
+    if (ts_diff(in->ts, st.fit_trip_ts) > 32 * w) {
       st.fit_on = 0;
       st.sec_hold_start = 0;
       st.sec_hold_split = 0;
@@ -344,29 +341,28 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
                            128 * st.fit_sum;
       st.fit_n++;
 
-      /* the fit's second sample ends the hold that began at the trip */
-      if (st.fit_n == 2) {
-        int di_fit = fit_di_fit();
+      /* the fit's W-th sample ends the hold that began at the trip */
+      if (st.fit_n == fit_w) {
+        int di_half = sat((i64)st.i_load - st.fit_i_base, TDET_ISUM_MAX);
         st.sec_hold_start = 0;
-        st.sec_hold_split = abs(di_fit - st.fit_di_cur) > cfg.second_step;
+        st.sec_hold_split = abs(di_half - st.fit_di_cur) > floor_div(cfg.second_step, 2);
       }
     }
   }
 
-  /* Skip the pair and the two valid samples after it, whatever their sums,
-     because the load edge is often still moving across them. */
+  /* The fit starts on the first valid sample after the trip sample and takes
+     2 W samples. */
   if (fit_trip) {
     st.fit_on = 1;
-    st.fit_skip = 2;
     st.fit_n = 0;
     st.fit_sum = 0;
     st.fit_trip_ts = st.prev_ts;
     st.fit_i_base = st.i_base;
     st.fit_di_cur = st.di_cur;
   }
-  if (st.fit_on && st.fit_n >= fit_w) {
+  if (st.fit_on && st.fit_n >= 2 * fit_w) {
     i128 fit_num, fit_den;
-    fit_sums(st.fit_t, st.fit_z, fit_w, &fit_num, &fit_den);
+    fit_sums(st.fit_t, st.fit_z, 2 * fit_w, &fit_num, &fit_den);
     int quotient = sat(floor_div(-2 * fit_num + 256 * fit_den, 512 * fit_den), TDET_QUOT_MAX);
     st.fit_on = 0;
     st.chk_pending = 1;
@@ -528,12 +524,12 @@ int tm_selftest(void) {
   int ramp_slope = out.slope;
 
   /* 1000 LSB load step on 500 LSB of summed current, then again with the sum
-     lost on a sample the fit passes over and on the fit's first sample */
+     lost on the fit's first and third sample */
   double c = plant.c_gain / 256.0;
   double esr = plant.esr_gain / 1048576.0;
   int step_at = 40;
   const int lost_at[3] = {-1, step_at + 2, step_at + 4};
-  const int chk_at[3] = {step_at + 14, step_at + 14, step_at + 15};
+  const int chk_at[3] = {step_at + 20, step_at + 21, step_at + 21};
   int di_cur = 0, di_cap = 0;
   for (int pass = 0; pass < 3; pass++) {
     double v_c = 2000.0;
@@ -541,7 +537,7 @@ int tm_selftest(void) {
     model_tdet_init();
     model_tdet_config(&config);
     model_tdet_terms(&plant);
-    for (int k = 0; k < 60; k++) {
+    for (int k = 0; k < 72; k++) {
       double load = k >= step_at ? 1500.0 : 500.0;
       if (k > step_at) v_c += (500.0 - 1500.0) * 8.0 / c;
       in.ts = 8 * k;

@@ -20,8 +20,8 @@ module ag_tdet_capfit
     input  logic               drop_i,        // second step on this sample
     output logic               join_o,        // this sample joins the fit
     output logic               open_o,        // fit taking samples
-    output logic               pair_o,        // fit holds its first two samples, di_fit valid
-    output isum_val_t          di_fit_o,
+    output logic               half_o,        // fit holds its first W samples, di_half valid
+    output isum_val_t          di_half_o,     // observer at the fit's W-th sample
     output logic               due_o,         // fit closed and its chk still to come
     output logic               chk_o,         // with valid_i, the third after the fit closed
     output isum_val_t          di_cap_o,
@@ -32,6 +32,7 @@ module ag_tdet_capfit
 
   // WIDTHS
   localparam int unsigned OffW = 8;
+  localparam int unsigned FitNW = TdetWinW + 1;  // samples in a fit, 2 W
   localparam int unsigned DvW = VCodeW + 1;
   localparam int unsigned SiW = ISumW + 1;
   localparam int unsigned TauEW = CGainW;  // ESR C_eff in ticks, Q16.8
@@ -45,21 +46,24 @@ module ag_tdet_capfit
   localparam int unsigned ZParts = 4;  // z by the offset in four chunks
   localparam int unsigned ZPartW = (ZW + ZParts - 1) / ZParts;
   localparam int unsigned ZPartTopW = ZW - (ZParts - 1) * ZPartW;
-  localparam int unsigned SumTzW = TzW + 3;
+  localparam int unsigned SumTzW = TzW + 4;
   localparam int unsigned TzLowW = 28;  // low part of sum_tz, summed apart from the top
-  localparam int unsigned SumTW = OffW + 3;
-  localparam int unsigned SumTtW = 2 * OffW + 3;
+  localparam int unsigned SumTW = OffW + 4;
+  localparam int unsigned SumTtW = 2 * OffW + 4;
   localparam int unsigned NzW = SumTzW + 5;
   localparam int unsigned DzW = 2 * SumTW;
-  localparam int unsigned ZChunkW = (ZW + 2) / 3;  // z summed in three chunks
+  // z is summed in three chunks. The low chunk's product with sum_t then
+  // fills exactly 2 ZChunkW bits, below the top chunk's.
+  localparam int unsigned ZChunkW = SumTW + 4;
   localparam int unsigned ZTopW = ZW - 2 * ZChunkW;
-  localparam int unsigned ChunkSumW = ZChunkW + 3;
-  localparam int unsigned TopSumW = ZTopW + 3;
+  localparam int unsigned ChunkSumW = ZChunkW + 4;
+  localparam int unsigned TopSumW = ZTopW + 4;
   localparam int unsigned RelW = 8 + ISumW;
   localparam int unsigned CmpW = RelW + 2;
   localparam int unsigned EsrLowW = EsrGainW / 2;
 
   typedef logic [OffW-1:0] off_t;
+  typedef logic [FitNW-1:0] fit_n_t;
   typedef logic signed [ZW-1:0] z_t;
   typedef logic signed [SW-1:0] s_t;
   typedef logic signed [CmpW-1:0] cmp_t;
@@ -70,14 +74,17 @@ module ag_tdet_capfit
   // LOCAL PLANT TERMS
   // A local copy takes the wide fanout of the terms off the multipliers. The
   // terms change a few times a millisecond, and one clock of delay is harmless.
-  logic [  CGainW-1:0] c_gain_q;
-  logic [EsrGainW-1:0] esr_gain_q;
-  win_t                size_q;
+  logic   [  CGainW-1:0] c_gain_q;
+  logic   [EsrGainW-1:0] esr_gain_q;
+  fit_n_t                size_q;
+  fit_n_t                fit_n;
+
+  assign fit_n = {size_i, 1'b0};
 
   always_ff @(posedge clk_i) begin
     c_gain_q   <= terms_i.c_gain;
     esr_gain_q <= terms_i.esr_gain;
-    size_q     <= size_i;
+    size_q     <= fit_n;
   end
 
   // ESR C_EFF IN TICKS
@@ -104,18 +111,13 @@ module ag_tdet_capfit
   end
 
   // ENTRY
-  // The fit waits out the load edge, which is still moving on the samples
-  // right after the trip, and then takes the valid samples with a valid sum.
-  localparam int unsigned SkipSamples = 2;
-
   logic            collect_q;
-  logic      [1:0] skip_q;
   logic            enter;
   logic            fresh;  // first usable sample of this fit
   logic            too_late;
   logic            take;
   logic            closes;
-  logic      [3:0] count_q;
+  fit_n_t          count_q;
   ts_t             first_ts_q;
   vcode_t          first_code_q;
   ts_t             prev_ts_q;
@@ -125,25 +127,20 @@ module ag_tdet_capfit
   // The trip stays off the entry, because it arrives late in the clock. A fit
   // still open at a new trip may take the trip sample, which the restart then
   // discards with the rest of that fit.
-  assign enter    = valid_i && isum_ok_i && collect_q && skip_q == '0;
+  assign enter    = valid_i && isum_ok_i && collect_q;
   assign fresh    = (count_q == '0);
-  assign too_late = (ts_i - trip_ts_i) > ts_t'({size_i, 4'b0000});
+  assign too_late = (ts_i - trip_ts_i) > ts_t'({size_i, 5'b00000});
   assign take     = enter && !too_late;
-  assign closes   = take && (count_q + 1'b1 == 4'(size_i));
+  assign closes   = take && (count_q + 1'b1 == fit_n);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       collect_q <= 1'b0;
-      skip_q    <= '0;
       count_q   <= '0;
       due_q     <= '0;
     end else begin
-      if (valid_i && skip_q != '0) begin
-        skip_q <= skip_q - 1'b1;
-      end
       if (start_i) begin
         collect_q <= 1'b1;
-        skip_q    <= 2'(SkipSamples);
         count_q   <= '0;
         due_q     <= '0;
       end else if (drop_i) begin
@@ -178,33 +175,43 @@ module ag_tdet_capfit
     end
   end
 
-  // OBSERVER OVER THE FIRST TWO SAMPLES
+  // OBSERVER OVER THE FIRST TWO SAMPLES AND AT HALF THE FIT
   logic signed [ISumW+1:0] fit_load_sum;
   logic signed [ISumW+1:0] di_fit_raw;
+  logic signed [ISumW+1:0] di_half_raw;
   isum_val_t               fit_load_q;
   isum_val_t               di_fit_q;
-  logic                    pair_q;
+  isum_val_t               di_half_q;
+  logic                    half_q;
+  logic                    at_half;
+
+  assign at_half = take && (count_q + 1'b1 == fit_n_t'(size_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_q <= 1'b0;
+      half_q <= 1'b0;
     end else if (start_i) begin
-      pair_q <= 1'b0;
-    end else if (take && count_q == 4'd1) begin
-      pair_q <= 1'b1;
+      half_q <= 1'b0;
+    end else if (at_half) begin
+      half_q <= 1'b1;
     end
   end
 
   assign fit_load_sum = (ISumW + 2)'(fit_load_q) + (ISumW + 2)'(i_load_i);
   assign di_fit_raw   = (fit_load_sum >>> 1) - (ISumW + 2)'(i_base_i);
+  assign di_half_raw  = (ISumW + 2)'(i_load_i) - (ISumW + 2)'(i_base_i);
 
   always_ff @(posedge clk_i) begin
     if (take && fresh) begin
       fit_load_q <= i_load_i;
     end
-    if (take && count_q == 4'd1) begin
+    if (take && count_q == fit_n_t'(1)) begin
       di_fit_q <= (di_fit_raw > (ISumW + 2)'(LoadMax)) ? LoadMax :
           (di_fit_raw < (ISumW + 2)'(LoadMin)) ? LoadMin : isum_val_t'(di_fit_raw);
+    end
+    if (at_half) begin
+      di_half_q <= (di_half_raw > (ISumW + 2)'(LoadMax)) ? LoadMax :
+          (di_half_raw < (ISumW + 2)'(LoadMin)) ? LoadMin : isum_val_t'(di_half_raw);
     end
   end
 
@@ -387,7 +394,7 @@ module ag_tdet_capfit
   logic        [    ChunkSumW-1:0] sum_z_low_q;
   logic        [    ChunkSumW-1:0] sum_z_mid_q;
   logic signed [      TopSumW-1:0] sum_z_top_q;
-  logic        [       TzLowW+2:0] sum_tz_low_q;  // no carry into the top part
+  logic        [       TzLowW+3:0] sum_tz_low_q;  // no carry into the top part
   logic signed [SumTzW-TzLowW-1:0] sum_tz_top_q;
   logic        [        SumTW-1:0] sum_t_q;
   logic        [       SumTtW-1:0] sum_tt_q;
@@ -419,7 +426,7 @@ module ag_tdet_capfit
 
   always_ff @(posedge clk_i) begin
     if (take_g_q) begin
-      sum_tz_low_q <= sum_tz_low_q + (TzLowW + 3)'(tz_g_q[TzLowW-1:0]);
+      sum_tz_low_q <= sum_tz_low_q + (TzLowW + 4)'(tz_g_q[TzLowW-1:0]);
       sum_tz_top_q <= sum_tz_top_q + (SumTzW - TzLowW)'($signed(tz_g_q[TzW-1:TzLowW]));
     end else if (take_f_q && fresh_f_q) begin
       sum_tz_low_q <= '0;
@@ -431,8 +438,8 @@ module ag_tdet_capfit
   // The slope of z is -i_load, so the numerator is taken negated. It takes two
   // clocks more than the denominator, which the divider allows for. The low and
   // top products of sum_t sum_z do not overlap and join without an adder.
-  localparam int unsigned WtzLowW = TzLowW + 3 + TdetWinW;
-  localparam int unsigned WtzHighW = SumTzW - TzLowW + TdetWinW + 1;
+  localparam int unsigned WtzLowW = TzLowW + 4 + FitNW;
+  localparam int unsigned WtzHighW = SumTzW - TzLowW + FitNW + 1;
 
   localparam int unsigned TLowW = SumTW / 2 + 1;  // sum_t split for sum_t sum_z
   localparam int unsigned THighW = SumTW - TLowW;
@@ -456,7 +463,7 @@ module ag_tdet_capfit
   logic        [             DzW-1:0] den_q;
   logic                               fire_q;
   logic                               fire_j_q;
-  win_t                               size_h_q;
+  fit_n_t                             size_h_q;
   logic signed [             NzW-1:0] num_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -596,8 +603,8 @@ module ag_tdet_capfit
   // fit's chk.
   assign join_o        = take;
   assign open_o        = collect_q;
-  assign pair_o        = pair_q;
-  assign di_fit_o      = di_fit_q;
+  assign half_o        = half_q;
+  assign di_half_o     = di_half_q;
   assign due_o         = due_q != '0;
   assign chk_o         = valid_i && !start_i && !drop_i && (due_q == 2'd1);
   assign di_cap_o      = di_cap_q;
@@ -621,11 +628,13 @@ module ag_tdet_capfit
   // ASSERTIONS
   `AG_ASSERT(ResultReady_A, chk_o |-> ready_q)
   `AG_ASSERT_NEVER(TwoFits_A, fire_q && (stage_i_q || stage_j_q))
-  `AG_ASSERT_NEVER(CountRange_A, count_q > 4'(WinMax))
-  `AG_ASSERT_NEVER(SizeRange_A, fire_g_q && (size_q < win_t'(WinMin) || size_q > win_t'(WinMax)))
-  // Offsets inside a fit are differences modulo 2^16 below 16 W, so the 8-bit
-  // offsets lose nothing and a fit across the timestamp wrap sums as any other.
-  `AG_ASSERT_NEVER(FitOffset_A, take && !fresh && ((ts_i - first_ts_q) > ts_t'({size_i, 4'b0000})))
+  `AG_ASSERT_NEVER(CountRange_A, count_q > fit_n_t'(2 * WinMax))
+  `AG_ASSERT_NEVER(SizeRange_A,
+                   fire_g_q && (size_q < fit_n_t'(2 * WinMin) || size_q > fit_n_t'(2 * WinMax)))
+  // Offsets inside a fit are differences modulo 2^16 below 32 W less a sample,
+  // so the 8-bit offsets lose nothing and a fit across the timestamp wrap sums
+  // as any other.
+  `AG_ASSERT_NEVER(FitOffset_A, take && !fresh && ((ts_i - first_ts_q) > ts_t'((1 << OffW) - 1)))
   `AG_ASSERT_KNOWN(ChkKnown_A, chk_o)
 
 endmodule
