@@ -235,7 +235,9 @@ The fit takes 2 W samples because the voltage noise sets the spread of
 ``di_cap``. With 2 LSB rms of noise and samples 8 clocks apart, W samples give
 about 6.4 A rms on the default plant and 2 W samples about 2.3 A. At 6.4 A a
 clean step of 30 to 45 A fell back on plausibility about once in a hundred
-steps, because the margin there is about 17 A.
+steps, because the margin there is about 17 A. The longer fit brings its
+``chk`` six samples later, about 165 clocks after the step.
+
 A trip starts a new fit when ``event_open_i`` was low in the clock of its input
 beat, and a second step (``second``, below) ends the fit. Both drop a ``chk``
 not yet issued, including one that falls on the trip beat or on the ``second``
