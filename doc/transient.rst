@@ -302,16 +302,24 @@ zero acts as one. A sample inside the step restarts the count, and samples with
 an invalid sum neither count nor restart it. The count is cleared in every clock
 in which ``event_open_i`` is low.
 
-From a trip that starts a fit through the W-th sample of that fit, or until
-the fit ends before it, the count is held at zero and no sample counts. When
-the observer's ``i_load`` of that sample, less the ``i_base`` of the fit's own
-trip, then differs from the ``di_cur`` of that trip by more than
-``floor(TDET_SECOND.STEP / 2)``, the count stays held through the ``chk`` beat,
-or until the fit ends without ``chk``. With a wrong ESR or C_eff the observer
-leaves the trip's own estimate over the fit, and that disagreement is what the
-plausibility check must judge. Half the step is used there because the drift
-goes on through the second half of the fit. A real second step after the fit's
-W-th sample leaves the observer there next to ``di_cur``, so it still counts.
+From a trip that starts a fit through the second sample of that fit, or until
+the fit ends before it, the count is held at zero and no sample counts. The
+count then stays held through the ``chk`` beat, or until the fit ends without
+``chk``, when either of these differs from the ``di_cur`` of the fit's own trip
+by more than ``floor(TDET_SECOND.STEP / 2)``:
+
+- ``di_fit`` (Plausibility), judged on the fit's second sample,
+- the observer's ``i_load`` of the fit's W-th sample less the ``i_base`` of
+  the fit's own trip, judged on that sample only when the count is zero after
+  it.
+
+With a wrong ESR or C_eff the observer leaves the trip's own estimate over the
+fit with the time constant ESR C_eff, and that disagreement is what the
+plausibility check must judge. Half the step is used because the drift goes on
+up to the ``chk`` beat, about 20 samples after the trip. A real second step
+after the fit's second sample leaves ``di_fit`` next to ``di_cur``, and one
+that comes before the fit's W-th sample has a running count there, so it still
+counts.
 
 From the sample after the last sample of the fit through the ``chk`` beat, a
 count continues only when at least two of its samples are samples of the fit.

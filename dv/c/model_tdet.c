@@ -78,8 +78,8 @@ static struct {
   int sec_run;
   int sec_sign;
   int sec_fit_n;      /* samples of the fit in the running count */
-  int sec_hold_start; /* from a trip that starts a fit through the fit's W-th sample */
-  int sec_hold_split; /* observer there away from the trip's di_cur, through chk */
+  int sec_hold_start; /* from a trip that starts a fit through the fit's second sample */
+  int sec_hold_split; /* observer away from the trip's di_cur, through chk */
   int sec_hold_chk;   /* from the sample after the fit's last through the chk beat */
   int sec_hold_fault; /* after a chk with plaus_fault, until a trip starts a fit */
 } st;
@@ -341,11 +341,17 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
                            128 * st.fit_sum;
       st.fit_n++;
 
-      /* the fit's W-th sample ends the hold that began at the trip */
-      if (st.fit_n == fit_w) {
-        int di_half = sat((i64)st.i_load - st.fit_i_base, TDET_ISUM_MAX);
+      /* The fit's second sample ends the hold that began at the trip. The
+         observer is looked at again on the fit's W-th sample when no count
+         runs there, because it drifts over the fit on a wrong plant. */
+      int doubt_step = (int)floor_div(cfg.second_step, 2);
+      if (st.fit_n == 2) {
         st.sec_hold_start = 0;
-        st.sec_hold_split = abs(di_half - st.fit_di_cur) > floor_div(cfg.second_step, 2);
+        if (abs(fit_di_fit() - st.fit_di_cur) > doubt_step) st.sec_hold_split = 1;
+      }
+      if (st.fit_n == fit_w && st.sec_run == 0) {
+        int di_half = sat((i64)st.i_load - st.fit_i_base, TDET_ISUM_MAX);
+        if (abs(di_half - st.fit_di_cur) > doubt_step) st.sec_hold_split = 1;
       }
     }
   }

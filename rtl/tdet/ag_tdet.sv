@@ -383,7 +383,7 @@ module ag_tdet
   end
 
   // SECOND STEP
-  // The count rests until the fit holds its first W samples, and up to the
+  // The count rests until the fit holds its first two samples, and up to the
   // fit's verdict when the observer there already left the trip's estimate, or
   // a wrong plant would report its own error as a second step and end the fit
   // that is to judge it. A count that the fit saw on fewer than two samples
@@ -401,28 +401,38 @@ module ag_tdet
   logic            faulted_q;
   logic            fit_join;
   logic            fit_open;
+  logic            fit_pair;
+  isum_val_t       di_fit;
   logic            fit_half;
   isum_val_t       di_half;
   logic            fit_due;
   logic      [1:0] fit_run_q;  // samples of the running count that the fit took, up to two
   wide_i_t         fit_gap;
+  wide_i_t         half_gap;
+  wide_i_t         doubt_step;
   logic            doubt_q;  // observer off the trip's estimate on the fit's first samples
   logic            second_held;
 
-  assign fit_gap = wide_i_t'(di_half) - wide_i_t'(fit_cur_q);
+  assign fit_gap    = wide_i_t'(di_fit) - wide_i_t'(fit_cur_q);
+  assign half_gap   = wide_i_t'(di_half) - wide_i_t'(fit_cur_q);
+  assign doubt_step = wide_i_t'(cfg_i.second_step) >>> 1;
 
+  // The observer drifts over the fit on a wrong plant, so it is looked at
+  // again at the fit's W-th sample when no count runs there.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       doubt_q <= 1'b0;
     end else if (fit_start) begin
       doubt_q <= 1'b0;
-    end else begin
-      doubt_q <= fit_half && (fit_gap > (wide_i_t'(cfg_i.second_step) >>> 1) ||
-                              fit_gap < -(wide_i_t'(cfg_i.second_step) >>> 1));
+    end else if (fit_pair && (fit_gap > doubt_step || fit_gap < -doubt_step)) begin
+      doubt_q <= 1'b1;
+    end else if (fit_half && second_count_q == '0 &&
+                 (half_gap > doubt_step || half_gap < -doubt_step)) begin
+      doubt_q <= 1'b1;
     end
   end
 
-  assign second_held = (fit_open && !fit_half) || (doubt_q && (fit_open || fit_due)) ||
+  assign second_held = (fit_open && !fit_pair) || (doubt_q && (fit_open || fit_due)) ||
       (fit_due && fit_run_q != 2'd2) || faulted_q;
   assign counted = ok_s2_q && isum_ok_s2_q && open_s2_q && !second_held;
   assign work_diff = wide_i_t'(i_load) - wide_i_t'(work_s2_q);
@@ -479,6 +489,8 @@ module ag_tdet
       .drop_i       (second),
       .join_o       (fit_join),
       .open_o       (fit_open),
+      .pair_o       (fit_pair),
+      .di_fit_o     (di_fit),
       .half_o       (fit_half),
       .di_half_o    (di_half),
       .due_o        (fit_due),

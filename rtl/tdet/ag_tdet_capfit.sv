@@ -20,7 +20,9 @@ module ag_tdet_capfit
     input  logic               drop_i,        // second step on this sample
     output logic               join_o,        // this sample joins the fit
     output logic               open_o,        // fit taking samples
-    output logic               half_o,        // fit holds its first W samples, di_half valid
+    output logic               pair_o,        // fit holds its first two samples, di_fit valid
+    output isum_val_t          di_fit_o,
+    output logic               half_o,        // clock after the fit's W-th sample
     output isum_val_t          di_half_o,     // observer at the fit's W-th sample
     output logic               due_o,         // fit closed and its chk still to come
     output logic               chk_o,         // with valid_i, the third after the fit closed
@@ -182,6 +184,7 @@ module ag_tdet_capfit
   isum_val_t               fit_load_q;
   isum_val_t               di_fit_q;
   isum_val_t               di_half_q;
+  logic                    pair_q;
   logic                    half_q;
   logic                    at_half;
 
@@ -189,11 +192,15 @@ module ag_tdet_capfit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pair_q <= 1'b0;
       half_q <= 1'b0;
-    end else if (start_i) begin
-      half_q <= 1'b0;
-    end else if (at_half) begin
-      half_q <= 1'b1;
+    end else begin
+      half_q <= at_half && !start_i;
+      if (start_i) begin
+        pair_q <= 1'b0;
+      end else if (take && count_q == fit_n_t'(1)) begin
+        pair_q <= 1'b1;
+      end
     end
   end
 
@@ -603,6 +610,8 @@ module ag_tdet_capfit
   // fit's chk.
   assign join_o        = take;
   assign open_o        = collect_q;
+  assign pair_o        = pair_q;
+  assign di_fit_o      = di_fit_q;
   assign half_o        = half_q;
   assign di_half_o     = di_half_q;
   assign due_o         = due_q != '0;

@@ -984,7 +984,7 @@ module tb_tdet;
     end
 
     // A working current far from the observer: the count is held from the
-    // trip through the fit's W-th sample (the W-th valid sample after the
+    // trip through the fit's second sample (the second valid sample after the
     // trip sample with valid sums), and runs from the next one.
     settle(60.0);
     step_begin();
@@ -994,9 +994,8 @@ module tb_tdet;
     wait_samples(30);
     $display("working current at the old load: first second on valid sample %0d after the trip, %0d in all",
              event_first_second, event_seconds);
-    if (event_seconds == 0 ||
-        event_first_second < int'(cfg.window) - 1 + max_count(int'(cfg.second_count)))
-      intent("the count was not held through the fit's W-th sample, or no second step came");
+    if (event_seconds == 0 || event_first_second < 1 + max_count(int'(cfg.second_count)))
+      intent("the count was not held through the fit's second sample, or no second step came");
     event_open = 1'b0;
     step_end("working current at the old load", 60.0, 140.0, 1'b1);
 
