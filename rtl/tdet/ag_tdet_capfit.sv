@@ -513,7 +513,7 @@ module ag_tdet_capfit
       den_q <= wtt_h_q - t2_h_q;
     end
     if (fire_q) begin
-      num_low_q  <= NzW'($signed({tz_top_h_q, tz_low_h_q})) - NzW'(wtz_low_h_q);
+      num_low_q  <= $signed({tz_top_h_q, tz_low_h_q}) - NzW'(wtz_low_h_q);
       num_high_q <= (NzW'(tz_mid_h_q) << ZChunkW) - (NzW'(wtz_high_h_q) <<< TzLowW);
     end
     if (fire_j_q) begin
