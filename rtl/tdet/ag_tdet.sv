@@ -513,22 +513,32 @@ module ag_tdet
   logic            fit_open;
   logic            fit_pair;
   isum_val_t       di_fit;
+  logic            fit_half;
+  isum_val_t       di_half;
   logic            fit_due;
   logic      [1:0] fit_run_q;  // samples of the running count that the fit took, up to two
   wide_i_t         fit_gap;
+  wide_i_t         half_gap;
+  wide_i_t         doubt_step;
   logic            doubt_q;  // observer off the trip's estimate on the fit's first samples
   logic            second_held;
 
-  assign fit_gap = wide_i_t'(di_fit) - wide_i_t'(fit_cur_q);
+  assign fit_gap    = wide_i_t'(di_fit) - wide_i_t'(fit_cur_q);
+  assign half_gap   = wide_i_t'(di_half) - wide_i_t'(fit_cur_q);
+  assign doubt_step = wide_i_t'(cfg_i.second_step) >>> 1;
 
+  // The observer drifts over the fit on a wrong plant, so it is looked at
+  // again at the fit's W-th sample when no count runs there.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       doubt_q <= 1'b0;
     end else if (fit_start) begin
       doubt_q <= 1'b0;
-    end else begin
-      doubt_q <= fit_pair && (fit_gap > wide_i_t'(cfg_i.second_step) ||
-                              fit_gap < -wide_i_t'(cfg_i.second_step));
+    end else if (fit_pair && (fit_gap > doubt_step || fit_gap < -doubt_step)) begin
+      doubt_q <= 1'b1;
+    end else if (fit_half && second_count_q == '0 &&
+                 (half_gap > doubt_step || half_gap < -doubt_step)) begin
+      doubt_q <= 1'b1;
     end
   end
 
@@ -591,6 +601,8 @@ module ag_tdet
       .open_o       (fit_open),
       .pair_o       (fit_pair),
       .di_fit_o     (di_fit),
+      .half_o       (fit_half),
+      .di_half_o    (di_half),
       .due_o        (fit_due),
       .chk_o        (chk),
       .di_cap_o     (di_cap),
