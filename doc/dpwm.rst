@@ -26,8 +26,9 @@ Ports
      - Description
    * - ``cfg_i``
      - in
-     - ``cfg_dpwm_t``: period, dead times, minimum times and dither enable.
-       The period is used at a wrap, every other field is used as it stands.
+     - ``cfg_dpwm_t``: period, dead times, minimum times, dither enable and
+       dead-time compensation enable (``dt_comp_en``). The period is used at a
+       wrap, every other field is used as it stands.
    * - ``run_i``
      - in
      - Low turns every phase off through its guard.
@@ -52,6 +53,17 @@ Ports
    * - ``low_disable_i``
      - in
      - Level. Every low side held off.
+   * - ``iph_avg_i[p]``
+     - in
+     - Latest cycle average of phase p's current, 93.75 mA per LSB, from the
+       phase manager. 0 for a phase that is not active.
+   * - ``duty_ff_i``
+     - in
+     - Vo / Vin, Q0.16, from the plant terms.
+   * - ``slope_down_i``
+     - in
+     - Per-phase down slope Vo / L, current LSB per tick, Q6.12, from the plant
+       terms.
    * - ``pwmh_o``, ``pwml_o``
      - out
      - Gate commands, straight from the guard registers.
@@ -168,6 +180,43 @@ With a steady duty the carries over any 16 consecutive cycles number exactly
 ``T & 15``, so the mean of ``K`` over those cycles is ``T / 16``. The
 accumulator only moves at carrier starts and ``dither_en`` is sampled there.
 
+Dead-time compensation
+~~~~~~~~~~~~~~~~~~~~~~
+
+In each dead time the switch node follows the sign of the phase current. A
+positive current holds it low through the low side's body diode, so at positive
+currents the high side's pulse is ``dead_lh`` shorter than its on-time. A
+negative valley current holds the node high through the high side's diode in
+the low-to-high dead time, and a negative peak current does the same in the
+high-to-low dead time. Without compensation the mean duty at the node therefore
+steps by ``dead_lh / P`` where the valley current crosses zero (1.2% near
+30 A of total load on the default plant) and by ``dead_hl / P`` more where the
+peak crosses zero. We take from each phase's on-time the dead times that its
+current hands to the high side, so the node sees ``K - dead_lh`` ticks at
+every current and the compensator's duty moves with the load by the conduction
+drop alone.
+
+The prediction uses the phase's cycle average ``A`` and half the ripple of the
+plant terms::
+
+    on  = floor(duty_ff * P / 2^16)
+    h   = min(floor(slope_down * (P - on) / 2^13), 1023)
+    C   = (A < h ? max(dead_lh, 1) : 0) + (A + h < 0 ? max(dead_hl, 1) : 0)
+
+``P`` is the period in force. The half ripple ``h`` comes out of three
+registered stages: ``on`` and a copy of ``P`` from the values of cycle n,
+``P - on`` one cycle later with the down slope of cycle n + 1, and ``h`` one
+cycle after that, so ``h`` in cycle n + 3 is formed from ``P`` and
+``duty_ff`` of cycle n and the slope of cycle n + 1. ``C`` is registered from
+``A``, ``h``, the dead times and ``dt_comp_en`` of the cycle before. With
+``dt_comp_en`` low, ``C`` is 0. The dead times count at least one tick, as the
+guard holds them.
+
+At its carrier start a phase latches ``max(K - C, 0)`` in place of ``K``, with
+the ``C`` of that cycle, and pulse skipping below acts on that value. Every
+phase uses its own current, so phases that leave an override with different
+offsets are compensated each by its own sign.
+
 Pulse skipping
 ~~~~~~~~~~~~~~
 
@@ -179,7 +228,7 @@ needs less than that. The modulator therefore skips short pulses and carries
 their on-time forward.
 
 Each phase keeps a skip count ``S`` in ticks. At its carrier start, with the
-``K`` above:
+compensated ``K`` above:
 
 - if ``K >= min_on``, the latched on-time is ``K``,
 - otherwise, with ``Q = K + S``, the latched on-time is ``Q`` when
@@ -346,8 +395,10 @@ the earliest, and each interval loses its dead time at the start. A high side
 already on at the load still keeps its minimum on-time.
 
 During the hold, phase p asks for the high side while its own carrier is below
-``floor(hold_duty * P / 2^16)``, with the period in force when the load was
-seen, and for the low side otherwise. The hold is not dithered.
+``max(floor(hold_duty * P / 2^16) - C[p], 0)``, with the period in force when
+the load was seen and the phase's dead-time compensation of the cycle, and for
+the low side otherwise. The hold duty therefore goes through the same
+compensation as the modulator's. The hold is not dithered.
 
 The override reports its progress in ``override_state_o`` in every cycle, from
 its own registers:
@@ -448,6 +499,10 @@ its own feature from the pins. A standalone guard is driven with random
 requests, kills, cuts, low disables and timing fields that change while it runs,
 and is compared with a model of the guard rules alone.
 
+Outside ``dpwm_random`` every phase current is 200 LSB (18.75 A) against a
+half ripple of about 40 LSB, so no edge is compensated and the pulse widths
+that the tests measure are those of the uncompensated on-time.
+
 .. list-table::
    :header-rows: 1
 
@@ -465,7 +520,10 @@ and is compared with a model of the guard rules alone.
    * - ``dpwm_random``
      - Random duty jumps, active masks, ``run_i``, low disable, kills, OC cuts,
        override loads and aborts, timing fields and commits. Minimum on-times
-       up to 255 against short on-times exercise pulse skipping.
+       up to 255 against short on-times exercise pulse skipping. Phase currents
+       on both sides of the ripple, plant terms and ``dt_comp_en`` change at
+       random, so the compensation of either edge and the compensated hold
+       are compared with the model.
    * - ``dpwm_guard_fuzz``
      - Random requests into one guard, with both switches requested at times,
        and timing fields that change every few cycles.

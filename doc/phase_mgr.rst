@@ -115,6 +115,11 @@ Ports
    * - ``n_active_o``
      - out
      - Number of phases in ``active_o``
+   * - ``iph_avg_o[p]``
+     - out
+     - Latest cycle average of phase p from any window, events included, for
+       the DPWM's dead-time compensation. 0 while the phase is not in
+       ``active_o`` or ``run_i`` is low.
 
 Configuration
 -------------
@@ -181,11 +186,13 @@ the window closes, and its average is
 
 Samples are placed by the clock of their verdict, not by their strobe time,
 which shifts the window by about one sample period. A window gives no average
-when:
+when it was not opened by a carrier start (the first window after the phase
+joins, or after ``run_i`` rises) or holds no valid sample. Every other window
+gives one, and it is clean unless one of the following holds. The balance loop
+and the handover take clean averages only, while ``iph_avg_o`` takes every
+average, because after an event the DPWM needs the new current at once. A
+window is not clean when:
 
-- it was not opened by a carrier start (the first window after the phase
-  joins, or after ``run_i`` rises),
-- it holds no valid sample,
 - ``event_open_i`` was high in any clock of it, from the opening carrier start
   to the closing one, both included,
 - the phase's slot, ``n_slots_o`` or the phase's membership of ``active_o``

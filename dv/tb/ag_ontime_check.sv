@@ -14,7 +14,8 @@ module ag_ontime_check
   input logic                         override_busy_i,
   input phase_mask_t                  cstart_i,
   input phase_mask_t                  pwmh_i,
-  input phase_mask_t                  pwml_i
+  input phase_mask_t                  pwml_i,
+  input logic [NumPhases-1:0][DeadW:0] dead_comp_i  // dead time taken for the phase current
 );
 
   import "DPI-C" function int model_dpi_ontime(input int duty, input int period);
@@ -29,6 +30,7 @@ module ag_ontime_check
   // PER-PHASE STATE
   duty_t           duty_q1  [NumPhases];  // duty_i one and two cycles back
   duty_t           duty_q2  [NumPhases];
+  int              comp_q1  [NumPhases];  // dead-time compensation of the latching cycle
   logic            armed    [NumPhases];
   logic            judge    [NumPhases];  // the window may be judged
   longint          start    [NumPhases];  // carrier start cycle
@@ -167,12 +169,16 @@ module ag_ontime_check
           start[p] = cycle;
           rise[p] = -1;
           fall[p] = -1;
-          ontime[p] = model_dpi_ontime(int'(duty_q2[p]), clamp_period(cfg_i.period));
+          // The modulator latches the on-time less the dead-time compensation of the
+          // cycle before the carrier start. Whether that compensation is right is the
+          // DPWM unit's check, so the value is taken from the block here.
+          ontime[p] = model_dpi_ontime(int'(duty_q2[p]), clamp_period(cfg_i.period))
+              - 16 * comp_q1[p];
           dead[p] = int'(cfg_i.dead_lh);
           dither[p] = cfg_i.dither_en;
           known[p] = cycle - period_change > SettleCycles;
           whole = ontime[p] >> 4;
-          judge[p] = !disturbed && pwml_i[p] && !pwmh_i[p] &&
+          judge[p] = !disturbed && pwml_i[p] && !pwmh_i[p] && ontime[p] >= 0 &&
                      known[p] &&
                      whole > int'(cfg_i.dead_lh) + int'(cfg_i.min_on) + 2 &&
                      whole < clamp_period(cfg_i.period) - int'(cfg_i.min_off) - 2 &&
@@ -183,6 +189,7 @@ module ag_ontime_check
 
         duty_q2[p] = duty_q1[p];
         duty_q1[p] = duty_i[p];
+        comp_q1[p] = int'(dead_comp_i[p]);
       end
     end
   end
@@ -207,5 +214,6 @@ bind ag_top ag_ontime_check u_ontime_check (
   .override_busy_i (override_busy),
   .cstart_i        (cstart),
   .pwmh_i          (pwmh_o),
-  .pwml_i          (pwml_o)
+  .pwml_i          (pwml_o),
+  .dead_comp_i     (u_dpwm.dead_comp)
 );

@@ -14,6 +14,9 @@ module ag_dpwm
     input  logic                        kill_i,
     input  phase_mask_t                 oc_cut_i,
     input  logic                        low_disable_i,
+    input  ival_t       [NumPhases-1:0] iph_avg_i,
+    input  duty_t                       duty_ff_i,
+    input  slope_t                      slope_down_i,
     output phase_mask_t                 pwmh_o,
     output phase_mask_t                 pwml_o,
     output gate_t       [NumPhases-1:0] gate_o,
@@ -73,6 +76,22 @@ module ag_dpwm
       .remain_o    (override_remain)
   );
 
+  // DEAD-TIME COMPENSATION
+  logic [NumPhases-1:0][DeadW:0] dead_comp;
+
+  ag_dpwm_dead_comp u_dead_comp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (cfg_i.dt_comp_en),
+      .dead_hl_i    (cfg_i.dead_hl),
+      .dead_lh_i    (cfg_i.dead_lh),
+      .period_i     (period),
+      .duty_ff_i    (duty_ff_i),
+      .slope_down_i (slope_down_i),
+      .iph_avg_i    (iph_avg_i),
+      .comp_o       (dead_comp)
+  );
+
   // PHASES
   phase_mask_t phase_enable;
   phase_mask_t modulator_high;
@@ -113,6 +132,7 @@ module ag_dpwm
         .release_i     (override_release),
         .min_on_i      (cfg_i.min_on),
         .hold_ticks_i  (hold_ticks),
+        .dead_comp_i   (dead_comp[p]),
         .high_o        (modulator_high[p]),
         .hold_high_o   (hold_high[p])
     );

@@ -12,6 +12,7 @@ module ag_dpwm_modulator
     input  logic                   release_i,       // override ends at this edge
     input  logic    [MinTimeW-1:0] min_on_i,
     input  period_t                hold_ticks_i,
+    input  logic    [     DeadW:0] dead_comp_i,     // dead time the current hands to the high side
     output logic                   high_o,
     output logic                   hold_high_o
 );
@@ -61,11 +62,17 @@ module ag_dpwm_modulator
   assign dither_carry = dither_en_i & dither_sum[OnTimeFracW];
   assign dither_acc_d = dither_en_i ? dither_sum[OnTimeFracW-1:0] : '0;
 
+  // DEAD-TIME COMPENSATION
+  function automatic carrier_t less_comp(input carrier_t ticks);
+    return (ticks > carrier_t'(dead_comp_i)) ? ticks - carrier_t'(dead_comp_i) : '0;
+  endfunction
+
   // PULSE SKIPPING
   // An on-time below the minimum on-time is not started but carried into the
   // next carrier start, because the guard would stretch it to the minimum and
   // put a floor under the mean duty at light load. The carry is only added to
   // another short on-time, so a pulse at or above the minimum is never changed.
+  carrier_t full_ticks;
   carrier_t base_ticks;
   carrier_t sum_ticks;
   carrier_t skip_ticks_q;
@@ -73,7 +80,8 @@ module ag_dpwm_modulator
   logic     base_short;
   logic     sum_short;
 
-  assign base_ticks   = carrier_t'(on_time_q[OnTimeW-1:OnTimeFracW]) + carrier_t'(dither_carry);
+  assign full_ticks   = carrier_t'(on_time_q[OnTimeW-1:OnTimeFracW]) + carrier_t'(dither_carry);
+  assign base_ticks   = less_comp(full_ticks);
   assign sum_ticks    = base_ticks + skip_ticks_q;
   assign base_short   = base_ticks < carrier_t'(min_on_i);
   assign sum_short    = sum_ticks < carrier_t'(min_on_i);
@@ -145,7 +153,7 @@ module ag_dpwm_modulator
 
   // REQUESTS
   assign high_o      = armed_q & (carrier_q < on_ticks_q);
-  assign hold_high_o = carrier_q < carrier_t'(hold_ticks_i);
+  assign hold_high_o = carrier_q < less_comp(carrier_t'(hold_ticks_i));
 
   // CHECKS
   `AG_ASSERT_NEVER(CarrierOverflow, armed_q && (carrier_q == CarrierTop))

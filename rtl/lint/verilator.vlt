@@ -22,7 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'override_busy'*
 // compensation) and the detector's false-trip flag have no reader until their
 // units take them up; these waivers go with that change.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/comp/ag_comp.sv" -match "*'cfg_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dpwm/ag_dpwm.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tdet/ag_tdet.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cbs/ag_cbs_seq.sv" -match "*'tdet_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pest/ag_pest_measure.sv" -match "*'tdet_i'*"

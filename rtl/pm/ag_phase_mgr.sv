@@ -21,7 +21,8 @@ module ag_phase_mgr
     output phase_mask_t                 carry_o,
     output phase_idx_t  [NumPhases-1:0] slot_o,
     output phase_cnt_t                  n_slots_o,
-    output phase_cnt_t                  n_active_o
+    output phase_cnt_t                  n_active_o,
+    output ival_t       [NumPhases-1:0] iph_avg_o       // latest cycle average, events included
 );
 
   `include "ag_assert.svh"
@@ -37,6 +38,8 @@ module ag_phase_mgr
   ival_t                       handover_target;
   ival_t                       join_target;
   logic                        avg_valid;
+  logic                        avg_clean;
+  logic                        avg_valid_clean;
   phase_idx_t                  avg_phase;
   ival_t                       avg_fresh;
   ival_t       [NumPhases-1:0] avg_latest;
@@ -93,8 +96,32 @@ module ag_phase_mgr
       .cstart_i   (cstart_i),
       .avg_valid_o(avg_valid),
       .avg_phase_o(avg_phase),
+      .avg_clean_o(avg_clean),
       .avg_o      (avg_fresh)
   );
+
+  // Balance and handover take clean windows only. The DPWM takes every
+  // window, because after an event it needs the new current at once.
+  assign avg_valid_clean = avg_valid && avg_clean;
+
+  // LATEST AVERAGE PER PHASE
+  ival_t [NumPhases-1:0] iph_avg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iph_avg_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPhases; p++) begin
+        if (clear || !active[p]) begin
+          iph_avg_q[p] <= '0;
+        end else if (avg_valid && avg_phase == phase_idx_t'(p)) begin
+          iph_avg_q[p] <= avg_fresh;
+        end
+      end
+    end
+  end
+
+  assign iph_avg_o = iph_avg_q;
 
   // BALANCE
   ag_pm_balance u_balance (
@@ -111,7 +138,7 @@ module ag_phase_mgr
       .cstart_i      (cstart_i),
       .slot_i        (slot_o),
       .n_slots_i     (n_slots_o),
-      .avg_valid_i   (avg_valid),
+      .avg_valid_i   (avg_valid_clean),
       .avg_phase_i   (avg_phase),
       .avg_i         (avg_fresh),
       .ramp_target_i (handover_target),
@@ -138,7 +165,7 @@ module ag_phase_mgr
       .hold_i       (event_open_i),
       .avg_i        (avg_latest),
       .have_i       (have),
-      .avg_valid_i  (avg_valid),
+      .avg_valid_i  (avg_valid_clean),
       .avg_phase_i  (avg_phase),
       .avg_fresh_i  (avg_fresh),
       .target_o     (handover_target),

@@ -11,6 +11,7 @@ module ag_pm_cycle_avg
     input  phase_mask_t                 cstart_i,
     output logic                        avg_valid_o,
     output phase_idx_t                  avg_phase_o,
+    output logic                        avg_clean_o,  // window without an event or a carrier move
     output ival_t                       avg_o
 );
 
@@ -39,6 +40,7 @@ module ag_pm_cycle_avg
   sum_t        [NumPhases-1:0] held_sum_q;
   count_t      [NumPhases-1:0] held_count_q;
   phase_mask_t                 pending_q;
+  phase_mask_t                 held_dirty_q;
   phase_mask_t                 grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -50,6 +52,7 @@ module ag_pm_cycle_avg
       held_sum_q   <= '0;
       held_count_q <= '0;
       pending_q    <= '0;
+      held_dirty_q <= '0;
     end else begin
       for (int p = 0; p < NumPhases; p++) begin
         logic take;
@@ -66,9 +69,10 @@ module ag_pm_cycle_avg
           dirty_q[p]   <= 1'b0;
           pending_q[p] <= 1'b0;
         end else if (cstart_i[p]) begin
-          if (open_q[p] && !dirty_q[p] && !taint_i[p] && count_q[p] != '0) begin
+          if (open_q[p] && count_q[p] != '0) begin
             held_sum_q[p]   <= sum_q[p];
             held_count_q[p] <= count_q[p];
+            held_dirty_q[p] <= dirty_q[p] || taint_i[p];
             pending_q[p]    <= 1'b1;
           end
           sum_q[p]   <= take ? sum_t'(iph_i[p].amps) : '0;
@@ -125,14 +129,17 @@ module ag_pm_cycle_avg
   localparam int unsigned RecipHighW = RecipW - RecipLowW;
 
   logic                       lookup_valid_q;
+  logic                       lookup_clean_q;
   phase_idx_t                 lookup_phase_q;
   sum_t                       lookup_sum_q;
   logic        [  RecipW-1:0] lookup_recip_q;
   logic                       part_valid_q;
+  logic                       part_clean_q;
   phase_idx_t                 part_phase_q;
   prod_t                      part_low_q;
   prod_t                      part_high_q;
   logic                       product_valid_q;
+  logic                       product_clean_q;
   phase_idx_t                 product_phase_q;
   prod_t                      product_q;
   prod_t                      rounded;
@@ -148,35 +155,43 @@ module ag_pm_cycle_avg
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q  <= 1'b0;
+      lookup_clean_q  <= 1'b0;
       lookup_phase_q  <= '0;
       lookup_sum_q    <= '0;
       lookup_recip_q  <= '0;
       part_valid_q    <= 1'b0;
+      part_clean_q    <= 1'b0;
       part_phase_q    <= '0;
       part_low_q      <= '0;
       part_high_q     <= '0;
       product_valid_q <= 1'b0;
+      product_clean_q <= 1'b0;
       product_phase_q <= '0;
       product_q       <= '0;
       avg_valid_o     <= 1'b0;
+      avg_clean_o     <= 1'b0;
       avg_phase_o     <= '0;
       avg_o           <= '0;
     end else begin
       lookup_valid_q  <= grant_valid && !clear_i;
+      lookup_clean_q  <= !held_dirty_q[grant_phase];
       lookup_phase_q  <= grant_phase;
       lookup_sum_q    <= held_sum_q[grant_phase];
       lookup_recip_q  <= recip;
 
       part_valid_q    <= lookup_valid_q && !clear_i;
+      part_clean_q    <= lookup_clean_q;
       part_phase_q    <= lookup_phase_q;
       part_low_q      <= prod_t'(lookup_sum_q) * prod_t'(recip_low);
       part_high_q     <= prod_t'(lookup_sum_q) * prod_t'(recip_high);
 
       product_valid_q <= part_valid_q && !clear_i;
+      product_clean_q <= part_clean_q;
       product_phase_q <= part_phase_q;
       product_q       <= (part_high_q <<< RecipLowW) + part_low_q + RoundHalf;
 
       avg_valid_o     <= product_valid_q && !clear_i;
+      avg_clean_o     <= product_clean_q;
       avg_phase_o     <= product_phase_q;
       if (rounded > AvgMax) begin
         avg_o <= ival_t'(AvgMax);

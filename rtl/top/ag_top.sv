@@ -132,6 +132,7 @@ module ag_top
 
   // PHASES AND MODULATOR
   duty_t      [NumPhases-1:0]   phase_duty;
+  ival_t      [NumPhases-1:0]   iph_avg;
   phase_mask_t                  active;
   phase_mask_t                  carry;
   phase_idx_t [NumPhases-1:0]   slot;
@@ -465,7 +466,8 @@ module ag_top
     .carry_o         (carry),
     .slot_o          (slot),
     .n_slots_o       (n_slots),
-    .n_active_o      (n_active)
+    .n_active_o      (n_active),
+    .iph_avg_o       (iph_avg)
   );
 
   // MULTIPHASE DPWM
@@ -482,6 +484,9 @@ module ag_top
     .kill_i          (kill),
     .oc_cut_i        (oc_cut),
     .low_disable_i   (low_disable),
+    .iph_avg_i       (iph_avg),
+    .duty_ff_i       (terms.duty_ff),
+    .slope_down_i    (terms.slope_down),
     .pwmh_o          (pwmh_o),
     .pwml_o          (pwml_o),
     .gate_o          (gate),

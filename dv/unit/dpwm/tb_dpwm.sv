@@ -33,6 +33,9 @@ module tb_dpwm;
   logic                        kill;
   phase_mask_t                 oc_cut;
   logic                        low_disable;
+  ival_t       [NumPhases-1:0] iph_avg;
+  duty_t                       duty_ff;
+  slope_t                      slope_down;
 
   // DEVICE UNDER TEST
   phase_mask_t                 dut_pwmh;
@@ -58,6 +61,9 @@ module tb_dpwm;
       .kill_i         (kill),
       .oc_cut_i       (oc_cut),
       .low_disable_i  (low_disable),
+      .iph_avg_i      (iph_avg),
+      .duty_ff_i      (duty_ff),
+      .slope_down_i   (slope_down),
       .pwmh_o         (dut_pwmh),
       .pwml_o         (dut_pwml),
       .gate_o         (dut_gate),
@@ -94,6 +100,9 @@ module tb_dpwm;
       .kill_i         (kill),
       .oc_cut_i       (oc_cut),
       .low_disable_i  (low_disable),
+      .iph_avg_i      (iph_avg),
+      .duty_ff_i      (duty_ff),
+      .slope_down_i   (slope_down),
       .pwmh_o         (model_pwmh),
       .pwml_o         (model_pwml),
       .wrap_o         (model_wrap),
@@ -390,6 +399,12 @@ module tb_dpwm;
     cfg.min_on    = 10;
     cfg.min_off   = 10;
     cfg.dither_en = 1'b1;
+    // Phase currents well above the ripple, so no edge is compensated unless
+    // a test asks for it.
+    cfg.dt_comp_en = 1'b1;
+    duty_ff        = duty_t'(16'h1555);
+    slope_down     = slope_t'(18'h0_0445);
+    for (int p = 0; p < NumPhases; p++) iph_avg[p] = ival_t'(200);
     run           = 1'b1;
     active        = '1;
     n_slots       = phase_cnt_t'(NumPhases);

@@ -14,6 +14,9 @@ module tb_dpwm_model
     input  logic                        kill_i,
     input  phase_mask_t                 oc_cut_i,
     input  logic                        low_disable_i,
+    input  ival_t       [NumPhases-1:0] iph_avg_i,
+    input  duty_t                       duty_ff_i,
+    input  slope_t                      slope_down_i,
     output phase_mask_t                 pwmh_o,
     output phase_mask_t                 pwml_o,
     output logic                        wrap_o,
@@ -55,6 +58,14 @@ module tb_dpwm_model
   bit armed[NumPhases];
   bit started[NumPhases];  // a carrier start since the phase was enabled
 
+  // DEAD-TIME COMPENSATION STATE
+  int ripple_period;
+  int ripple_on;
+  int ripple_off;
+  int ripple_slope;
+  int half_ripple;
+  int dead_comp[NumPhases];
+
   // OVERRIDE STATE
   int seq_count;  // intervals left, the current one first
   kind_e seq_kind[3];
@@ -71,7 +82,8 @@ module tb_dpwm_model
       bit high;
       enabled = run_i && active_i[p];
       if (seq_count != 0) begin
-        high = seq_kind[0] == KindHigh || (seq_kind[0] == KindHold && carrier[p] < hold_ticks);
+        high = seq_kind[0] == KindHigh
+            || (seq_kind[0] == KindHold && carrier[p] < less_comp(hold_ticks, dead_comp[p]));
       end else begin
         high = armed[p] && carrier[p] < on_ticks[p];
       end
@@ -79,6 +91,24 @@ module tb_dpwm_model
       request[p].low  = enabled && !high && (seq_count != 0 || started[p]);
     end
   end
+
+  function automatic int less_comp(int ticks, int comp);
+    return ticks > comp ? ticks - comp : 0;
+  endfunction
+
+  function automatic int at_least_one(int ticks);
+    return ticks == 0 ? 1 : ticks;
+  endfunction
+
+  // dead time handed to the high side at this phase current
+  function automatic int dead_of(int amps, int half);
+    int ticks;
+    ticks = 0;
+    if (!cfg_i.dt_comp_en) return 0;
+    if (amps < half) ticks += at_least_one(int'(cfg_i.dead_lh));
+    if (amps + half < 0) ticks += at_least_one(int'(cfg_i.dead_hl));
+    return ticks;
+  endfunction
 
   function automatic int clamp_period(int value);
     if (value < PeriodMin) return PeriodMin;
@@ -113,6 +143,11 @@ module tb_dpwm_model
       captured_period <= PeriodMin;
       hold_ticks      <= 0;
       seq_count       <= 0;
+      ripple_period   <= 0;
+      ripple_on       <= 0;
+      ripple_off      <= 0;
+      ripple_slope    <= 0;
+      half_ripple     <= 0;
       for (int p = 0; p < NumPhases; p++) begin
         offset[p]          <= 0;
         captured_offset[p] <= 0;
@@ -125,8 +160,18 @@ module tb_dpwm_model
         carrier[p]         <= 0;
         armed[p]           <= 0;
         started[p]         <= 0;
+        dead_comp[p]       <= 0;
       end
     end else begin
+      // half ripple of the down slope over the off-time, and the edges per phase
+      ripple_period <= period;
+      ripple_on     <= int'(duty_ff_i) * period / 65536;
+      ripple_off    <= ripple_period - ripple_on;
+      ripple_slope  <= int'(slope_down_i);
+      half_ripple   <= (longint'(ripple_slope) * ripple_off / 8192 > 1023) ? 1023
+                       : int'(longint'(ripple_slope) * ripple_off / 8192);
+      for (int p = 0; p < NumPhases; p++) dead_comp[p] <= dead_of(int'(iph_avg_i[p]), half_ripple);
+
       // master count and capture
       if (master == period - 1) begin
         next_master = 0;
@@ -218,6 +263,7 @@ module tb_dpwm_model
             next_ticks = on_time[p] / 16;
             accumulator[p] <= 0;
           end
+          next_ticks = less_comp(next_ticks, dead_comp[p]);
           skipped[p] <= 0;
           if (next_ticks < int'(cfg_i.min_on)) begin
             next_ticks += skipped[p];

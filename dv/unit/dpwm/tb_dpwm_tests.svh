@@ -278,6 +278,14 @@
       n_slots    = phase_cnt_t'(chance(20) ? random_range(0, 15) : random_range(1, 8));
       for (int p = 0; p < NumPhases; p++) slot[p] = phase_idx_t'(random_range(0, 7));
     end
+
+    // phase currents on both sides of the ripple, for the dead-time compensation
+    if (random_range(0, 999) < 5) iph_avg[random_range(0, NumPhases - 1)] = ival_t'(random_range(-150, 150));
+    if (random_range(0, 9999) < 10) begin
+      cfg.dt_comp_en = chance(80);
+      duty_ff        = duty_t'(random_range(0, 'hFFFF));
+      slope_down     = slope_t'(chance(10) ? random_range(0, 'h3FFFF) : random_range(0, 'h1000));
+    end
   endtask
 
   task automatic test_random();

@@ -226,7 +226,7 @@ module tb_pm;
       last_active  <= active;
       last_n_slots <= n_slots;
 
-      if (dut.avg_valid && active[dut.avg_phase]) begin
+      if (dut.avg_valid_clean && active[dut.avg_phase]) begin
         int p;
         p = int'(dut.avg_phase);
         if (sb_expect[p].size() == 0) begin
@@ -373,7 +373,7 @@ module tb_pm;
           trims_checked++;
         end
       end
-      if (run && dut.avg_valid && active[dut.avg_phase]) begin
+      if (run && dut.avg_valid_clean && active[dut.avg_phase]) begin
         int p;
         p = int'(dut.avg_phase);
         model_trim_next[p] = model_trim_update(p, int'(dut.avg_fresh));
