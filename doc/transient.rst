@@ -1164,28 +1164,44 @@ trip. In its clock ``preset_o`` is high and ``freeze_o`` is low. The
 compensator then restarts with its output at the preset duty and a zero error
 history.
 
-The preset duty is the pre-event duty moved by the change of the steady duty
-between the load before the event (``i_base``) and the working load. The steady
-duty of a buck moves with the load by far more than the conduction drop, because
-the body diode conducts in a dead time with the sign of the phase current at
-that edge. Between no load and the load at which the valley current turns
-positive the duty rises by twice the dead time over the period (2.4% of full
-scale on the default plant), and a preset at the pre-event duty leaves that
-difference to the slow integrator.
+The preset duty is the pre-event duty moved by the conduction slope. The DPWM
+compensates the dead times per phase and per edge (DPWM and gate guard, section
+Dead-time compensation), so the steady duty moves with the load only by the
+conduction drop of each phase's share, a few tens of duty LSB between no load
+and full load on the default plant. With ``N`` the active count, the preset
+is::
 
-The sequencer learns the steady duty in 32 bins of 128 current LSB (12 A),
-each centred on its multiple of 128, with negative loads in the first bin and
-loads above the range in the last. On every usable sample outside an event
-whose deviation is inside ``CBS_SETTLE.BAND``, the bin of the observed load
-mean moves by a sixteenth of the difference to the eight-sample mean duty, and
-its first sample sets it. The preset is::
+  share(i, N) = (i * R[N]) >>> 16        R[N] = 65536, 32768, 21845, 16384,
+                                                13107, 10923, 9362, 8192
+  preset      = duty_pre + (s * (share(i_work, N_now) - share(i_base, N_pre))) >>> 8
 
-  preset = pre-event duty + T[bin(i_work)] - T[bin(i_base)]
+saturated to the duty range. ``duty_pre`` is the pre-event duty held at the
+trip, ``N_pre`` the active count of the last steady sample before the event
+and ``N_now`` the count in the clock before the handback, so a fast add or a
+shed during the event moves the preset by the change of each phase's share
+alone. ``s`` is the conduction slope in duty LSB per phase current LSB (Q0.8,
+0 to 160).
 
-saturated to the duty range, when both bins were learned, and the pre-event
-duty otherwise. The bins are forgotten while ``run_i`` is low and in every
-clock in which the reference changes, because the table holds for one output
-voltage.
+The slope starts at 0 after reset, which leaves at most about 30 duty LSB of
+conduction drop to the integrator on the default plant, so the first event
+after a start needs nothing learned. It is learned on every usable sample
+outside an event whose deviation is inside ``CBS_SETTLE.BAND``, against an
+anchor (a duty and a share):
+
+- the first such sample after ``run_i`` rises or the reference moves sets the
+  anchor,
+- a sample whose share is within 43 LSB (4 A) of the anchor's moves the
+  anchor's duty by a sixteenth of the difference to the eight-sample mean duty,
+- a sample further away moves ``s`` by one step toward the duty it shows,
+  saturated to its range, and becomes the new anchor.
+
+The step is up when the mean duty lies above ``anchor duty + s * span`` on the
+side of the span, and down otherwise, with no move when the two are equal. The
+slope is kept while ``run_i`` is low, because it depends on the plant alone.
+
+On a false trip the load never changed, so the pre-trip duty (``duty_pre``
+without the slope term) is kept beside the preset for the false-trip path to
+select.
 
 The settle phase counts consecutive valid samples with
 ``|vref - v| <= CBS_SETTLE.BAND``. A sample outside the band restarts the count

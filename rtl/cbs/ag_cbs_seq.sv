@@ -261,6 +261,7 @@ module ag_cbs_seq
   logic      refresh;
   duty_t     pre_duty;
   duty_t     preset_duty;
+  duty_t     pre_trip_duty;  // the preset of a false trip, whose load never changed
   isum_val_t load_mean;
   logic      learn;
 
@@ -288,6 +289,7 @@ module ag_cbs_seq
       .run_i       (run_i),
       .learn_i     (learn),
       .vref_moved_i(vref_moved),
+      .n_active_i  (n_active_i),
       .i_from_i    (i_base_d),
       .i_to_i      (i_work_d),
       .pre_hold_i  (duty_hold_d),
@@ -296,6 +298,7 @@ module ag_cbs_seq
       .second_i    (second_beat),
       .refresh_o   (refresh),
       .preset_o    (preset_duty),
+      .pre_trip_o  (pre_trip_duty),
       .pre_duty_o  (pre_duty),
       .load_mean_o (load_mean)
   );

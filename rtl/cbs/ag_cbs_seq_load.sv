@@ -1,26 +1,28 @@
-// Pre-event duty, learned duty by load, and the mean of the recently observed load current.
+// Pre-event duty, learned conduction slope, handback preset and the mean of the observed load.
 module ag_cbs_seq_load
   import ag_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  duty_t     duty_i,
-    input  logic      beat_ok_i,     // detector beat of a valid voltage sample
-    input  logic      sample_ok_i,   // the same with a valid sum
-    input  isum_val_t i_load_i,
-    input  logic      run_i,
-    input  logic      learn_i,       // steady sample outside any event
-    input  logic      vref_moved_i,  // the table holds for one output voltage only
-    input  isum_val_t i_from_i,      // load before the event, next value
-    input  isum_val_t i_to_i,        // working load of the event, next value
-    input  duty_t     pre_hold_i,    // duty held at the trip, next value
-    input  logic      low_side_i,    // a low-side interval of the override runs
-    input  logic      low_sample_i,  // usable sample strobed inside it
-    input  logic      second_i,
-    output logic      refresh_o,     // take the working load again from the mean
-    output duty_t     pre_duty_o,    // mean duty before the compensator took the last eight samples
-    output duty_t     preset_o,      // held duty moved by the learned change from i_from to i_to
-    output isum_val_t load_mean_o    // mean observed load of the last eight usable samples
+    input logic clk_i,
+    input logic rst_ni,
+    input duty_t duty_i,
+    input logic beat_ok_i,  // detector beat of a valid voltage sample
+    input logic sample_ok_i,  // the same with a valid sum
+    input isum_val_t i_load_i,
+    input logic run_i,
+    input logic learn_i,  // steady sample outside any event
+    input logic vref_moved_i,  // the anchor holds for one output voltage only
+    input phase_cnt_t n_active_i,
+    input isum_val_t i_from_i,  // load before the event, next value
+    input isum_val_t i_to_i,  // working load of the event, next value
+    input duty_t pre_hold_i,  // duty held at the trip, next value
+    input logic low_side_i,  // a low-side interval of the override runs
+    input logic low_sample_i,  // usable sample strobed inside it
+    input logic second_i,
+    output logic refresh_o,  // take the working load again from the mean
+    output duty_t pre_duty_o,  // mean duty before the compensator took the last eight samples
+    output duty_t preset_o,  // held duty moved by the conduction slope from i_from to i_to
+    output duty_t pre_trip_o,  // held duty alone, for a false trip
+    output isum_val_t load_mean_o  // mean observed load of the last eight usable samples
 );
 
   `include "ag_assert.svh"
@@ -31,28 +33,34 @@ module ag_cbs_seq_load
   localparam int unsigned Taps = 1 << TapsLog2;
   localparam int unsigned SumW = ISumW + TapsLog2;
 
-  localparam int unsigned BinW = 5;
-  localparam int unsigned Bins = 1 << BinW;
-  localparam int unsigned BinShift = 7;  // 12 A a bin
-  localparam int unsigned LearnShift = 4;
   localparam int unsigned StepW = DutyW + 2;
+  localparam int unsigned RecipW = 17;
+  localparam int unsigned RecipFracW = 16;
+  localparam int unsigned ShareW = ISumW + RecipW + 1;
+  localparam int unsigned AmpsW = ISumW + 1;
+  localparam int unsigned CondW = 8;  // duty LSB per phase current LSB, Q0.8
+  localparam int unsigned CondFracW = 8;
+  localparam int unsigned MoveW = CondW + AmpsW + 1;
+  localparam int unsigned AnchorShift = 4;
 
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic [DutyW+TapsLog2-1:0] duty_sum_t;
-  typedef logic [BinW-1:0] bin_t;
   typedef logic signed [StepW-1:0] step_t;
+  typedef logic [RecipW-1:0] recip_t;
+  typedef logic signed [ShareW-1:0] share_t;
+  typedef logic signed [AmpsW-1:0] amps_t;
+  typedef logic [CondW-1:0] cond_t;
+  typedef logic signed [MoveW-1:0] move_t;
 
-  // Nearest bin, negative loads in the first and large ones in the last
-  function automatic bin_t bin_of(input isum_val_t amps);
-    logic [ISumW-BinShift:0] index;
-    index = (ISumW - BinShift + 1)'(({1'b0, amps} + (ISumW + 1)'(1 << (BinShift - 1))) >> BinShift);
-    if (amps[ISumW-1]) begin
-      bin_of = '0;
-    end else if (index >= (ISumW - BinShift + 1)'(Bins)) begin
-      bin_of = bin_t'(Bins - 1);
-    end else begin
-      bin_of = bin_t'(index);
-    end
+  // 4 A a phase, about 40 LSB of conduction drop at the largest slope
+  localparam amps_t LearnSpan = amps_t'(43);
+  // 0.2 mOhm at 12 V is 0.1 LSB per LSB; the bound allows ten times that at 5 V
+  localparam cond_t CondMax = cond_t'(160);
+
+  function automatic step_t slope_step(input cond_t slope, input amps_t span);
+    move_t product;
+    product    = move_t'(signed'({1'b0, slope})) * move_t'(span);
+    slope_step = step_t'(product >>> CondFracW);
   endfunction
 
   duty_t                   pre_duty;
@@ -98,59 +106,108 @@ module ag_cbs_seq_load
     end
   end
 
-  // DUTY BY LOAD
-  // The steady duty moves with the load by far more than the conduction drop,
-  // because the current's sign in the dead times flips with the valley
-  // current. Each bin keeps the mean duty seen at its load between events.
-  duty_t [Bins-1:0] table_q;
-  logic  [Bins-1:0] known_q;
-  bin_t             learn_bin;
-  step_t            learn_error;
+  // PER-PHASE CURRENT
+  // The conduction drop follows each phase's share of the load, so loads are
+  // compared per phase. A change of the active count inside an event then moves
+  // the preset by the change of that share alone.
+  function automatic recip_t recip_of(input phase_cnt_t phases);
+    case (phases)
+      phase_cnt_t'(1): recip_of = recip_t'(65536);
+      phase_cnt_t'(2): recip_of = recip_t'(32768);
+      phase_cnt_t'(3): recip_of = recip_t'(21845);
+      phase_cnt_t'(4): recip_of = recip_t'(16384);
+      phase_cnt_t'(5): recip_of = recip_t'(13107);
+      phase_cnt_t'(6): recip_of = recip_t'(10923);
+      phase_cnt_t'(7): recip_of = recip_t'(9362);
+      phase_cnt_t'(8): recip_of = recip_t'(8192);
+      default:         recip_of = '0;
+    endcase
+  endfunction
 
-  assign learn_bin   = bin_of(load_mean_o);
-  assign learn_error = step_t'({2'b00, pre_duty}) - step_t'({2'b00, table_q[learn_bin]});
+  function automatic amps_t share_of(input isum_val_t amps, input phase_cnt_t phases);
+    share_t product;
+    product  = share_t'(signed'(amps)) * share_t'(signed'({1'b0, recip_of(phases)}));
+    share_of = amps_t'(product >>> RecipFracW);
+  endfunction
+
+  // CONDUCTION SLOPE
+  // With the dead times compensated in the DPWM the steady duty moves with the
+  // load by the conduction drop alone. The slope, in duty LSB per phase current
+  // LSB, is learned by a sign-sign update against an anchor: a steady sample
+  // near the anchor's load refines the anchor's duty, and one far from it moves
+  // the slope by one step toward the duty seen and becomes the new anchor. The
+  // slope starts at zero, which is within a few tenths of a millivolt on the
+  // default plant, so the first event after a start needs nothing learned.
+  amps_t      sample_share;
+  logic       anchor_valid_q;
+  duty_t      anchor_duty_q;
+  amps_t      anchor_amps_q;
+  cond_t      slope_q;
+  phase_cnt_t n_pre_q;  // active count of the pre-event duty
+  amps_t      learn_span;
+  amps_t      learn_span_abs;
+  step_t      learn_moved;
+  step_t      learn_error;
+  step_t      anchor_error;
+
+  assign sample_share   = share_of(load_mean_o, n_active_i);
+  assign learn_span     = sample_share - anchor_amps_q;
+  assign learn_span_abs = learn_span[AmpsW-1] ? -learn_span : learn_span;
+  assign learn_moved    = step_t'({2'b00, anchor_duty_q}) + slope_step(slope_q, learn_span);
+  assign learn_error    = step_t'({2'b00, pre_duty}) - learn_moved;
+  assign anchor_error   = step_t'({2'b00, pre_duty}) - step_t'({2'b00, anchor_duty_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_q <= '0;
-      known_q <= '0;
+      anchor_valid_q <= 1'b0;
+      anchor_duty_q  <= '0;
+      anchor_amps_q  <= '0;
+      slope_q        <= '0;
+      n_pre_q        <= '0;
     end else if (!run_i || vref_moved_i) begin
-      known_q <= '0;
+      anchor_valid_q <= 1'b0;
     end else if (learn_i) begin
-      known_q[learn_bin] <= 1'b1;
-      if (known_q[learn_bin]) begin
-        table_q[learn_bin] <= duty_t'(step_t'({2'b00, table_q[learn_bin]}) + (learn_error >>> LearnShift));
+      n_pre_q <= n_active_i;
+      if (!anchor_valid_q) begin
+        anchor_valid_q <= 1'b1;
+        anchor_duty_q  <= pre_duty;
+        anchor_amps_q  <= sample_share;
+      end else if (learn_span_abs >= LearnSpan) begin
+        anchor_duty_q <= pre_duty;
+        anchor_amps_q <= sample_share;
+        if ((learn_error > 0) == (learn_span > 0)) begin
+          if (learn_error != 0 && slope_q != CondMax) slope_q <= slope_q + cond_t'(1);
+        end else if (slope_q != '0) begin
+          slope_q <= slope_q - cond_t'(1);
+        end
       end else begin
-        table_q[learn_bin] <= pre_duty;
+        anchor_duty_q <= duty_t'(step_t'({2'b00, anchor_duty_q}) + (anchor_error >>> AnchorShift));
       end
     end
   end
 
   // PRESET
-  // The bins and the held duty are registered from the sequencer's next
+  // The shares and the held duty are registered from the sequencer's next
   // values, so the preset is right in the first clock of a handback that
   // follows the trip beat at once.
-  bin_t  from_bin_q;
-  bin_t  to_bin_q;
+  amps_t from_share_q;
+  amps_t to_share_q;
   duty_t hold_q;
-  step_t step;
   step_t moved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      from_bin_q <= '0;
-      to_bin_q   <= '0;
-      hold_q     <= '0;
+      from_share_q <= '0;
+      to_share_q   <= '0;
+      hold_q       <= '0;
     end else begin
-      from_bin_q <= bin_of(i_from_i);
-      to_bin_q   <= bin_of(i_to_i);
-      hold_q     <= pre_hold_i;
+      from_share_q <= share_of(i_from_i, n_pre_q);
+      to_share_q   <= share_of(i_to_i, n_active_i);
+      hold_q       <= pre_hold_i;
     end
   end
 
-  assign step = (known_q[from_bin_q] && known_q[to_bin_q])
-      ? step_t'({2'b00, table_q[to_bin_q]}) - step_t'({2'b00, table_q[from_bin_q]}) : '0;
-  assign moved = step_t'({2'b00, hold_q}) + step;
+  assign moved = step_t'({2'b00, hold_q}) + slope_step(slope_q, to_share_q - from_share_q);
 
   always_comb begin
     if (moved < 0) begin
@@ -161,6 +218,8 @@ module ag_cbs_seq_load
       preset_o = duty_t'(moved);
     end
   end
+
+  assign pre_trip_o = hold_q;
 
   // LOW-SIDE REFRESH
   // The observed load is biased by the slope of the summed current, and the

@@ -25,3 +25,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/comp/ag_comp.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tdet/ag_tdet.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cbs/ag_cbs_seq.sv" -match "*'tdet_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pest/ag_pest_measure.sv" -match "*'tdet_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cbs/ag_cbs_seq.sv" -match "*'pre_trip_duty'*"
