@@ -196,7 +196,8 @@ current hands to the high side, so the node sees ``K - dead_lh`` ticks at
 every current and the compensator's duty moves with the load by the conduction
 drop alone.
 
-The prediction uses the phase's cycle average ``A`` and half the ripple of the
+The prediction uses the phase's current ``A`` from the phase manager (its cycle
+average, or during an override its latest sample) and half the ripple of the
 plant terms::
 
     on  = floor(duty_ff * P / 2^16)

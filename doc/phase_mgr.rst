@@ -115,11 +115,13 @@ Ports
    * - ``n_active_o``
      - out
      - Number of phases in ``active_o``
+   * - ``override_busy_i``
+     - in
+     - The override owns the gates (see Cycle averages).
    * - ``iph_avg_o[p]``
      - out
-     - Latest cycle average of phase p from any window, events included, for
-       the DPWM's dead-time compensation. 0 while the phase is not in
-       ``active_o`` or ``run_i`` is low.
+     - Current of phase p for the DPWM's dead-time compensation (see Cycle
+       averages).
 
 Configuration
 -------------
@@ -198,6 +200,16 @@ window is not clean when:
 - the phase's slot, ``n_slots_o`` or the phase's membership of ``active_o``
   changed in any clock of it, again with both carrier starts included (the
   clock in which the new value is first shown counts).
+
+In every clock in which ``override_busy_i`` is high the open windows drop their
+samples and count, so the window in which an override ends averages only the
+samples after it. Such a window is never clean.
+
+``iph_avg_o[p]`` is 0 while phase p is not in ``active_o`` or ``run_i`` is low.
+Otherwise, while ``override_busy_i`` is high it takes every valid sample of the
+phase, and at other times every average of the phase, clean or not. An
+override moves the currents far inside one window, and in a hold each phase's
+current stays within half its ripple of its latest sample.
 
 Carrier starts of idle phases are ignored, and their accumulators are held
 clear. The closed windows wait for one shared pipeline (lowest phase first),

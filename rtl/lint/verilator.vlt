@@ -16,7 +16,6 @@ lint_off -rule SYNCASYNCNET
 // on-time checker, which binds to the top.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'vref_fine'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'comp_sat'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'override_busy'*"
 
 // The new configuration fields (false-trip band, error step limit, dead-time
 // compensation) and the detector's false-trip flag have no reader until their

@@ -16,6 +16,7 @@ module ag_phase_mgr
     input  phase_mask_t                 oc_i,
     input  logic                        trip_i,
     input  logic                        event_open_i,
+    input  logic                        override_busy_i,
     output duty_t       [NumPhases-1:0] phase_duty_o,
     output phase_mask_t                 active_o,
     output phase_mask_t                 carry_o,
@@ -90,6 +91,7 @@ module ag_phase_mgr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear),
+      .restart_i  (override_busy_i),
       .carry_i    (active),
       .taint_i    (taint),
       .iph_i      (iph_i),
@@ -105,6 +107,10 @@ module ag_phase_mgr
   assign avg_valid_clean = avg_valid && avg_clean;
 
   // LATEST AVERAGE PER PHASE
+  // An override moves the phase currents far inside one window, so while it
+  // runs each phase is given its latest valid sample, and the window it ends
+  // in averages only the samples after it. The hold keeps each current
+  // constant, so a sample is within half the ripple of the hold's average.
   ival_t [NumPhases-1:0] iph_avg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,6 +120,10 @@ module ag_phase_mgr
       for (int p = 0; p < NumPhases; p++) begin
         if (clear || !active[p]) begin
           iph_avg_q[p] <= '0;
+        end else if (override_busy_i) begin
+          if (iph_i[p].beat && iph_i[p].ok) begin
+            iph_avg_q[p] <= iph_i[p].amps;
+          end
         end else if (avg_valid && avg_phase == phase_idx_t'(p)) begin
           iph_avg_q[p] <= avg_fresh;
         end

@@ -5,6 +5,7 @@ module ag_pm_cycle_avg
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        clear_i,
+    input  logic                        restart_i,   // drop the samples of the open windows
     input  phase_mask_t                 carry_i,
     input  phase_mask_t                 taint_i,
     input  isample_t    [NumPhases-1:0] iph_i,
@@ -79,6 +80,12 @@ module ag_pm_cycle_avg
           count_q[p] <= take ? count_t'(1) : '0;
           open_q[p]  <= 1'b1;
           dirty_q[p] <= taint_i[p];
+        end else if (restart_i) begin
+          sum_q[p]   <= '0;
+          count_q[p] <= '0;
+          if (taint_i[p]) begin
+            dirty_q[p] <= 1'b1;
+          end
         end else begin
           if (take && count_q[p] != CountMax) begin
             sum_q[p]   <= sum_q[p] + sum_t'(iph_i[p].amps);

@@ -461,6 +461,7 @@ module ag_top
     .oc_i            (oc_event),
     .trip_i          (tdet.trip),
     .event_open_i    (event_open),
+    .override_busy_i (override_busy),
     .phase_duty_o    (phase_duty),
     .active_o        (active),
     .carry_o         (carry),

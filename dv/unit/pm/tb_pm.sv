@@ -49,6 +49,7 @@ module tb_pm;
       .oc_i         (oc),
       .trip_i       (1'b0),
       .event_open_i (event_open),
+      .override_busy_i(event_open),  // an override only runs inside an event
       .phase_duty_o (phase_duty),
       .active_o     (active),
       .carry_o      (carry),
