@@ -563,12 +563,15 @@ Results
      - Result
    * - Every test, seed 1, in the simulator
      - 11 of 11 pass, about 12 s in all
-   * - Every test, seed 1, in Verilator with random initial values
-     - 11 of 11 pass
-   * - Every test, seeds 1 to 60, in the simulator
-     - 660 of 660 pass
-   * - Synthesis of ``ag_dpwm`` at the slow corner, 3.0 ns
-     - 7,222 cells, 846 registers, clock met
+   * - ``dpwm_random``, seeds 2 to 6, in the simulator
+     - 5 of 5 pass; with seed 1, 505 of 1,008 carrier starts compensated
+       (188 of them on both edges)
+
+The unit proofs (``make formal``, jobs ``dpwm`` and ``transient``) pass with
+the compensation. The runs in Verilator, the 60-seed run and synthesis of the
+unit have not been repeated since the compensation was added. The last figures
+before it were 660 of 660 over seeds 1 to 60, and 7,222 cells and 846
+registers with the clock met at the slow corner.
 
 The pin rules are also proved on the whole unit, the low side before the first
 carrier start among them as ``NoLowBeforeStart`` (Formal proofs, section Whole

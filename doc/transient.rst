@@ -1184,20 +1184,26 @@ alone. ``s`` is the conduction slope in duty LSB per phase current LSB (Q0.8,
 
 The slope starts at 0 after reset, which leaves at most about 30 duty LSB of
 conduction drop to the integrator on the default plant, so the first event
-after a start needs nothing learned. It is learned on every usable sample
-outside an event whose deviation is inside ``CBS_SETTLE.BAND``, against an
-anchor (a duty and a share):
+after a start needs nothing learned. It is learned from usable samples outside
+an event whose deviation is inside ``CBS_SETTLE.BAND``, and only from loads
+that hold still. While the load ramps, the loop adds the volt-seconds that move
+the inductor current, which would read as a slope many times the conduction
+drop. The learning keeps a candidate (a share and a duty) and the last settled
+point:
 
-- the first such sample after ``run_i`` rises or the reference moves sets the
-  anchor,
-- a sample whose share is within 43 LSB (4 A) of the anchor's moves the
-  anchor's duty by a sixteenth of the difference to the eight-sample mean duty,
-- a sample further away moves ``s`` by one step toward the duty it shows,
-  saturated to its range, and becomes the new anchor.
+- a sample whose share is 11 LSB (1 A) or more from the candidate's, or the
+  first sample after ``run_i`` rises or the reference moves, starts a new
+  candidate at its share and mean duty,
+- a sample within 11 LSB moves the candidate's duty by 1/64 of the difference
+  to the eight-sample mean duty,
+- once the candidate has held for 1,024 samples (about 25 us) it is settled.
+  If a settled point exists whose share differs from the candidate's by 43 LSB
+  (4 A) or more, ``s`` moves by one step toward the candidate's duty, up when
+  the duty lies above ``point duty + s * span`` on the side of the span and
+  down when below, saturated to its range. The candidate then becomes the
+  settled point, and it stays so on every further sample while it holds.
 
-The step is up when the mean duty lies above ``anchor duty + s * span`` on the
-side of the span, and down otherwise, with no move when the two are equal. The
-slope is kept while ``run_i`` is low, because it depends on the plant alone.
+The slope is kept while ``run_i`` is low, because it depends on the plant alone.
 
 On a false trip the load never changed, so the pre-trip duty (``duty_pre``
 without the slope term) is kept beside the preset for the false-trip path to

@@ -10,7 +10,7 @@ module ag_cbs_seq_load
     input isum_val_t i_load_i,
     input logic run_i,
     input logic learn_i,  // steady sample outside any event
-    input logic vref_moved_i,  // the anchor holds for one output voltage only
+    input logic vref_moved_i,  // a settled point holds for one output voltage only
     input phase_cnt_t n_active_i,
     input isum_val_t i_from_i,  // load before the event, next value
     input isum_val_t i_to_i,  // working load of the event, next value
@@ -41,7 +41,8 @@ module ag_cbs_seq_load
   localparam int unsigned CondW = 8;  // duty LSB per phase current LSB, Q0.8
   localparam int unsigned CondFracW = 8;
   localparam int unsigned MoveW = CondW + AmpsW + 1;
-  localparam int unsigned AnchorShift = 4;
+  localparam int unsigned CandShift = 6;
+  localparam int unsigned CountW = 11;
 
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic [DutyW+TapsLog2-1:0] duty_sum_t;
@@ -51,6 +52,12 @@ module ag_cbs_seq_load
   typedef logic signed [AmpsW-1:0] amps_t;
   typedef logic [CondW-1:0] cond_t;
   typedef logic signed [MoveW-1:0] move_t;
+  typedef logic [CountW-1:0] count_t;
+
+  // A point settles after about 25 us of steady samples on a load within 1 A a
+  // phase
+  localparam count_t SettleSamples = count_t'(1024);
+  localparam amps_t NearSpan = amps_t'(11);
 
   // 4 A a phase, about 40 LSB of conduction drop at the largest slope
   localparam amps_t LearnSpan = amps_t'(43);
@@ -133,55 +140,78 @@ module ag_cbs_seq_load
   // CONDUCTION SLOPE
   // With the dead times compensated in the DPWM the steady duty moves with the
   // load by the conduction drop alone. The slope, in duty LSB per phase current
-  // LSB, is learned by a sign-sign update against an anchor: a steady sample
-  // near the anchor's load refines the anchor's duty, and one far from it moves
-  // the slope by one step toward the duty seen and becomes the new anchor. The
-  // slope starts at zero, which is within a few tenths of a millivolt on the
+  // LSB, starts at zero, which is within a few tenths of a millivolt on the
   // default plant, so the first event after a start needs nothing learned.
+  // It is learned by a sign-sign update between two settled points, each a load
+  // held for SettleSamples steady samples and the filtered duty there. Points
+  // taken on a moving load are avoided, because while the load ramps the loop
+  // adds the volt-seconds that move the inductor current, which reads as a
+  // slope many times the conduction drop.
   amps_t      sample_share;
-  logic       anchor_valid_q;
-  duty_t      anchor_duty_q;
-  amps_t      anchor_amps_q;
-  cond_t      slope_q;
-  phase_cnt_t n_pre_q;  // active count of the pre-event duty
+  amps_t      near_span;
   amps_t      learn_span;
   amps_t      learn_span_abs;
+  logic       near;
+  amps_t      cand_amps_q;
+  duty_t      cand_duty_q;
+  count_t     cand_count_q;
+  logic       point_valid_q;
+  amps_t      point_amps_q;
+  duty_t      point_duty_q;
+  cond_t      slope_q;
+  phase_cnt_t n_pre_q;  // active count of the pre-event duty
+  step_t      cand_error;
   step_t      learn_moved;
   step_t      learn_error;
-  step_t      anchor_error;
+
+  function automatic amps_t abs_of(input amps_t value);
+    return value[AmpsW-1] ? -value : value;
+  endfunction
 
   assign sample_share   = share_of(load_mean_o, n_active_i);
-  assign learn_span     = sample_share - anchor_amps_q;
-  assign learn_span_abs = learn_span[AmpsW-1] ? -learn_span : learn_span;
-  assign learn_moved    = step_t'({2'b00, anchor_duty_q}) + slope_step(slope_q, learn_span);
-  assign learn_error    = step_t'({2'b00, pre_duty}) - learn_moved;
-  assign anchor_error   = step_t'({2'b00, pre_duty}) - step_t'({2'b00, anchor_duty_q});
+  assign near_span      = sample_share - cand_amps_q;
+  assign near           = abs_of(near_span) < NearSpan;
+  assign cand_error     = step_t'({2'b00, pre_duty}) - step_t'({2'b00, cand_duty_q});
+  assign learn_span     = cand_amps_q - point_amps_q;
+  assign learn_span_abs = abs_of(learn_span);
+  assign learn_moved    = step_t'({2'b00, point_duty_q}) + slope_step(slope_q, learn_span);
+  assign learn_error    = step_t'({2'b00, cand_duty_q}) - learn_moved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      anchor_valid_q <= 1'b0;
-      anchor_duty_q  <= '0;
-      anchor_amps_q  <= '0;
-      slope_q        <= '0;
-      n_pre_q        <= '0;
+      cand_amps_q   <= '0;
+      cand_duty_q   <= '0;
+      cand_count_q  <= '0;
+      point_valid_q <= 1'b0;
+      point_amps_q  <= '0;
+      point_duty_q  <= '0;
+      slope_q       <= '0;
+      n_pre_q       <= '0;
     end else if (!run_i || vref_moved_i) begin
-      anchor_valid_q <= 1'b0;
+      cand_count_q  <= '0;
+      point_valid_q <= 1'b0;
     end else if (learn_i) begin
       n_pre_q <= n_active_i;
-      if (!anchor_valid_q) begin
-        anchor_valid_q <= 1'b1;
-        anchor_duty_q  <= pre_duty;
-        anchor_amps_q  <= sample_share;
-      end else if (learn_span_abs >= LearnSpan) begin
-        anchor_duty_q <= pre_duty;
-        anchor_amps_q <= sample_share;
-        if ((learn_error > 0) == (learn_span > 0)) begin
-          if (learn_error != 0 && slope_q != CondMax) slope_q <= slope_q + cond_t'(1);
-        end else if (slope_q != '0) begin
-          slope_q <= slope_q - cond_t'(1);
-        end
+      if (cand_count_q == '0 || !near) begin
+        cand_amps_q  <= sample_share;
+        cand_duty_q  <= pre_duty;
+        cand_count_q <= count_t'(1);
+      end else if (cand_count_q != SettleSamples) begin
+        cand_duty_q  <= duty_t'(step_t'({2'b00, cand_duty_q}) + (cand_error >>> CandShift));
+        cand_count_q <= cand_count_q + count_t'(1);
       end else begin
-        anchor_duty_q <= duty_t'(step_t'({2'b00, anchor_duty_q}) + (anchor_error >>> AnchorShift));
+        // settled: compare with the last settled point once, then follow it
+        cand_duty_q <= duty_t'(step_t'({2'b00, cand_duty_q}) + (cand_error >>> CandShift));
+        if (point_valid_q && learn_span_abs >= LearnSpan) begin
+          if (learn_error != 0 && (learn_error > 0) == (learn_span > 0)) begin
+            if (slope_q != CondMax) slope_q <= slope_q + cond_t'(1);
+          end else if (learn_error != 0 && slope_q != '0) begin
+            slope_q <= slope_q - cond_t'(1);
+          end
+        end
+        point_valid_q <= 1'b1;
+        point_amps_q  <= cand_amps_q;
+        point_duty_q  <= cand_duty_q;
       end
     end
   end
