@@ -1175,7 +1175,10 @@ is::
                                                 13107, 10923, 9362, 8192
   preset      = duty_pre + (s * (share(i_work, N_now) - share(i_base, N_pre))) >>> 8
 
-saturated to the duty range. ``duty_pre`` is the pre-event duty held at the
+saturated to the duty range. The shares are formed two clocks after the
+sequencer's loads and counts change, and in the clock after such a change the
+slope term is left out, so a handback in the clock after the trip presets the
+held duty alone. ``duty_pre`` is the pre-event duty held at the
 trip, ``N_pre`` the active count of the last steady sample before the event
 and ``N_now`` the count in the clock before the handback, so a fast add or a
 shed during the event moves the preset by the change of each phase's share

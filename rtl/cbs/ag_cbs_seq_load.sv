@@ -163,15 +163,47 @@ module ag_cbs_seq_load
   step_t      cand_error;
   step_t      learn_moved;
   step_t      learn_error;
+  logic       learn_q;
+  amps_t      share_q;
+  duty_t      pre_q;
+  phase_cnt_t n_learn_q;
+  logic       judge_q;
+  logic       step_up_q;
+  logic       step_down_q;
 
   function automatic amps_t abs_of(input amps_t value);
     return value[AmpsW-1] ? -value : value;
   endfunction
 
-  assign sample_share   = share_of(load_mean_o, n_active_i);
-  assign near_span      = sample_share - cand_amps_q;
+  // The sample's share and duty are registered first, and the slope's verdict
+  // is formed from the registered points a clock ahead of its use. Steady
+  // samples are several clocks apart and the points change only with them, so
+  // the verdict is that of the points in use.
+  assign sample_share = share_of(load_mean_o, n_active_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      learn_q     <= 1'b0;
+      share_q     <= '0;
+      pre_q       <= '0;
+      n_learn_q   <= '0;
+      judge_q     <= 1'b0;
+      step_up_q   <= 1'b0;
+      step_down_q <= 1'b0;
+    end else begin
+      learn_q     <= learn_i;
+      share_q     <= sample_share;
+      pre_q       <= pre_duty;
+      n_learn_q   <= n_active_i;
+      judge_q     <= point_valid_q && learn_span_abs >= LearnSpan;
+      step_up_q   <= learn_error != 0 && (learn_error > 0) == (learn_span > 0);
+      step_down_q <= learn_error != 0 && (learn_error > 0) != (learn_span > 0);
+    end
+  end
+
+  assign near_span      = share_q - cand_amps_q;
   assign near           = abs_of(near_span) < NearSpan;
-  assign cand_error     = step_t'({2'b00, pre_duty}) - step_t'({2'b00, cand_duty_q});
+  assign cand_error     = step_t'({2'b00, pre_q}) - step_t'({2'b00, cand_duty_q});
   assign learn_span     = cand_amps_q - point_amps_q;
   assign learn_span_abs = abs_of(learn_span);
   assign learn_moved    = step_t'({2'b00, point_duty_q}) + slope_step(slope_q, learn_span);
@@ -190,11 +222,11 @@ module ag_cbs_seq_load
     end else if (!run_i || vref_moved_i) begin
       cand_count_q  <= '0;
       point_valid_q <= 1'b0;
-    end else if (learn_i) begin
-      n_pre_q <= n_active_i;
+    end else if (learn_q) begin
+      n_pre_q <= n_learn_q;
       if (cand_count_q == '0 || !near) begin
-        cand_amps_q  <= sample_share;
-        cand_duty_q  <= pre_duty;
+        cand_amps_q  <= share_q;
+        cand_duty_q  <= pre_q;
         cand_count_q <= count_t'(1);
       end else if (cand_count_q != SettleSamples) begin
         cand_duty_q  <= duty_t'(step_t'({2'b00, cand_duty_q}) + (cand_error >>> CandShift));
@@ -202,10 +234,10 @@ module ag_cbs_seq_load
       end else begin
         // settled: compare with the last settled point once, then follow it
         cand_duty_q <= duty_t'(step_t'({2'b00, cand_duty_q}) + (cand_error >>> CandShift));
-        if (point_valid_q && learn_span_abs >= LearnSpan) begin
-          if (learn_error != 0 && (learn_error > 0) == (learn_span > 0)) begin
-            if (slope_q != CondMax) slope_q <= slope_q + cond_t'(1);
-          end else if (learn_error != 0 && slope_q != '0) begin
+        if (judge_q) begin
+          if (step_up_q && slope_q != CondMax) begin
+            slope_q <= slope_q + cond_t'(1);
+          end else if (step_down_q && slope_q != '0) begin
             slope_q <= slope_q - cond_t'(1);
           end
         end
@@ -217,27 +249,47 @@ module ag_cbs_seq_load
   end
 
   // PRESET
-  // The shares and the held duty are registered from the sequencer's next
-  // values, so the preset is right in the first clock of a handback that
-  // follows the trip beat at once.
-  amps_t from_share_q;
-  amps_t to_share_q;
-  duty_t hold_q;
-  step_t moved;
+  // The loads and the held duty are registered from the sequencer's next
+  // values, and the shares a clock later. In the clock after a change of the
+  // loads the shares are stale, which happens only in a handback that follows
+  // the trip beat at once, before the event has acted. The preset is then the
+  // held duty alone.
+  isum_val_t  from_q;
+  isum_val_t  to_q;
+  phase_cnt_t n_from_q;
+  phase_cnt_t n_to_q;
+  amps_t      from_share_q;
+  amps_t      to_share_q;
+  logic       fresh_q;
+  duty_t      hold_q;
+  step_t      moved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      from_q       <= '0;
+      to_q         <= '0;
+      n_from_q     <= '0;
+      n_to_q       <= '0;
       from_share_q <= '0;
       to_share_q   <= '0;
+      fresh_q      <= 1'b0;
       hold_q       <= '0;
     end else begin
-      from_share_q <= share_of(i_from_i, n_pre_q);
-      to_share_q   <= share_of(i_to_i, n_active_i);
-      hold_q       <= pre_hold_i;
+      from_q <= i_from_i;
+      to_q <= i_to_i;
+      n_from_q <= n_pre_q;
+      n_to_q <= n_active_i;
+      from_share_q <= share_of(from_q, n_from_q);
+      to_share_q <= share_of(to_q, n_to_q);
+      fresh_q      <= i_from_i == from_q && i_to_i == to_q && n_pre_q == n_from_q
+          && n_active_i == n_to_q;
+      hold_q <= pre_hold_i;
     end
   end
 
-  assign moved = step_t'({2'b00, hold_q}) + slope_step(slope_q, to_share_q - from_share_q);
+  assign moved = step_t'({2'b00, hold_q}) + (fresh_q ? slope_step(
+      slope_q, to_share_q - from_share_q
+  ) : '0);
 
   always_comb begin
     if (moved < 0) begin
