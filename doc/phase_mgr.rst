@@ -548,13 +548,12 @@ phases run with their valley current below zero, where each low-to-high dead
 time adds about 4 / 667 of duty (393 LSB), and the compensator has to take
 300 to 400 LSB off the duty. With a crossover of 38.4 kHz it takes tens of
 microseconds to do so, and it has to put the duty back when the leaving phase
-drops out. This is a known issue. Compensating the dead time of a phase whose
-valley current is negative would remove the step. We tried it with the
-modulator shortening the latched on-time by ``dead_lh`` when any current sample
-of the phase's last cycle was below zero, and the output then stayed within
--15.7 and +12.6 mV, still just outside the band. It needs the valley
-sign and the dead time at the modulator, and the on-time rule of the DPWM has
-to allow it, so it is not in the design yet.
+drops out. The DPWM now compensates the dead time of each phase from its own
+current (DPWM and gate guard, section Dead-time compensation), which removes
+the step, and the output stays within -15.7 and +10.5 mV. The low point now
+comes 2 to 4 us after the leaving phase is gated off at about -9 A (its cycle
+mean 1.5 A) at the end of each handover, when the staying phase alone takes the
+load, so the rotation at one phase is still a known issue.
 
 A handover is cancelled when more phases are wanted than remain after it: a
 commit that raises the count, a rise of v in LINEAR_SHED, or a fast add. The
