@@ -204,11 +204,11 @@ plant terms::
     h   = min(floor(slope_down * (P - on) / 2^13), 1023)
     C   = (A < h ? max(dead_lh, 1) : 0) + (A + h < 0 ? max(dead_hl, 1) : 0)
 
-``P`` is the period in force. The half ripple ``h`` comes out of three
-registered stages: ``on`` and a copy of ``P`` from the values of cycle n,
-``P - on`` one cycle later with the down slope of cycle n + 1, and ``h`` one
-cycle after that, so ``h`` in cycle n + 3 is formed from ``P`` and
-``duty_ff`` of cycle n and the slope of cycle n + 1. ``C`` is registered from
+``P`` is the period in force. The half ripple ``h`` comes out of registered
+stages: ``on`` and a copy of ``P`` from ``P`` of cycle n and ``duty_ff`` of
+cycle n - 1, ``P - on`` one cycle later with the down slope of cycle n + 1,
+and ``h`` one cycle after that, so ``h`` in cycle n + 3 is formed from ``P``
+of cycle n, ``duty_ff`` of cycle n - 1 and the slope of cycle n + 1. ``C`` is registered from
 ``A``, ``h``, the dead times and ``dt_comp_en`` of the cycle before. With
 ``dt_comp_en`` low, ``C`` is 0. The dead times count at least one tick, as the
 guard holds them.

@@ -32,9 +32,12 @@ module ag_dpwm_dead_comp
 
   // HALF RIPPLE
   // The ripple is the down slope times the off-time, (1 - D) P. The terms move
-  // only with Vin, the reference and the period, so three registered stages
-  // are in time for every carrier start.
+  // only with Vin, the reference and the period, so registered stages are in
+  // time for every carrier start. D is registered before its multiply to keep
+  // the load on the plant terms, which the solver's own multiply also reads,
+  // to one flop.
   logic    [OnProductW-1:0] on_product;
+  duty_t                    duty_q;
   period_t                  period_q;
   period_t                  on_q;
   period_t                  off_q;
@@ -43,18 +46,20 @@ module ag_dpwm_dead_comp
   ripple_t                  half;
   ival_t                    half_q;
 
-  assign on_product = OnProductW'(duty_ff_i) * OnProductW'(period_i);
+  assign on_product = OnProductW'(duty_q) * OnProductW'(period_i);
   assign ripple     = ripple_t'(slope_q) * ripple_t'(off_q);
   assign half       = ripple >> (SlopeFracW + 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      duty_q   <= '0;
       period_q <= '0;
       on_q     <= '0;
       off_q    <= '0;
       slope_q  <= '0;
       half_q   <= '0;
     end else begin
+      duty_q   <= duty_ff_i;
       period_q <= period_i;
       on_q     <= period_t'(on_product >> DutyW);
       off_q    <= period_q - on_q;

@@ -59,6 +59,7 @@ module tb_dpwm_model
   bit started[NumPhases];  // a carrier start since the phase was enabled
 
   // DEAD-TIME COMPENSATION STATE
+  int ripple_duty;
   int ripple_period;
   int ripple_on;
   int ripple_off;
@@ -143,6 +144,7 @@ module tb_dpwm_model
       captured_period <= PeriodMin;
       hold_ticks      <= 0;
       seq_count       <= 0;
+      ripple_duty     <= 0;
       ripple_period   <= 0;
       ripple_on       <= 0;
       ripple_off      <= 0;
@@ -164,8 +166,9 @@ module tb_dpwm_model
       end
     end else begin
       // half ripple of the down slope over the off-time, and the edges per phase
+      ripple_duty   <= int'(duty_ff_i);
       ripple_period <= period;
-      ripple_on     <= int'(duty_ff_i) * period / 65536;
+      ripple_on     <= ripple_duty * period / 65536;
       ripple_off    <= ripple_period - ripple_on;
       ripple_slope  <= int'(slope_down_i);
       half_ripple   <= (longint'(ripple_slope) * ripple_off / 8192 > 1023) ? 1023
