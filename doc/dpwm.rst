@@ -568,10 +568,12 @@ Results
        (188 of them on both edges)
 
 The unit proofs (``make formal``, jobs ``dpwm`` and ``transient``) pass with
-the compensation. The runs in Verilator, the 60-seed run and synthesis of the
-unit have not been repeated since the compensation was added. The last figures
+the compensation. Synthesis of the whole block with it meets 3.0 ns at the slow
+corner with 52.0 ps of setup slack by ideal clocks, the worst path being in the
+handback preset, not in the DPWM. The runs in Verilator and the 60-seed run
+have not been repeated since the compensation was added. The last figures
 before it were 660 of 660 over seeds 1 to 60, and 7,222 cells and 846
-registers with the clock met at the slow corner.
+registers for the unit alone.
 
 The pin rules are also proved on the whole unit, the low side before the first
 carrier start among them as ``NoLowBeforeStart`` (Formal proofs, section Whole
