@@ -63,8 +63,8 @@ module ag_dpwm_modulator
   assign dither_acc_d = dither_en_i ? dither_sum[OnTimeFracW-1:0] : '0;
 
   // DEAD-TIME COMPENSATION
-  function automatic carrier_t less_comp(input carrier_t ticks);
-    return (ticks > carrier_t'(dead_comp_i)) ? ticks - carrier_t'(dead_comp_i) : '0;
+  function automatic carrier_t less_comp(input carrier_t ticks, input carrier_t comp);
+    return (ticks > comp) ? ticks - comp : '0;
   endfunction
 
   // PULSE SKIPPING
@@ -81,7 +81,7 @@ module ag_dpwm_modulator
   logic     sum_short;
 
   assign full_ticks   = carrier_t'(on_time_q[OnTimeW-1:OnTimeFracW]) + carrier_t'(dither_carry);
-  assign base_ticks   = less_comp(full_ticks);
+  assign base_ticks   = less_comp(full_ticks, carrier_t'(dead_comp_i));
   assign sum_ticks    = base_ticks + skip_ticks_q;
   assign base_short   = base_ticks < carrier_t'(min_on_i);
   assign sum_short    = sum_ticks < carrier_t'(min_on_i);
@@ -153,7 +153,7 @@ module ag_dpwm_modulator
 
   // REQUESTS
   assign high_o      = armed_q & (carrier_q < on_ticks_q);
-  assign hold_high_o = carrier_q < less_comp(carrier_t'(hold_ticks_i));
+  assign hold_high_o = carrier_q < less_comp(carrier_t'(hold_ticks_i), carrier_t'(dead_comp_i));
 
   // CHECKS
   `AG_ASSERT_NEVER(CarrierOverflow, armed_q && (carrier_q == CarrierTop))
