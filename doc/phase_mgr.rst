@@ -115,6 +115,13 @@ Ports
    * - ``n_active_o``
      - out
      - Number of phases in ``active_o``
+   * - ``override_busy_i``
+     - in
+     - The override owns the gates (see Cycle averages).
+   * - ``iph_avg_o[p]``
+     - out
+     - Current of phase p for the DPWM's dead-time compensation (see Cycle
+       averages).
 
 Configuration
 -------------
@@ -181,16 +188,28 @@ the window closes, and its average is
 
 Samples are placed by the clock of their verdict, not by their strobe time,
 which shifts the window by about one sample period. A window gives no average
-when:
+when it was not opened by a carrier start (the first window after the phase
+joins, or after ``run_i`` rises) or holds no valid sample. Every other window
+gives one, and it is clean unless one of the following holds. The balance loop
+and the handover take clean averages only, while ``iph_avg_o`` takes every
+average, because after an event the DPWM needs the new current at once. A
+window is not clean when:
 
-- it was not opened by a carrier start (the first window after the phase
-  joins, or after ``run_i`` rises),
-- it holds no valid sample,
 - ``event_open_i`` was high in any clock of it, from the opening carrier start
   to the closing one, both included,
 - the phase's slot, ``n_slots_o`` or the phase's membership of ``active_o``
   changed in any clock of it, again with both carrier starts included (the
   clock in which the new value is first shown counts).
+
+In every clock in which ``override_busy_i`` is high the open windows drop their
+samples and count, so the window in which an override ends averages only the
+samples after it. Such a window is never clean.
+
+``iph_avg_o[p]`` is 0 while phase p is not in ``active_o`` or ``run_i`` is low.
+Otherwise, while ``override_busy_i`` is high it takes every valid sample of the
+phase, and at other times every average of the phase, clean or not. An
+override moves the currents far inside one window, and in a hold each phase's
+current stays within half its ripple of its latest sample.
 
 Carrier starts of idle phases are ignored, and their accumulators are held
 clear. The closed windows wait for one shared pipeline (lowest phase first),
@@ -529,13 +548,12 @@ phases run with their valley current below zero, where each low-to-high dead
 time adds about 4 / 667 of duty (393 LSB), and the compensator has to take
 300 to 400 LSB off the duty. With a crossover of 38.4 kHz it takes tens of
 microseconds to do so, and it has to put the duty back when the leaving phase
-drops out. This is a known issue. Compensating the dead time of a phase whose
-valley current is negative would remove the step. We tried it with the
-modulator shortening the latched on-time by ``dead_lh`` when any current sample
-of the phase's last cycle was below zero, and the output then stayed within
--15.7 and +12.6 mV, still just outside the band. It needs the valley
-sign and the dead time at the modulator, and the on-time rule of the DPWM has
-to allow it, so it is not in the design yet.
+drops out. The DPWM now compensates the dead time of each phase from its own
+current (DPWM and gate guard, section Dead-time compensation), which removes
+the step, and the output stays within -15.7 and +10.5 mV. The low point now
+comes 2 to 4 us after the leaving phase is gated off at about -9 A (its cycle
+mean 1.5 A) at the end of each handover, when the staying phase alone takes the
+load, so the rotation at one phase is still a known issue.
 
 A handover is cancelled when more phases are wanted than remain after it: a
 commit that raises the count, a rise of v in LINEAR_SHED, or a fast add. The

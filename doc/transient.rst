@@ -1386,28 +1386,53 @@ then restarts with its output at the preset duty and a zero error history. After
 a false trip the event closes in the next clock, and the settle phase below is
 left out.
 
-The preset duty is the pre-event duty moved by the change of the steady duty
-between the load before the event (``i_base``) and the working load. The steady
-duty of a buck moves with the load by far more than the conduction drop, because
-the body diode conducts in a dead time with the sign of the phase current at
-that edge. Between no load and the load at which the valley current turns
-positive the duty rises by twice the dead time over the period (2.4% of full
-scale on the default plant), and a preset at the pre-event duty leaves that
-difference to the slow integrator.
+The preset duty is the pre-event duty moved by the conduction slope. The DPWM
+compensates the dead times per phase and per edge (DPWM and gate guard, section
+Dead-time compensation), so the steady duty moves with the load only by the
+conduction drop of each phase's share, a few tens of duty LSB between no load
+and full load on the default plant. With ``N`` the active count, the preset
+is::
 
-The sequencer learns the steady duty in 32 bins of 128 current LSB (12 A),
-each centred on its multiple of 128, with negative loads in the first bin and
-loads above the range in the last. On every usable sample outside an event
-whose deviation is inside ``CBS_SETTLE.BAND``, the bin of the observed load
-mean moves by a sixteenth of the difference to the eight-sample mean duty, and
-its first sample sets it. The preset is::
+  share(i, N) = (i * R[N]) >>> 16        R[N] = 65536, 32768, 21845, 16384,
+                                                13107, 10923, 9362, 8192
+  preset      = duty_pre + (s * (share(i_work, N_now) - share(i_base, N_pre))) >>> 8
 
-  preset = pre-event duty + T[bin(i_work)] - T[bin(i_base)]
+saturated to the duty range. The shares are formed two clocks after the
+sequencer's loads and counts change, and in the clock after such a change the
+slope term is left out, so a handback in the clock after the trip presets the
+held duty alone. ``duty_pre`` is the pre-event duty held at the
+trip, ``N_pre`` the active count of the last steady sample before the event
+and ``N_now`` the count in the clock before the handback, so a fast add or a
+shed during the event moves the preset by the change of each phase's share
+alone. ``s`` is the conduction slope in duty LSB per phase current LSB (Q0.8,
+0 to 160).
 
-saturated to the duty range, when both bins were learned, and the pre-event
-duty otherwise. The bins are forgotten while ``run_i`` is low and in every
-clock in which the reference changes, because the table holds for one output
-voltage.
+The slope starts at 0 after reset, which leaves at most about 30 duty LSB of
+conduction drop to the integrator on the default plant, so the first event
+after a start needs nothing learned. It is learned from usable samples outside
+an event whose deviation is inside ``CBS_SETTLE.BAND``, and only from loads
+that hold still. While the load ramps, the loop adds the volt-seconds that move
+the inductor current, which would read as a slope many times the conduction
+drop. The learning keeps a candidate (a share and a duty) and the last settled
+point:
+
+- a sample whose share is 11 LSB (1 A) or more from the candidate's, or the
+  first sample after ``run_i`` rises or the reference moves, starts a new
+  candidate at its share and mean duty,
+- a sample within 11 LSB moves the candidate's duty by 1/64 of the difference
+  to the eight-sample mean duty,
+- once the candidate has held for 1,024 samples (about 25 us) it is settled.
+  If a settled point exists whose share differs from the candidate's by 43 LSB
+  (4 A) or more, ``s`` moves by one step toward the candidate's duty, up when
+  the duty lies above ``point duty + s * span`` on the side of the span and
+  down when below, saturated to its range. The candidate then becomes the
+  settled point, and it stays so on every further sample while it holds.
+
+The slope is kept while ``run_i`` is low, because it depends on the plant alone.
+
+On a false trip the load never changed. The sequencer then sets the working
+load to the trip's base load, so the slope term is zero and the preset is the
+pre-trip duty ``duty_pre``.
 
 The settle phase counts consecutive valid samples with
 ``|vref - v| <= CBS_SETTLE.BAND``. A sample outside the band restarts the count

@@ -298,6 +298,7 @@ module ag_cbs_seq
       .run_i       (run_i),
       .learn_i     (learn),
       .vref_moved_i(vref_moved),
+      .n_active_i  (n_active_i),
       .i_from_i    (i_base_d),
       .i_to_i      (i_work_d),
       .pre_hold_i  (duty_hold_d),

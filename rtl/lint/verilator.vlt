@@ -12,12 +12,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/ag_pkg.sv"
 lint_off -rule SYNCASYNCNET
 
 // The fine reference and the compensator's saturation flag are unit outputs
-// that no unit reads; the override's busy flag is read by the testbench's
-// on-time checker, which binds to the top.
+// that no unit reads.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'vref_fine'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'comp_sat'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'override_busy'*"
-
-// The dead-time compensation switch has no reader until the modulator takes
-// it up; this waiver goes with that change.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dpwm/ag_dpwm.sv" -match "*'cfg_i'*"
