@@ -102,14 +102,22 @@ def source_digest(extra):
     return digest.hexdigest()
 
 
-def verilator_build(bench, top, filelist, c_files, build, lock_table):
+def usable_cores():
+    return len(os.sched_getaffinity(0))
+
+
+def verilator_build(bench, top, filelist, c_files, build, lock_table, build_jobs):
     """Build a bench once with Verilator; later tests reuse the binary."""
     binary = build / "obj" / f"V{top}"
     stamp = build / "obj" / "build.cmd"
     include = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"],
                              capture_output=True, text=True).stdout.strip()
     objects = [build / "c" / (Path(source).stem + ".o") for source in c_files]
-    cmd = ["verilator", "--binary", "-j", "0", "--timing", "--assert", "-O2",
+
+    # Verilator would otherwise join its C++ files into one for each compile
+    # job, and the top-level bench would then compile as a few huge files that
+    # take most of the build and finish far apart
+    cmd = ["verilator", "--binary", "--output-groups", "0", "--timing", "--assert", "-O2",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
            "--x-initial", "unique", "-CFLAGS", os.environ.get("AG_VL_CFLAGS", "-O1"),
            "--Mdir", str(build / "obj"), "--top-module", top,
@@ -117,7 +125,8 @@ def verilator_build(bench, top, filelist, c_files, build, lock_table):
     if os.environ.get("AG_COVERAGE"):
         cmd += ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/coverage.vlt")]
     # A binary is reused only when it was built with the same command from the
-    # same sources, the C files of the bench included
+    # same sources, the C files of the bench included. The compile jobs are not
+    # part of the command, so runners with other job counts share the binary.
     with lock_table.setdefault(bench, threading.Lock()):
         recipe = "\n".join(cmd + [source_digest(c_files)]) + "\n"
         if binary.exists() and stamp.exists() and stamp.read_text() == recipe:
@@ -135,7 +144,7 @@ def verilator_build(bench, top, filelist, c_files, build, lock_table):
         # Verilator's make does not relink for a changed object alone
         binary.unlink(missing_ok=True)
         stamp.unlink(missing_ok=True)
-        proc = subprocess.run(cmd, capture_output=True, text=True)
+        proc = subprocess.run(cmd + ["-j", str(build_jobs)], capture_output=True, text=True)
         if proc.returncode != 0 or not binary.exists():
             return None, proc.stdout + proc.stderr
         stamp.write_text(recipe)
@@ -166,7 +175,7 @@ def run_one(test, options, lock_table):
             seed = seed_of(args)
             if options.sim == "verilator":
                 binary, text = verilator_build(bench, top, filelist, c_files,
-                                               build, lock_table)
+                                               build, lock_table, options.build_jobs)
                 if binary is None:
                     log.write_text(text)
                     return name, False, time.time() - start, "build failed"
@@ -225,6 +234,8 @@ def main():
     parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.list"))
     parser.add_argument("--build", default=str(ROOT / "build/tests"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-jobs", type=int, default=usable_cores(),
+                        help="compile jobs of one Verilator build")
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="run no further test once one has failed")
