@@ -186,13 +186,16 @@ formal:
 # Every registered test runs in Verilator. The coverage tool merges the
 # databases, and a line or branch of an RTL file counts as hit when any
 # instance of its module hit it. Lines and branches are held to 90% each, and
-# every planned cover point must be hit.
+# every planned cover point must be hit. Each Verilator build compiles with
+# BUILD_JOBS jobs, one for each core unless set.
 .PHONY: coverage
 
 COVERAGE_BUILD ?= $(BUILD)/coverage
+BUILD_JOBS ?= $(shell nproc)
 
 coverage:
-	python3 $(AG_ROOT)/dv/scripts/coverage.py --jobs $(JOBS) --build $(COVERAGE_BUILD)
+	python3 $(AG_ROOT)/dv/scripts/coverage.py --jobs $(JOBS) --build-jobs $(BUILD_JOBS) \
+	  --build $(COVERAGE_BUILD)
 
 # GATE-LEVEL SIMULATION
 # The synthesized netlist runs the black-box top-level tests of dv/gls/tests.list

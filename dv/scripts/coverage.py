@@ -80,6 +80,7 @@ def run_benches(options, build, tests, known):
         proc = subprocess.run([sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--sim",
                                "verilator", "--list", str(list_path), "--known", options.known,
                                "--build", str(run_build), "--jobs", str(options.jobs),
+                               "--build-jobs", str(options.build_jobs),
                                "--timeout", str(options.timeout)], env=env)
         passed = passed and proc.returncode == 0
     return passed
@@ -252,7 +253,8 @@ def main():
     parser.add_argument("--list", default=str(ROOT / "dv/tests/tests.list"))
     parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.list"))
     parser.add_argument("--build", default=str(ROOT / "build/coverage"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=run_tests.usable_cores())
+    parser.add_argument("--build-jobs", type=int, default=run_tests.usable_cores())
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--report-only", action="store_true",
                         help="merge the databases of the last run without running the tests")
