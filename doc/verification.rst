@@ -1286,17 +1286,47 @@ once and every other step once, and it exits non-zero on any failure.
      - one proof at a time
    * - test
      - ``make test``
-     - half of the cores
+     - the cores that coverage leaves
    * - mutants
      - ``make mutants``
-     - half of the cores
+     - the cores that coverage leaves
    * - coverage
      - ``make coverage``
-     - half of the cores, beside formal, test and mutants
+     - half of the cores, at least one, beside formal, test and mutants, and
+       every core for each Verilator build
 
-Coverage is the longest step, so it starts in the background after elab with
-half of the cores, while formal, test and mutants run one after the other on
-the other half, and its verdict is collected at the end.
+Coverage starts in the background after elab, while formal, test and mutants
+run one after the other on the other cores, and its verdict is collected at
+the end. The job counts follow ``nproc``, so on 8 cores each side runs four
+tests at a time and on 2 cores one. ``AG_COVERAGE_JOBS`` in the environment
+sets another coverage share for a timing run, for example
+``AG_COVERAGE_JOBS=3 bash .ci/run``.
+
+Coverage build
+~~~~~~~~~~~~~~
+
+The build of ``tb_top`` with coverage leads the coverage step, and its tests
+wait for it. Verilator writes about 145 MB of C++ for it in 184 files. About
+112 MB of that is the testbench's tests, because Verilator inlines every task
+into each test that calls it, and the RTL with its coverage counters is most
+of the rest. By default Verilator joins the files into one for each compile
+job, so with ``-j 4`` the bench compiles as four files of about 35 MB and
+three small ones, and each of the four compilers takes 1.3 to 1.6 GB. In the
+CI run with ``-j 0`` on 8 cores the build used 2,257 s of CPU time in about
+20 minutes, less than two cores on average.
+
+- The runner passes ``--output-groups 0``, so that every file compiles alone
+  and the compile jobs stay busy to the end.
+- The compile jobs are set from the cores that the process may use
+  (``--build-jobs`` of the runner, ``BUILD_JOBS`` of ``make coverage``), not
+  with ``-j 0``, which counts every core of the machine, also those that
+  ``taskset`` leaves out. They are not part of the build recipe, so runners
+  with other job counts share a binary.
+- The C++ optimization level stays at ``-O1`` and Verilator writes the same
+  code, so the coverage points are those of before.
+
+Timing
+~~~~~~
 
 We timed the steps on a clone of the frozen design on the 8-core machine that
 other runs shared, so the times are upper bounds.
@@ -1338,8 +1368,37 @@ simulation, so coverage at four jobs needs about 22 minutes on an idle machine.
 The whole shape then ran once on a fresh clone with an empty HOME
 (``bash .ci/run``), with nothing else on the machine: formal 259 s, test
 787 s, mutants 379 s and coverage 2,083 s, 35 minutes in all, with 233 steps
-and tests passing and none failing. That is over the half hour CI aims at.
-The coverage build of ``tb_top`` takes most of it.
+and tests passing and none failing. That was over the half hour CI aims at,
+mostly because of the coverage build of ``tb_top``, and it is why the build and
+the share of the cores changed as described above.
+
+We measured the build of ``tb_top`` with coverage before and after the change
+on the same shared machine, one build at a time with four compile jobs, by
+``nice -n 5 /usr/bin/time -v verilator --binary ... -j 4`` with the runner's
+options for ``tb_top`` and ``AG_COVERAGE=1``, once without and once with
+``--output-groups 0``. The load average was 55 to 70 on 8 cores, so the wall
+times say little and the CPU times are somewhat high.
+
+- Verilation took 2 to 3 minutes of CPU time in both builds.
+- The grouped build was stopped after 30 minutes, with three of its four
+  large files still compiling at 4.3 minutes of CPU time each.
+- The ungrouped build compiles files of up to 3.7 MB (0.75 MB in the median),
+  and the largest took 527 MB in its compiler. After 42 minutes 75 of the
+  184 files, 90 of the 145 MB, had compiled in 1,481 s of CPU time, runtime
+  library included, which puts the whole compile near 2,400 s. The build was
+  stopped there, for lack of time at that load.
+- The change therefore shortens the wall time of the build on many cores and
+  cuts its memory, but not its CPU time.
+
+On 2 cores the whole run takes about half of its CPU time. At the same load
+``make test JOBS=2`` used 3,174 s of CPU time (227 passed, 0 failed), and the
+coverage build is about 2,600 s with its verilation. Compiling the files that
+hold only the testbench's tests at ``-O0`` would save about two thirds of
+their time (one such 3.7 MB file took 56 s at ``-O1`` and 18.5 s at ``-O0``),
+but those files then need a precompiled header of their own, and this was not
+done. The timing of the whole run on 8 cores (``bash .ci/run``) and on 2 cores
+(``taskset -c 0,1 bash .ci/run``, where ``nproc`` gives 2) is taken on an idle
+machine.
 
 Transient tests
 ---------------
