@@ -66,6 +66,37 @@ static void test_average(void) {
   EXPECT_EQ("period reopened", comp.count, 0);
 }
 
+/* An outlier pair moves the error by the step per sample and the error then
+   walks back, while a lasting step is followed STEP by STEP. */
+static void test_step_limit(void) {
+  model_comp_t comp;
+  const int32_t coef[MODEL_COMP_COEFS] = {1 << 16, 0, 0, 0, 0, 0, 0};
+  model_comp_init(&comp);
+  model_comp_config(&comp, 0, 0, 0xFFFF);
+  model_comp_step_limit(&comp, 8);
+  load(&comp, 0, coef);
+  model_comp_sample(&comp, 2000, 1, 2000, 0);
+  model_comp_sample(&comp, 1000, 1, 2000, 0);
+  EXPECT_EQ("first outlier limited", comp.err_held, 8);
+  EXPECT_EQ("limited duty", comp.duty, 8 << 10);
+  model_comp_sample(&comp, 1000, 1, 2000, 0);
+  EXPECT_EQ("second outlier limited", comp.err_held, 16);
+  model_comp_sample(&comp, 100, 0, 2000, 0);
+  EXPECT_EQ("suspect leaves the limit alone", comp.err_held, 16);
+  model_comp_sample(&comp, 2003, 1, 2000, 0);
+  EXPECT_EQ("walks back by the step", comp.err_held, 8);
+  model_comp_sample(&comp, 2003, 1, 2000, 0);
+  EXPECT_EQ("walks back again", comp.err_held, 0);
+  model_comp_sample(&comp, 2003, 1, 2000, 0);
+  EXPECT_EQ("inside the step", comp.err_held, -3);
+  model_comp_step_limit(&comp, 0);
+  model_comp_sample(&comp, 1500, 1, 2000, 0);
+  EXPECT_EQ("zero is no limit", comp.err_held, 500);
+  model_comp_step_limit(&comp, 8);
+  model_comp_preset(&comp, 0x4000);
+  EXPECT_EQ("preset clears the limit", comp.err_held, 0);
+}
+
 static void test_antiwindup(void) {
   model_comp_t comp;
   const int32_t coef[MODEL_COMP_COEFS] = {1 << 14, 0, 0, 0, -(1 << 20), 0, 0};
@@ -611,6 +642,7 @@ int model_selftest_run(void) {
   failures = 0;
   test_gain();
   test_average();
+  test_step_limit();
   test_antiwindup();
   test_preset_and_swap();
   test_against_double();

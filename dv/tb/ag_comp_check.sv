@@ -23,6 +23,8 @@ module ag_comp_check
   import "DPI-C" function int model_dpi_comp_coef(input int bank, input int index,
                                                   input int value);
   import "DPI-C" function int model_dpi_comp_preset(input int duty);
+  import "DPI-C" function int model_dpi_comp_limit(input int code, input int vref,
+                                                   input int step);
   import "DPI-C" function int model_dpi_comp_save();
   import "DPI-C" function int model_dpi_comp_restore();
   import "DPI-C" function int model_dpi_comp_update(input int v_avg, input int vref,
@@ -164,7 +166,13 @@ module ag_comp_check
 
       // averaging of valid samples
       if (run_i && !freeze_i && !preset_i && vout_i.beat && vout_i.ok) begin
-        sum = sum + (VCodeW + 5)'(vout_i.code);
+        int limited;
+        // The limited code leaves the converter's range only after a reference
+        // move, and it is held at the range ends like the code itself.
+        limited = model_dpi_comp_limit(int'(vout_i.code), int'(vref_i), int'(cfg_i.err_step));
+        if (limited < 0) limited = 0;
+        if (limited > (1 << VCodeW) - 1) limited = (1 << VCodeW) - 1;
+        sum = sum + (VCodeW + 5)'(limited);
         count++;
         samples++;
         if (count >= (1 << cfg_i.rate_log2)) begin

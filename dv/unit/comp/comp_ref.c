@@ -28,6 +28,8 @@ static struct {
   int count;
   int sum;
   int rate;
+  int held;        /* limited error of the last valid sample */
+  int limited;     /* samples whose error the limit moved */
   comp_result_t queue[QUEUE_SIZE];
   int head;
   int tail;
@@ -108,10 +110,11 @@ static void update(int err_now, int bank, int duty_min, int duty_max)
  * schedules an update.
  */
 int comp_ref_clock(int beat, int ok, int code, int vref, int run, int freeze, int preset,
-                   int preset_duty, int rate, int bank, int duty_min, int duty_max)
+                   int preset_duty, int rate, int bank, int duty_min, int duty_max, int step)
 {
   int first;
   int target;
+  int error;
 
   if (rate > RATE_MAX) {
     rate = RATE_MAX;
@@ -125,6 +128,7 @@ int comp_ref_clock(int beat, int ok, int code, int vref, int run, int freeze, in
       ref.out[i] = (int64_t)preset_duty << DUTY_TO_HIST;
     }
     ref.count = 0;
+    ref.held = 0;
     return 0;
   }
   if (!run) {
@@ -134,6 +138,20 @@ int comp_ref_clock(int beat, int ok, int code, int vref, int run, int freeze, in
   if (freeze || !beat || !ok) {
     return 0;
   }
+
+  /* error step limit, then back to a code so the average is unchanged when off */
+  error = vref - code;
+  if (step > 0) {
+    if (error > ref.held + step) {
+      error = ref.held + step;
+      ref.limited++;
+    } else if (error < ref.held - step) {
+      error = ref.held - step;
+      ref.limited++;
+    }
+  }
+  ref.held = error;
+  code = vref - error;
 
   first = (ref.count == 0) || (rate != ref.rate);
   ref.rate = rate;
@@ -171,6 +189,11 @@ int comp_ref_pop(int *duty, int *sat, int *bank)
 void comp_ref_cancel(void)
 {
   ref.head = ref.tail;
+}
+
+int comp_ref_limited(void)
+{
+  return ref.limited;
 }
 
 int comp_ref_pending(void)

@@ -23,7 +23,8 @@ module tb_comp;
     input int rate,
     input int bank,
     input int duty_min,
-    input int duty_max
+    input int duty_max,
+    input int step
   );
   import "DPI-C" function int comp_ref_pop(
     output int duty,
@@ -32,6 +33,7 @@ module tb_comp;
   );
   import "DPI-C" function void comp_ref_cancel();
   import "DPI-C" function int comp_ref_pending();
+  import "DPI-C" function int comp_ref_limited();
 
   // TIMING
   localparam time ClockPeriod = 3.0ns;
@@ -96,6 +98,8 @@ module tb_comp;
   int    wild_coef;
   int    wild_limits;
   int    min_updates;
+  int    pair_pct;  // outlier pairs started per 1,000 strobes
+  int    step_limits[$];  // COMP_STEP.STEP in turn, one share of the run each
 
   task automatic set_knobs();
     cycles          = 120_000;
@@ -112,6 +116,8 @@ module tb_comp;
     wild_coef       = 0;
     wild_limits     = 0;
     min_updates     = 500;
+    pair_pct        = 0;
+    step_limits     = '{0};
     case (test_name)
       "comp_linear": begin
       end
@@ -153,6 +159,14 @@ module tb_comp;
         suspect_pct = 0;
         step_pct    = 2;
         min_updates = 3000;
+      end
+      "comp_step": begin
+        rate_fixed  = 0;
+        step_pct    = 3;
+        pair_pct    = 20;
+        step_limits = '{32, 8};
+        cycles      = 160_000;
+        min_updates = 15_000;
       end
       "comp_reset_flags": begin
         cycles      = 4000;
@@ -220,6 +234,21 @@ module tb_comp;
     end
   endtask
 
+  // Outlier pairs of a size drawn on a log scale from 3 LSB to near full
+  // scale, either sign, on two valid samples in a row.
+  function automatic int outlier_code();
+    if (pair_left > 0) begin
+      pair_left--;
+      return pair_offset;
+    end
+    if (pair_pct == 0 || $urandom_range(999) >= pair_pct) return 0;
+    pair_offset = int'($exp($ln(3.0) + $ln(3000.0 / 3.0) * real'($urandom_range(1000)) / 1000.0));
+    if ($urandom_range(1)) pair_offset = -pair_offset;
+    pair_left = 1;
+    pairs++;
+    return pair_offset;
+  endfunction
+
   // CHECKING
   int cycle;
   int updates;
@@ -285,9 +314,12 @@ module tb_comp;
   int strobe_at;
   int freeze_left;
   int runoff_left;
+  int pair_left;
+  int pair_offset;
+  int pairs;
 
   initial begin
-    int do_preset, scheduled, slot_start;
+    int do_preset, scheduled, slot_start, code;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "comp_linear";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -315,6 +347,9 @@ module tb_comp;
     strobe_at    = 3;
     freeze_left  = 0;
     runoff_left  = 0;
+    pair_left    = 0;
+    pairs        = 0;
+    cfg.err_step = 8'(step_limits[0]);
 
     // Error that holds the output near 30% duty
     bias         = -int'(0.3 * real'(1 << 22) / dc_gain[0]);
@@ -345,6 +380,8 @@ module tb_comp;
       preset    = 1'b0;
 
       // Reference and settings
+      if (step_limits.size() > 1 && cycle % (cycles / step_limits.size()) == 0 && cycle < cycles)
+        cfg.err_step = 8'(step_limits[cycle / (cycles / step_limits.size())]);
       if (rate_change_pct > 0 && chance(rate_change_pct)) cfg.rate_log2 = 3'(pick(0, 7));
       if (chance(1) && chance(10)) new_limits();
       if (swap_pct > 0 && chance(swap_pct)) begin
@@ -364,7 +401,12 @@ module tb_comp;
         vout.ts   = ts_t'(cycle);
         if (step_pct > 0 && chance(step_pct)) code_offset = pick(-600, 600);
         else if (chance(10)) code_offset = code_offset / 2;
-        vout.code = vcode_t'(int'(vref) - code_offset - bias + pick(-noise, noise));
+        code = int'(vref) - code_offset - bias + pick(-noise, noise);
+        if (pair_pct > 0) begin
+          code += outlier_code();
+          code = code < 0 ? 0 : (code > 4095 ? 4095 : code);
+        end
+        vout.code = vcode_t'(code);
         if (!vout.ok && chance(50)) vout.code = vcode_t'($urandom());
         // Verdicts land 0..2 clocks after the next strobe
         strobe_at = (cycle / StrobePeriod + 1) * StrobePeriod + pick(0, 2);
@@ -415,7 +457,8 @@ module tb_comp;
           int'(cfg.rate_log2),
           int'(cfg.bank),
           int'(cfg.duty_min),
-          int'(cfg.duty_max)
+          int'(cfg.duty_max),
+          int'(cfg.err_step)
       );
       if (scheduled != 0) begin
         sched_cycle.push_back(cycle);
@@ -450,7 +493,8 @@ module tb_comp;
           int'(cfg.rate_log2),
           int'(cfg.bank),
           int'(cfg.duty_min),
-          int'(cfg.duty_max)
+          int'(cfg.duty_max),
+          int'(cfg.err_step)
       ));
     end
     if (comp_ref_pending() != 0) fail($sformatf("%0d updates never came", comp_ref_pending()));
@@ -460,8 +504,12 @@ module tb_comp;
     if (test_name == "comp_sat" && sat_seen == 0) fail("no saturated update");
     if (test_name == "comp_preset" && (presets == 0 || freezes == 0)) fail("no preset or freeze");
     if (test_name == "comp_bank" && swaps == 0) fail("no bank swap");
+    if (test_name == "comp_step" && (pairs < 50 || comp_ref_limited() < 100))
+      fail($sformatf("only %0d outlier pairs and %0d limited samples", pairs, comp_ref_limited()));
     $display("updates %0d, saturated %0d, presets %0d, freezes %0d, swaps %0d", updates, sat_seen,
              presets, freezes, swaps);
+    $display("error step limits %p, %0d outlier pairs, %0d samples limited", step_limits, pairs,
+             comp_ref_limited());
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS %s", test_name);
     $finish;
