@@ -41,23 +41,34 @@ test:
 # Steady state with converter impairments in shards of half a million voltage
 # samples. The shards report their counts, and the total over all of them is
 # printed and held to the limit of fewer than one trip per million samples.
-# A kill during the run fails it as well.
+# A kill during the run fails it as well. false-triggers adds equal outlier
+# pairs to the stimulus, and false-triggers-req runs the requirement's own
+# stimulus, with every outlier placed independently.
 FALSE_TRIGGER_BUILD ?= $(BUILD)/false_triggers
+FALSE_TRIGGER_REQ_BUILD ?= $(BUILD)/false_triggers_req
 
-.PHONY: false-triggers
-
-false-triggers:
+# $(1) list of shards, $(2) build folder
+define false_trigger_run
 	python3 $(AG_ROOT)/dv/scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) \
-	  --build $(FALSE_TRIGGER_BUILD) --list $(AG_ROOT)/dv/tests/false_triggers.list \
+	  --build $(2) --list $(1) \
 	  --known /dev/null --timeout 7200; status=$$?; \
-	for shard in $$(awk '!/^[[:space:]]*(#|$$)/ {print $$1}' $(AG_ROOT)/dv/tests/false_triggers.list); do \
-	  cat $(FALSE_TRIGGER_BUILD)/logs/$$shard.log; done | awk '/^false-trigger count:/ \
+	for shard in $$(awk '!/^[[:space:]]*(#|$$)/ {print $$1}' $(1)); do \
+	  cat $(2)/logs/$$shard.log; done | awk '/^false-trigger count:/ \
 	  { trips += $$4; events += $$6; samples += $$8; shards++ } /^false-trigger kills:/ { kills += $$3 } \
 	  END { if (shards == 0 || samples == 0) { print "false triggers: no shard reported"; exit 1 } \
 	        printf "false triggers: %d trips, %d events and %d kills in %d samples over %d shards, %.3g trips per million (limit 1)\n", \
 	          trips, events, kills, samples, shards, 1e6 * trips / samples; \
 	        exit (trips * 1e6 < samples && events * 1e6 < samples && kills == 0) ? 0 : 1 }' \
 	  && exit $$status
+endef
+
+.PHONY: false-triggers false-triggers-req
+
+false-triggers:
+	$(call false_trigger_run,$(AG_ROOT)/dv/tests/false_triggers.list,$(FALSE_TRIGGER_BUILD))
+
+false-triggers-req:
+	$(call false_trigger_run,$(AG_ROOT)/dv/tests/false_triggers_req.list,$(FALSE_TRIGGER_REQ_BUILD))
 
 elab:
 	mkdir -p $(BUILD)/elab

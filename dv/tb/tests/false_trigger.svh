@@ -89,12 +89,14 @@ task automatic tdet_capture_poll(output bit tripped, input int dump = 0);
 endtask
 
 // Runs the given number of voltage samples in the mode, with 2 LSB rms noise,
-// one outlier per 1,000 samples of any size and sign (half of them in pairs),
-// one missing strobe per 2,000 and a held code of a few samples about once per
-// 5,000.
+// one outlier per 1,000 samples of any size and sign (the given fraction of
+// them in equal pairs), one missing strobe per 2,000 and a held code of a few
+// samples about once per 5,000. With no pairs every sample draws its own
+// outlier, so two fall together only by chance.
 // A shard of the long run reports its count and leaves the verdict on the
 // trips to the total over all shards; the short run judges its own count.
-task automatic test_false_triggers(input int mode, input longint samples, input bit judge = 1'b1);
+task automatic test_false_triggers(input int mode, input longint samples, input bit judge = 1'b1,
+                                   input real pairs = 0.5);
   tb_op_t op;
   longint pgood_clocks;
   longint start;
@@ -132,7 +134,7 @@ task automatic test_false_triggers(input int mode, input longint samples, input 
   events_before = count[15:0];
   tdet_capture_arm();
   tb_vadc_outlier_sizes(FalseOutlierMinLsb, FalseOutlierMaxLsb);
-  tb_vadc_config(2.0, 1e-3, FalseOutlierMinLsb, 0.5, 5e-4);
+  tb_vadc_config(2.0, 1e-3, FalseOutlierMinLsb, pairs, 5e-4);
   outliers = tb_adc_outliers();
   trips = 0;
   kills = 0;
@@ -151,11 +153,11 @@ task automatic test_false_triggers(input int mode, input longint samples, input 
     if (strobes >= next_stuck) begin
       int held;
       held = 2 + $urandom_range(4);
-      tb_vadc_config(2.0, 0.0, FalseOutlierMinLsb, 0.5, 5e-4);
+      tb_vadc_config(2.0, 0.0, FalseOutlierMinLsb, pairs, 5e-4);
       tb_wait_clocks(4 * 8);
       tb_vadc_stuck(held);
       tb_wait_clocks(held * 8);
-      tb_vadc_config(2.0, 1e-3, FalseOutlierMinLsb, 0.5, 5e-4);
+      tb_vadc_config(2.0, 1e-3, FalseOutlierMinLsb, pairs, 5e-4);
       strobes += 4 + held;
       next_stuck = strobes + 2000 + $urandom_range(6000);
     end
@@ -183,7 +185,7 @@ task automatic test_false_triggers(input int mode, input longint samples, input 
       ag_reg_read(ag_reg("EVT_COUNT"), count);
       events_before += count[15:0];
       tdet_capture_arm();
-      tb_vadc_config(2.0, 1e-3, FalseOutlierMinLsb, 0.5, 5e-4);
+      tb_vadc_config(2.0, 1e-3, FalseOutlierMinLsb, pairs, 5e-4);
       excluded += tb_clock() - recovery;
       continue;
     end
@@ -206,6 +208,7 @@ task automatic test_false_triggers(input int mode, input longint samples, input 
   $display("false triggers in %s: %0d trips (capture triggers), %0d events logged, in %0d voltage samples, %0.3g per sample against a limit of %0.1g; %0d outliers injected over all converters",
            mode == TOB ? "TOB" : (mode == LINEAR_SHED ? "LINEAR_SHED" : "LINEAR"), trips, events,
            ran, rate, FalseTripLimit, outliers);
+  $display("false-trigger stimulus: %0.2f of the outliers in equal pairs", pairs);
   $display("false-trigger count: trips %0d events %0d samples %0d", trips, events, ran);
   $display("false-trigger kills: %0d in %0d samples", kills, ran);
   $display("false-trigger kills by first fault: OC %0d, OV %0d, UV %0d, sensor %0d, driver %0d",
