@@ -127,6 +127,8 @@ void plant_step(plant_t *plant, const uint16_t *gates, int ticks) {
       plant->stat_isum[k] += plant->i_a[k];
       if (plant->i_a[k] < plant->stat_imin[k]) plant->stat_imin[k] = plant->i_a[k];
       if (plant->i_a[k] > plant->stat_imax[k]) plant->stat_imax[k] = plant->i_a[k];
+      if (plant->i_a[k] < plant->span_imin[k]) plant->span_imin[k] = plant->i_a[k];
+      if (plant->i_a[k] > plant->span_imax[k]) plant->span_imax[k] = plant->i_a[k];
     }
     plant->stat_ticks++;
   }
@@ -140,6 +142,17 @@ double plant_peek_current(const plant_t *plant, int phase, const uint16_t *gates
     i = phase_next(plant, phase, i, plant->vout_v, PLANT_GATE_HIGH(gates[t], phase),
                    PLANT_GATE_LOW(gates[t], phase));
   return i;
+}
+
+/* A span never taken before starts at the present current. */
+void plant_span_take(plant_t *plant, int phase, double *imin, double *imax) {
+  double lo = plant->span_imin[phase];
+  double hi = plant->span_imax[phase];
+  if (lo > hi) lo = hi = plant->i_a[phase];
+  *imin = lo;
+  *imax = hi;
+  plant->span_imin[phase] = plant->i_a[phase];
+  plant->span_imax[phase] = plant->i_a[phase];
 }
 
 void plant_stats_clear(plant_t *plant) {

@@ -39,6 +39,10 @@ typedef struct {
   double stat_isum[PLANT_PHASES];
   double stat_imin[PLANT_PHASES];
   double stat_imax[PLANT_PHASES];
+
+  /* per-phase extremes since plant_span_take */
+  double span_imin[PLANT_PHASES];
+  double span_imax[PLANT_PHASES];
 } plant_t;
 
 void plant_init(plant_t *plant);
@@ -54,5 +58,6 @@ void plant_step(plant_t *plant, const uint16_t *gates, int ticks);
 double plant_peek_current(const plant_t *plant, int phase, const uint16_t *gates, int ticks);
 
 void plant_stats_clear(plant_t *plant);
+void plant_span_take(plant_t *plant, int phase, double *imin, double *imax);
 
 #endif

@@ -37,6 +37,8 @@ double tb_stats_vmean(void);
 double tb_stats_imean(int phase);
 double tb_stats_imin(int phase);
 double tb_stats_imax(int phase);
+void tb_iph_span(int phase, double *imin, double *imax);
+double tb_iph_sample_gain(void);
 
 void tb_track_start(double target_v, double band_v);
 double tb_track_peak(void);
@@ -233,6 +235,20 @@ int tb_track_inside(void) { return !track_out; }
 
 double tb_stats_imin(int phase) { return plant.stat_imin[phase]; }
 double tb_stats_imax(int phase) { return plant.stat_imax[phase]; }
+
+void tb_iph_span(int phase, double *imin, double *imax) {
+  plant_span_take(&plant, phase, imin, imax);
+}
+
+/* Largest current a phase gains on its high side in one voltage-sample interval */
+double tb_iph_sample_gain(void) {
+  double gain = 0.0;
+  for (int k = 0; k < PLANT_PHASES; k++) {
+    double amps = (plant.vin_v - plant.vout_v) / plant.l_h[k] * RIG_INTERVAL * PLANT_TICK_S;
+    if (amps > gain) gain = amps;
+  }
+  return gain;
+}
 
 /* CONVERTER SETTINGS */
 void tb_vadc_config(double noise_lsb, double outlier_rate, int outlier_lsb, double pair_fraction,

@@ -25,6 +25,8 @@ typedef struct {
   int phases;
   int phases_min;
   int period;
+  int window_max;  // CBS_WINDOW, current LSB
+  int window_min;
 } tb_shadow_t;
 
 tb_shadow_t shadow_written;
@@ -40,6 +42,8 @@ function automatic tb_shadow_t tb_shadow_default();
   value.phases = 8;
   value.phases_min = 1;
   value.period = 333;
+  value.window_max = tm_reset("CBS_WINDOW.I_MAX");
+  value.window_min = tb_sext(tm_reset("CBS_WINDOW.I_MIN"), 11);
   return value;
 endfunction
 
@@ -63,12 +67,14 @@ int unsigned shadow_dead_addr;
 int unsigned shadow_mintime_addr;
 int unsigned shadow_phases_addr;
 int unsigned shadow_period_addr;
+int unsigned shadow_window_addr;
 
 initial begin
   shadow_dead_addr = ag_reg("DPWM_DEAD");
   shadow_mintime_addr = ag_reg("DPWM_MINTIME");
   shadow_phases_addr = ag_reg("PHASES");
   shadow_period_addr = ag_reg("DPWM_PERIOD");
+  shadow_window_addr = ag_reg("CBS_WINDOW");
 end
 
 function automatic void tb_shadow_note(input int unsigned addr, input int unsigned data);
@@ -83,6 +89,9 @@ function automatic void tb_shadow_note(input int unsigned addr, input int unsign
     shadow_written.phases_min = data[11:8];
   end else if (addr == shadow_period_addr) begin
     shadow_written.period = data[9:0];
+  end else if (addr == shadow_window_addr) begin
+    shadow_written.window_max = tb_sext(data[10:0], 11);
+    shadow_written.window_min = tb_sext(data[26:16], 11);
   end
 endfunction
 
@@ -336,6 +345,7 @@ task automatic ag_event_read(input int age, output tb_event_t entry);
   entry.trip_ts = int'(takeover[31:16]);
   if (peak != 32'(entry.dv_peak) || di != 32'(entry.di_est))
     $error("event log: EVT_PEAK 0x%08h or EVT_DI 0x%08h not sign-extended", peak, di);
+  win_check_entry(entry);
 endtask
 
 task automatic ag_event_count(output int total, output int lost);

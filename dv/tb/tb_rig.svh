@@ -33,6 +33,8 @@ import "DPI-C" function real tb_stats_vmean();
 import "DPI-C" function real tb_stats_imean(input int phase);
 import "DPI-C" function real tb_stats_imin(input int phase);
 import "DPI-C" function real tb_stats_imax(input int phase);
+import "DPI-C" function void tb_iph_span(input int phase, output real imin, output real imax);
+import "DPI-C" function real tb_iph_sample_gain();
 import "DPI-C" function void tb_track_start(input real target_v, input real band_v);
 import "DPI-C" function real tb_track_peak();
 import "DPI-C" function longint tb_track_settle();

@@ -323,6 +323,7 @@ module tb_top;
   `include "tests/cover2_transient.svh"
   `include "tests/cover2_sense.svh"
   `include "tests/cover2_config.svh"
+  `include "ag_window_check.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -528,6 +529,8 @@ module tb_top;
     @(posedge clk);
     if (!test_matched) $fatal(1, "unknown test '%s'", test_name);
     wait (test_done);
+    win_check_log();
+    win_summary();
 
     repeat (16) @(posedge clk);
     $display("%s: %0d clocks, %0d APB transfers, %0d PSLVERR, %0d gate rule violations", test_name,
