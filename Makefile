@@ -70,6 +70,29 @@ false-triggers:
 false-triggers-req:
 	$(call false_trigger_run,$(AG_ROOT)/dv/tests/false_triggers_req.list,$(FALSE_TRIGGER_REQ_BUILD))
 
+# PERFORMANCE, SECOND DRAW
+# Eight more shards of 25 seeded steps on seeds that the performance run in
+# the test list does not use. Every step's scoring is printed, and the total
+# is held to 95% of the 200 steps met.
+PERF_DRAW2_BUILD ?= $(BUILD)/perf_draw2
+PERF_DRAW2_LIST := $(AG_ROOT)/dv/tests/perf_draw2.list
+
+.PHONY: perf-draw2
+
+perf-draw2:
+	python3 $(AG_ROOT)/dv/scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) \
+	  --build $(PERF_DRAW2_BUILD) --list $(PERF_DRAW2_LIST) --known /dev/null --timeout 7200; \
+	shards=$$(awk '!/^[[:space:]]*(#|$$)/ {print $$1}' $(PERF_DRAW2_LIST)); \
+	for shard in $$shards; do grep -h -e '^shard [0-9]* step [0-9]*: [0-9.]* A to' \
+	  $(PERF_DRAW2_BUILD)/logs/$$shard.log; done; \
+	for shard in $$shards; do grep -h -E "^$$shard: [0-9]+ steps run of" \
+	  $(PERF_DRAW2_BUILD)/logs/$$shard.log || echo "$$shard: no summary"; done | awk \
+	  '/steps run of/ { run += $$2; planned += $$6; misses += $$7; shards++ } /no summary/ { silent++ } \
+	  END { printf "performance, second draw: %d misses in %d steps over %d shards, %d allowed (95%% of %d)\n", \
+	          misses, planned, shards, int(0.05 * planned), planned; \
+	        if (silent > 0) print "performance, second draw: " silent " shards gave no summary"; \
+	        exit (silent == 0 && shards == 8 && planned == 200 && misses <= 0.05 * planned) ? 0 : 1 }'
+
 elab:
 	mkdir -p $(BUILD)/elab
 	cd $(BUILD)/elab && $(AG_ELAB_CMD)

@@ -214,6 +214,21 @@ The bench also flags any unknown value driven into the block after reset, and
 a sample monitor checks that no current channel strobes more often than once
 every 8 clocks.
 
+The window check holds every override against the committed ``CBS_WINDOW``.
+The stage model keeps each phase's lowest and highest current at tick
+resolution for every voltage-sample interval, over the last 6.3 ms. Each event
+that the bench reads from the log with a takeover, and at the end of every test
+each entry the log still holds, is placed by its trip timestamp and judged from
+the trip to one interval past its handback (takeover plus ``t_on``, ``t_off``
+and ``t_hold``). No phase may pass ``I_MAX`` or ``I_MIN`` by more than the
+current a phase gains on its high side in one voltage-sample interval,
+(Vin - Vo) / L times 24 ns, 2.2 A on the default plant. That is the margin that
+software leaves between ``I_MAX`` and the OC limit (Programming the window, in
+the transient note), so an excess beyond it can reach an OC cut. An entry is
+judged once, at its first read, because the timestamp wraps after 65,536
+clocks. Entries read before the timestamps are calibrated, or whose trip has
+left the record, are counted as not placed, and every test prints the counts.
+
 Tests
 -----
 
@@ -727,6 +742,14 @@ any value they take between the closing sample and the strobe, and counts the
 updates that needed a later value. A preset reloads the model. A period left
 open when ``run_i`` falls is dropped, and an update already in flight may still
 land.
+
+Every valid sample enters the average through the error step limit of
+``COMP_STEP.STEP``. The limited error follows the error e = vref - v by at most
+``STEP`` LSB from one valid sample to the next, and the sample enters the
+average as vref less the limited error, so a limit of 0 leaves the arithmetic
+as before. The limited error starts at 0 out of reset and after a preset, a
+suspect sample leaves it alone, and the reference of the sample's own clock is
+used. The unit bench's reference (``comp_ref.c``) applies the same rule.
 
 On-time checker
 ~~~~~~~~~~~~~~~
@@ -1457,6 +1480,12 @@ oldest sample of each mean.
    * - ``tob_perf_0`` to ``tob_perf_7``
      - 25 seeded steps each
      - misses within the shard's share, no fallback, latency
+   * - ``tob_perf2_0`` to ``tob_perf2_7``
+     - a second draw of 25 seeded steps each, on seeds 501 to 515 that the
+       first draw does not use, run by ``make perf-draw2`` outside CI from
+       ``dv/tests/perf_draw2.list``
+     - as ``tob_perf_*`` per shard, and the target prints every step's scoring
+       and holds the total to 10 misses in 200
    * - ``tob_dr01_release_1v0``, ``tob_dr01_release_0v5``, ``tob_dr01_step_5v``
      - 200 A to 0 A at 1.0 V and 0.5 V, and 0 to 200 A at 5 V to 1.5 V and
        0.5 MHz (DR-01)
@@ -1950,6 +1979,14 @@ held to the limit and to zero kills. The whole target no longer fits in CI
 and runs on its own. CI runs ``false_trig_short`` (125,000 samples in TOB,
 judged alone) from ``dv/tests/tests.list``.
 
+The requirement's own stimulus places every outlier independently, so that two
+fall together only by chance, with the same sizes, noise, held codes and
+missing strobes. ``make false-triggers-req`` runs it from
+``dv/tests/false_triggers_req.list`` in the same eight shards (six in TOB, two
+in LINEAR, 4,000,000 samples in all) with the same totals and limits, and CI
+runs its short form ``false_trig_req_short`` (125,000 samples in TOB, judged
+alone). The run with equal pairs stays as it was and goes beyond that stimulus.
+
 Results
 ~~~~~~~
 
@@ -2139,6 +2176,68 @@ until the linear loop answers, which is +5.4 mV at once and 18 mV/us for the
 18 A of the design review's case (DR-18), and the bound fails within a
 microsecond.
 
+Outlier pairs, false trips and the first step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An equal pair of outliers looks like the ESR jump of a real step. The
+compensator limits the step of its error input, and a trip on a pair ends as a
+false trip when the first valid sample after it is back inside
+``TDET_FALSE.BAND``. These tests run at the reset values of both registers on
+the default plant. The loads of 10 A and 50 A lie on either side of the
+valley current's sign change, near 30 A.
+
+The front end confirms the first sample of an equal pair and leaves the second
+suspect, because the sample after the pair does not confirm it (Confirmation,
+in the sense front end note). A pair of two therefore never trips, and the
+forced false trips use a run of three equal samples. The trip is made on the
+first two, the third is suspect, and the fourth is the first valid sample
+after the trip pair, back at the old level.
+
+The false-trip bound is taken as the current that the provisional override
+adds in one voltage-sample period, ``I_x = m1`` times 24 ns (17.6 A on the
+default plant), put into the bound of the forced false trip above, with the
+ripple seen over 10 us before the pair. On the default plant it is about
+7.8 mV plus that ripple.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``comp_step``
+     - compensator unit bench at rate 1, ``COMP_STEP.STEP`` 32 and then 8,
+       error steps of up to 600 LSB and outlier pairs of 3 LSB to near full
+       scale, either sign, on 2% of the samples
+     - every update equal to the reference's, at least 50 pairs and 100
+       limited samples
+   * - ``outlier_pair_linear``, ``outlier_pair_tob``
+     - full-scale pairs of either sign in each of four successive sample
+       slots, at 10 A and 100 A
+     - no kill or fault, output within the false-trip bound over 30 us
+   * - ``false_trip_10a``, ``false_trip_50a``
+     - equal runs of three samples at twice ``TDET_THRESH.HIGH``, low and then
+       high, on an unchanged load
+     - one event per pair, direction as the pair pretends, ``FallbackFalseTrip``,
+       output within the false-trip bound, no kill, recovered
+   * - ``false_trip_real_steps``
+     - steps of 20 A (four times), 40 A (twice), 60 A and 100 A up from 60 A
+       and back, with the converter's noise
+     - no event ends as a false trip, and every step of 20% or more opens one
+   * - ``false_trip_then_step``
+     - a false trip from an equal run, then an 80 A step up whose first sample
+       comes one, two or four samples after the sample that ends the false
+       trip, and an 80 A release one sample after a high run
+     - the first event is a false trip, and a later one in the step's
+       direction ran an override with no fallback
+   * - ``first_step_up_10a``, ``first_step_up_50a``, ``first_step_down_10a``,
+       ``first_step_down_50a``
+     - the first TOB step after a cold start: 10 to 90 A, 50 to 130 A, 90 to
+       10 A and 130 to 50 A
+     - peak within 15% and settling within 1.5 times the ideal's, taking over
+       at the detector model's trip, as the performance run scores, no
+       fallback, latency within its bound
+
 Estimator reset against the trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2268,3 +2367,17 @@ marked as known issues in ``dv/tests/known_issues.list`` run but fail.
      - ``make false-triggers``, and ``false_trig_short`` in CI (known issue)
    * - A forced false trip with the plausibility check failing (DR-18)
      - ``tob_fb_false_trip`` (known issue)
+   * - Error step limit of the compensator and full-scale pairs (DR-20)
+     - ``comp_step``, ``outlier_pair_linear``, ``outlier_pair_tob`` (known
+       issues)
+   * - First step after a start on either side of the valley (DR-21)
+     - ``first_step_up_10a``, ``first_step_up_50a``, ``first_step_down_10a``,
+       ``first_step_down_50a``
+   * - False trip at loads either side of the valley (DR-22)
+     - ``false_trip_10a``, ``false_trip_50a`` (known issues)
+   * - A real step just after a false trip (DR-25)
+     - ``false_trip_then_step`` (known issue)
+   * - Real steps not taken for false trips (DR-26)
+     - ``false_trip_real_steps``
+   * - Phase currents inside the window during every override
+     - the window check in every top-level test

@@ -323,6 +323,7 @@ module tb_top;
   `include "tests/cover2_transient.svh"
   `include "tests/cover2_sense.svh"
   `include "tests/cover2_config.svh"
+  `include "tests/false_trip_cases.svh"
   `include "ag_window_check.svh"
 
   // Every test runs in its own process, started when its name is selected.
@@ -432,6 +433,24 @@ module tb_top;
   `TB_TEST("tob_perf_5", test_tob_perf(5))
   `TB_TEST("tob_perf_6", test_tob_perf(6))
   `TB_TEST("tob_perf_7", test_tob_perf(7))
+  `TB_TEST("tob_perf2_0", test_tob_perf(0, "tob_perf2"))
+  `TB_TEST("tob_perf2_1", test_tob_perf(1, "tob_perf2"))
+  `TB_TEST("tob_perf2_2", test_tob_perf(2, "tob_perf2"))
+  `TB_TEST("tob_perf2_3", test_tob_perf(3, "tob_perf2"))
+  `TB_TEST("tob_perf2_4", test_tob_perf(4, "tob_perf2"))
+  `TB_TEST("tob_perf2_5", test_tob_perf(5, "tob_perf2"))
+  `TB_TEST("tob_perf2_6", test_tob_perf(6, "tob_perf2"))
+  `TB_TEST("tob_perf2_7", test_tob_perf(7, "tob_perf2"))
+  `TB_TEST("outlier_pair_linear", test_outlier_pair(LINEAR, "outlier_pair_linear"))
+  `TB_TEST("outlier_pair_tob", test_outlier_pair(TOB, "outlier_pair_tob"))
+  `TB_TEST("false_trip_10a", test_false_trip(FtValleyLowAmps, "false_trip_10a"))
+  `TB_TEST("false_trip_50a", test_false_trip(FtValleyHighAmps, "false_trip_50a"))
+  `TB_TEST("false_trip_real_steps", test_false_trip_real_steps())
+  `TB_TEST("false_trip_then_step", test_false_trip_then_step())
+  `TB_TEST("first_step_up_10a", test_first_step(10.0, 90.0, "first_step_up_10a"))
+  `TB_TEST("first_step_up_50a", test_first_step(50.0, 130.0, "first_step_up_50a"))
+  `TB_TEST("first_step_down_10a", test_first_step(90.0, 10.0, "first_step_down_10a"))
+  `TB_TEST("first_step_down_50a", test_first_step(130.0, 50.0, "first_step_down_50a"))
   `TB_TEST("tob_dr01_release_1v0", test_tob_dr01_release_1v0())
   `TB_TEST("tob_dr01_release_0v5", test_tob_dr01_release_0v5())
   `TB_TEST("tob_dr01_step_5v", test_tob_dr01_step_5v())

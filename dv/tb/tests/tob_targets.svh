@@ -67,7 +67,7 @@ function automatic string tob_perf_trip_text(input tob_step_t step);
   return text;
 endfunction
 
-task automatic test_tob_perf(input int shard);
+task automatic test_tob_perf(input int shard, input string label = "tob_perf");
   tb_op_t op;
   int misses;
   int peak_misses;
@@ -168,16 +168,16 @@ task automatic test_tob_perf(input int shard);
 
   // steps that a kill left unrun count as misses
   misses += PerfSteps - steps_run;
-  foreach (missed[k]) $display("tob_perf_%0d miss: %s", shard, missed[k]);
-  $display("tob_perf_%0d: %0d steps run of %0d, %0d misses (%0d peak, %0d settling, %0d not run), %0d allowed for this shard of %0d in %0d shards; %0d steps without a model trip; %0d fallbacks",
-           shard, steps_run, PerfSteps, misses, peak_misses, settle_misses, PerfSteps - steps_run,
+  foreach (missed[k]) $display("%s_%0d miss: %s", label, shard, missed[k]);
+  $display("%s_%0d: %0d steps run of %0d, %0d misses (%0d peak, %0d settling, %0d not run), %0d allowed for this shard of %0d in %0d shards; %0d steps without a model trip; %0d fallbacks",
+           label, shard, steps_run, PerfSteps, misses, peak_misses, settle_misses, PerfSteps - steps_run,
            allowed, allowed_total, PerfShards, untripped, fallbacks);
-  $display("tob_perf_%0d: worst latency %0d clocks on steps up, %0d on releases (limit %0d)", shard,
-           worst_up, worst_down, TobLatencyLimit);
+  $display("%s_%0d: worst latency %0d clocks on steps up, %0d on releases (limit %0d)", label,
+           shard, worst_up, worst_down, TobLatencyLimit);
   tb_check(misses <= allowed, $sformatf("%0d misses against the %0d allowed in this shard", misses,
                                         allowed));
-  tob_print_latency($sformatf("tob_perf_%0d", shard));
-  if (!killed) tob_expect_recovered(1.0, $sformatf("tob_perf_%0d", shard));
+  tob_print_latency($sformatf("%s_%0d", label, shard));
+  if (!killed) tob_expect_recovered(1.0, $sformatf("%s_%0d", label, shard));
 endtask
 
 // DR-01
