@@ -135,17 +135,17 @@ task automatic test_false_trip(input real base, input string name);
     tb_wait_us(20.0);
     deviation_v = ft_deviation(1.0);
     ft_event_since(step.total_before, 0, step.entry);
-    $display("%s: run of %+0d LSB at %0.0f A: output moved %0.2f mV (bound %0.2f mV, ripple before %0.2f mV), %s",
+    $display("%s: run of %0d LSB at %0.0f A: output moved %0.2f mV (bound %0.2f mV, ripple before %0.2f mV), %s",
              name, sign * offset, base, 1000.0 * deviation_v, 1000.0 * bound_v,
              1000.0 * ripple_v, tb_event_text(step.entry));
-    tb_check(step.entry.valid, $sformatf("%s: no event for a run of %+0d LSB", name,
+    tb_check(step.entry.valid, $sformatf("%s: no event for a run of %0d LSB", name,
                                          sign * offset));
     tb_check(step.entry.valid && step.entry.dir == (sign < 0) &&
              step.entry.fallback_reason == TbFallbackFalseTrip,
-             $sformatf("%s: run of %+0d LSB logged %s, expected %s with FalseTrip", name,
+             $sformatf("%s: run of %0d LSB logged %s, expected %s with FalseTrip", name,
                        sign * offset, tb_event_text(step.entry), sign < 0 ? "up" : "release"));
     tb_check(deviation_v <= bound_v,
-             $sformatf("%s: run of %+0d LSB moved the output %0.2f mV, bound %0.2f mV", name,
+             $sformatf("%s: run of %0d LSB moved the output %0.2f mV, bound %0.2f mV", name,
                        sign * offset, 1000.0 * deviation_v, 1000.0 * bound_v));
     tob_killed(1.0, name, killed);
     if (!killed) tob_expect_recovered(1.0, name);
