@@ -2238,6 +2238,57 @@ ripple seen over 10 us before the pair. On the default plant it is about
        at the detector model's trip, as the performance run scores, no
        fallback, latency within its bound
 
+The tests above were run in the simulator at the seeds of
+``dv/tests/tests.list`` on a tree whose compensator has no error step limit and
+whose detector has no false-trip check, so most of them fail there and are
+listed in ``dv/tests/known_issues.list``. ``tb_top`` with these tests passed
+Verilator's lint, and ``comp_step`` also ran in Verilator. The top-level tests
+were not built in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test or target
+     - Result
+     - Measured
+   * - ``comp_step``
+     - fails
+     - the first update gives duty 0x0c9f against the reference's 0x0bb2; with
+       both limits at 0 the same stimulus matches all 18,973 updates
+   * - ``outlier_pair_linear``, ``outlier_pair_tob``
+     - fail
+     - the first pair at code 0 and 10 A moves the output 523 mV (LINEAR) and
+       460 mV (TOB) against a bound of about 9.7 mV, and OV kills
+   * - ``false_trip_10a``, ``false_trip_50a``
+     - fail
+     - logged as ``FallbackPlausibility``, output moves 512 mV and 506 mV, OV
+       kills
+   * - ``false_trip_real_steps``
+     - pass
+     - 16 events on 16 steps, none a false trip
+   * - ``false_trip_then_step``
+     - fails
+     - the step one or two samples later is folded into the run's event, and
+       four samples later the event falls back and the output collapses
+   * - ``first_step_up_50a``
+     - pass
+     - settled in 0.21 us against the ideal's 0.20 us
+   * - ``first_step_up_10a``, ``first_step_down_10a``, ``first_step_down_50a``
+     - fail
+     - settled in 13.44, 14.06 and 7.97 us against the ideal's 0.20, 2.49 and
+       2.48 us, every peak met
+   * - ``false_trig_req_short``
+     - pass
+     - no trip, event or kill in 125,009 samples with 131 outliers
+   * - ``make false-triggers-req``
+     - pass
+     - no trip, event or kill in 4,000,033 samples over eight shards
+   * - ``make perf-draw2``
+     - fails
+     - 41 of 200 steps miss (2 on the peak, 39 on settling) against 10
+       allowed, and two clean steps fall back on plausibility; the window
+       check judged all 200 overrides and none passed the window
+
 Estimator reset against the trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
