@@ -41,7 +41,6 @@ void model_comp_preset(model_comp_t *comp, uint32_t duty) {
   for (i = 0; i < MODEL_COMP_OUT_TAPS; i++)
     comp->out[i] = (int32_t)(duty << MODEL_COMP_DUTY_SHIFT);
   for (i = 0; i < MODEL_COMP_ERR_TAPS; i++) comp->err[i] = 0;
-  comp->err_held = 0;
   comp->duty = duty;
   model_comp_flush(comp);
 }
@@ -55,14 +54,15 @@ void model_comp_step_limit(model_comp_t *comp, int step) {
   comp->err_step = step & 0xFF;
 }
 
-int32_t model_comp_limit(model_comp_t *comp, uint32_t code, uint32_t vref) {
-  int32_t error = (int32_t)(vref & 0xFFFu) - (int32_t)(code & 0xFFFu);
-  if (comp->err_step > 0) {
-    if (error > comp->err_held + comp->err_step) error = comp->err_held + comp->err_step;
-    if (error < comp->err_held - comp->err_step) error = comp->err_held - comp->err_step;
-  }
-  comp->err_held = error;
-  return (int32_t)(vref & 0xFFFu) - error;
+int32_t model_comp_limit(model_comp_t *comp, uint32_t code, int run) {
+  int32_t x = (int32_t)(code & 0xFFFu);
+  int32_t step = comp->err_step;
+  if (!comp->held_valid || !run || step == 0) comp->held = x;
+  else if (x > comp->held + step) comp->held += step;
+  else if (x < comp->held - step) comp->held -= step;
+  else comp->held = x;
+  comp->held_valid = 1;
+  return comp->held;
 }
 
 uint32_t model_comp_update(model_comp_t *comp, uint32_t v_avg, uint32_t vref,
@@ -111,7 +111,7 @@ int model_comp_sample(model_comp_t *comp, uint32_t code, int ok, uint32_t vref,
                       int bank) {
   uint32_t v_avg;
   if (!ok) return 0;
-  comp->sum += model_comp_limit(comp, code, vref);
+  comp->sum += model_comp_limit(comp, code, 1);
   comp->count++;
   if (comp->count < (1 << comp->rate_log2)) return 0;
   v_avg = (uint32_t)(comp->sum >> comp->rate_log2);

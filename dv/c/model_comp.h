@@ -25,7 +25,8 @@ typedef struct {
   int32_t err[MODEL_COMP_ERR_TAPS];  /* e[n-1] .. e[n-4], newest first */
   int32_t out[MODEL_COMP_OUT_TAPS];  /* u[n-1] .. u[n-3], Q2.22 */
   int err_step;                      /* COMP_STEP.STEP, 0 is off */
-  int32_t err_held;                  /* limited error of the last valid sample */
+  int32_t held;                      /* limited code of the last valid beat */
+  int held_valid;
 
   uint32_t duty;
   int bank;                          /* bank of the last update */
@@ -41,8 +42,8 @@ void model_comp_preset(model_comp_t *comp, uint32_t duty);
 void model_comp_flush(model_comp_t *comp);
 void model_comp_step_limit(model_comp_t *comp, int step);
 
-/* The code that a valid sample enters the average with, after the error step limit. */
-int32_t model_comp_limit(model_comp_t *comp, uint32_t code, uint32_t vref);
+/* The code that a valid beat enters the average with, after the error step limit. */
+int32_t model_comp_limit(model_comp_t *comp, uint32_t code, int run);
 
 /* Feeds one verdict and returns 1 when it closes a control period. */
 int model_comp_sample(model_comp_t *comp, uint32_t code, int ok, uint32_t vref,

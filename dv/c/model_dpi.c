@@ -10,7 +10,7 @@ extern "C" {
 int model_dpi_comp_reset(void);
 int model_dpi_comp_config(int rate_log2, int duty_min, int duty_max);
 int model_dpi_comp_coef(int bank, int index, int value);
-int model_dpi_comp_limit(int code, int vref, int step);
+int model_dpi_comp_limit(int code, int run, int step);
 int model_dpi_comp_preset(int duty);
 int model_dpi_comp_flush(void);
 int model_dpi_comp_save(void);
@@ -44,9 +44,9 @@ int model_dpi_comp_config(int rate_log2, int duty_min, int duty_max) {
   return 0;
 }
 
-int model_dpi_comp_limit(int code, int vref, int step) {
+int model_dpi_comp_limit(int code, int run, int step) {
   model_comp_step_limit(&comp_now, step);
-  return (int)model_comp_limit(&comp_now, (uint32_t)code, (uint32_t)vref);
+  return (int)model_comp_limit(&comp_now, (uint32_t)code, run);
 }
 
 int model_dpi_comp_coef(int bank, int index, int value) {

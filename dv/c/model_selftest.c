@@ -66,8 +66,8 @@ static void test_average(void) {
   EXPECT_EQ("period reopened", comp.count, 0);
 }
 
-/* An outlier pair moves the error by the step per sample and the error then
-   walks back, while a lasting step is followed STEP by STEP. */
+/* The limiter holds the code of the last valid beat: an outlier pair moves it
+   by the step per sample, and it walks back the same way. */
 static void test_step_limit(void) {
   model_comp_t comp;
   const int32_t coef[MODEL_COMP_COEFS] = {1 << 16, 0, 0, 0, 0, 0, 0};
@@ -76,25 +76,25 @@ static void test_step_limit(void) {
   model_comp_step_limit(&comp, 8);
   load(&comp, 0, coef);
   model_comp_sample(&comp, 2000, 1, 2000, 0);
+  EXPECT_EQ("first valid beat taken whole", comp.held, 2000);
   model_comp_sample(&comp, 1000, 1, 2000, 0);
-  EXPECT_EQ("first outlier limited", comp.err_held, 8);
+  EXPECT_EQ("limited code", comp.held, 1992);
   EXPECT_EQ("limited duty", comp.duty, 8 << 10);
   model_comp_sample(&comp, 1000, 1, 2000, 0);
-  EXPECT_EQ("second outlier limited", comp.err_held, 16);
+  EXPECT_EQ("second limited code", comp.held, 1984);
   model_comp_sample(&comp, 100, 0, 2000, 0);
-  EXPECT_EQ("suspect leaves the limit alone", comp.err_held, 16);
+  EXPECT_EQ("suspect leaves the limit alone", comp.held, 1984);
   model_comp_sample(&comp, 2003, 1, 2000, 0);
-  EXPECT_EQ("walks back by the step", comp.err_held, 8);
-  model_comp_sample(&comp, 2003, 1, 2000, 0);
-  EXPECT_EQ("walks back again", comp.err_held, 0);
-  model_comp_sample(&comp, 2003, 1, 2000, 0);
-  EXPECT_EQ("inside the step", comp.err_held, -3);
+  EXPECT_EQ("walks back by the step", comp.held, 1992);
+  model_comp_sample(&comp, 1995, 1, 2000, 0);
+  EXPECT_EQ("inside the step", comp.held, 1995);
   model_comp_step_limit(&comp, 0);
   model_comp_sample(&comp, 1500, 1, 2000, 0);
-  EXPECT_EQ("zero is no limit", comp.err_held, 500);
+  EXPECT_EQ("zero is no limit", comp.held, 1500);
   model_comp_step_limit(&comp, 8);
   model_comp_preset(&comp, 0x4000);
-  EXPECT_EQ("preset clears the limit", comp.err_held, 0);
+  EXPECT_EQ("preset leaves the limit alone", comp.held, 1500);
+  EXPECT_EQ("stopped loop takes the code whole", model_comp_limit(&comp, 100, 0), 100);
 }
 
 static void test_antiwindup(void) {

@@ -23,7 +23,7 @@ module ag_comp_check
   import "DPI-C" function int model_dpi_comp_coef(input int bank, input int index,
                                                   input int value);
   import "DPI-C" function int model_dpi_comp_preset(input int duty);
-  import "DPI-C" function int model_dpi_comp_limit(input int code, input int vref,
+  import "DPI-C" function int model_dpi_comp_limit(input int code, input int run,
                                                    input int step);
   import "DPI-C" function int model_dpi_comp_save();
   import "DPI-C" function int model_dpi_comp_restore();
@@ -65,6 +65,8 @@ module ag_comp_check
   int unsigned         strays;
   int                  trace_file = 0;  // set by a test to log every matched update
   int                  trace_tag = -1;  // logged with each update while not negative
+  int                  step_q = 0;      // COMP_STEP.STEP of the clock before
+  int                  limited;         // limited code of the last valid beat
 
   function automatic choice_t current_choice();
     choice_t choice;
@@ -165,13 +167,13 @@ module ag_comp_check
       end
 
       // averaging of valid samples
+      // The step limit follows every valid beat, counted or not, with the
+      // STEP of the clock before.
+      if (vout_i.beat && vout_i.ok)
+        limited = model_dpi_comp_limit(int'(vout_i.code), int'(run_i), step_q);
+      step_q = int'(cfg_i.err_step);
+
       if (run_i && !freeze_i && !preset_i && vout_i.beat && vout_i.ok) begin
-        int limited;
-        // The limited code leaves the converter's range only after a reference
-        // move, and it is held at the range ends like the code itself.
-        limited = model_dpi_comp_limit(int'(vout_i.code), int'(vref_i), int'(cfg_i.err_step));
-        if (limited < 0) limited = 0;
-        if (limited > (1 << VCodeW) - 1) limited = (1 << VCodeW) - 1;
         sum = sum + (VCodeW + 5)'(limited);
         count++;
         samples++;

@@ -1,29 +1,22 @@
 // FALSE-TRIP BOUND
-// A false trip is aborted on the first valid sample after its trip pair, before
-// the provisional override has run for more than one voltage-sample period.
-// The output may then move by the current that the override adds in that
-// period (through the ESR, and as the charge of its rise and fall on C), with
-// the ripple seen before the trip on top.
+// No false trip may take the output more than 10 mV from the reference,
+// ripple included. The outlier pairs are held to the same bound.
+localparam real FtBoundV = 0.010;
 localparam real FtValleyLowAmps = 10.0;  // either side of the valley's sign change,
 localparam real FtValleyHighAmps = 50.0;  // near 30 A on the default plant
 localparam int FtSettleUs = 30;
 
-// The front end confirms the second sample of an equal pair only when a third
-// equal sample follows, so a forced false trip uses a run of three. The trip
-// is made on the first two, the third is suspect, and the fourth is the first
-// valid sample after the trip pair.
-localparam int FtRunSamples = 3;
+// The front end leaves the second sample of an equal pair above its Hampel
+// threshold suspect, so no such pair trips at the reset k. The forced false
+// trips raise k to its top value (15.9, a threshold of about 64 LSB) and use
+// a pair of 56 LSB, above TDET_THRESH.HIGH, which then passes as valid.
+localparam int FtPairLsb = 56;
+localparam int FtHampelOpen = 32'h0018_04ff;  // SENSE_HAMPEL_V: k 255, floor 4, tolerance 24
 
-function automatic real ft_bound(input tb_op_t op, input real ripple_v);
-  real m1;
-  real m2;
-  real amps;
-  m1 = op.phases * (op.vin_mv - op.vout_mv) / 1000.0 / (op.l_nh * 1e-9) * 3e-9;  // A a tick
-  m2 = op.phases * op.vout_mv / 1000.0 / (op.l_nh * 1e-9) * 3e-9;
-  amps = m1 * NominalSpacing;
-  return op.esr_uohm * 1e-6 * amps +
-         amps * amps / 2.0 * (1.0 / m1 + 1.0 / m2) * 3e-9 / (op.c_uf * 1e-6) + ripple_v;
-endfunction
+task automatic ft_open_front_end();
+  ag_reg_write(ag_reg("SENSE_HAMPEL_V"), FtHampelOpen);
+  ag_commit();
+endtask
 
 function automatic real ft_deviation(input real vref_v);
   return tb_stats_vmax() - vref_v > vref_v - tb_stats_vmin() ? tb_stats_vmax() - vref_v
@@ -72,7 +65,7 @@ task automatic test_outlier_pair(input int mode, input string name);
     if (killed) break;
     tob_load_slow(loads[l]);
     ft_ripple(ripple_v);
-    bound_v = ft_bound(op, ripple_v);
+    bound_v = FtBoundV;
     for (int sign = -1; sign <= 1 && !killed; sign += 2) begin
       for (int slot = 0; slot < 4 && !killed; slot++) begin
         int total_before;
@@ -88,9 +81,9 @@ task automatic test_outlier_pair(input int mode, input string name);
         ft_event_since(total_before, 0, entry);
         pairs++;
         if (deviation_v > worst) worst = deviation_v;
-        $display("%s: %0.0f A, pair %s full scale in slot %0d: output moved %0.2f mV (bound %0.2f mV), %s",
+        $display("%s: %0.0f A, pair %s full scale in slot %0d: output moved %0.2f mV (bound %0.2f mV, ripple before %0.2f mV), %s",
                  name, loads[l], sign < 0 ? "below" : "above", slot, 1000.0 * deviation_v,
-                 1000.0 * bound_v, tb_event_text(entry));
+                 1000.0 * bound_v, 1000.0 * ripple_v, tb_event_text(entry));
         tb_check(deviation_v <= bound_v,
                  $sformatf("%s: pair %s full scale at %0.0f A in slot %0d moved the output %0.2f mV, bound %0.2f mV",
                            name, sign < 0 ? "below" : "above", loads[l], slot,
@@ -109,8 +102,8 @@ task automatic test_outlier_pair(input int mode, input string name);
 endtask
 
 // FORCED FALSE TRIP
-// An equal run at twice the high threshold on an unchanged load, each sign
-// in turn. The droop reads as a step up and the rise as a release. The event
+// An equal pair above the high threshold on an unchanged load, each sign in
+// turn. The droop reads as a step up and the rise as a release. The event
 // must end as a false trip within the bound.
 task automatic test_false_trip(input real base, input string name);
   tb_op_t op;
@@ -119,7 +112,8 @@ task automatic test_false_trip(input real base, input string name);
   tb_watchdog(3_000_000);
   op = tb_op_default();
   tob_start(op, TOB);
-  offset = 2 * tm_reset("TDET_THRESH.HIGH");
+  ft_open_front_end();
+  offset = FtPairLsb;
   killed = 1'b0;
   for (int sign = -1; sign <= 1 && !killed; sign += 2) begin
     tob_step_t step;
@@ -128,24 +122,24 @@ task automatic test_false_trip(input real base, input string name);
     real deviation_v;
     tob_load_slow(base);
     ft_ripple(ripple_v);
-    bound_v = ft_bound(op, ripple_v);
+    bound_v = FtBoundV;
     tob_step_begin(base, 0.0, 1.0, step, 1'b0);
-    tb_vadc_inject(sign * offset, FtRunSamples);
+    tb_vadc_inject(sign * offset, 2);
     tob_step_follow(step);
     tb_wait_us(20.0);
     deviation_v = ft_deviation(1.0);
     ft_event_since(step.total_before, 0, step.entry);
-    $display("%s: run of %0d LSB at %0.0f A: output moved %0.2f mV (bound %0.2f mV, ripple before %0.2f mV), %s",
+    $display("%s: pair of %0d LSB at %0.0f A: output moved %0.2f mV (bound %0.2f mV, ripple before %0.2f mV), %s",
              name, sign * offset, base, 1000.0 * deviation_v, 1000.0 * bound_v,
              1000.0 * ripple_v, tb_event_text(step.entry));
-    tb_check(step.entry.valid, $sformatf("%s: no event for a run of %0d LSB", name,
+    tb_check(step.entry.valid, $sformatf("%s: no event for a pair of %0d LSB", name,
                                          sign * offset));
     tb_check(step.entry.valid && step.entry.dir == (sign < 0) &&
              step.entry.fallback_reason == TbFallbackFalseTrip,
-             $sformatf("%s: run of %0d LSB logged %s, expected %s with FalseTrip", name,
+             $sformatf("%s: pair of %0d LSB logged %s, expected %s with FalseTrip", name,
                        sign * offset, tb_event_text(step.entry), sign < 0 ? "up" : "release"));
     tb_check(deviation_v <= bound_v,
-             $sformatf("%s: run of %0d LSB moved the output %0.2f mV, bound %0.2f mV", name,
+             $sformatf("%s: pair of %0d LSB moved the output %0.2f mV, bound %0.2f mV", name,
                        sign * offset, 1000.0 * deviation_v, 1000.0 * bound_v));
     tob_killed(1.0, name, killed);
     if (!killed) tob_expect_recovered(1.0, name);
@@ -199,7 +193,7 @@ endtask
 
 // STEP AFTER A FALSE TRIP
 // A real step whose first sample comes one, two or four samples after the
-// sample that ends a false trip, in the direction the run pretended. The
+// sample that ends a false trip, in the direction the pair pretended. The
 // detector is armed again at once, so the step gets an event of its own with
 // an override.
 task automatic ft_step_after(input tb_op_t op, input real from, input real to, input int after,
@@ -209,13 +203,13 @@ task automatic ft_step_after(input tb_op_t op, input real from, input real to, i
   int offset;
   int total;
   bit handled;
-  offset = 2 * tm_reset("TDET_THRESH.HIGH");
+  offset = FtPairLsb;
   tob_load_slow(from);
   ag_event_count(total_before, lost);
   ft_wait_strobes(1);
-  tb_vadc_inject(to > from ? -offset : offset, FtRunSamples);
-  // the run, then the sample that ends the false trip, then the step
-  ft_wait_strobes(FtRunSamples + after);
+  tb_vadc_inject(to > from ? -offset : offset, 2);
+  // the pair, then the sample that ends the false trip, then the step
+  ft_wait_strobes(2 + after);
   tb_stats_clear();
   tb_track_start(1.0, 0.01);
   tb_load(to, 0.0);
@@ -253,6 +247,7 @@ task automatic test_false_trip_then_step();
   tb_watchdog(6_000_000);
   op = tb_op_default();
   tob_start(op, TOB);
+  ft_open_front_end();
   killed = 1'b0;
   foreach (delays[i]) begin
     ft_step_after(op, 40.0, 120.0, delays[i], $sformatf("step up %0d after", delays[i]), killed);

@@ -28,8 +28,10 @@ static struct {
   int count;
   int sum;
   int rate;
-  int held;        /* limited error of the last valid sample */
-  int limited;     /* samples whose error the limit moved */
+  int held;        /* limited code of the last valid beat */
+  int held_valid;  /* a valid beat has been seen since reset */
+  int step_prev;   /* COMP_STEP.STEP of the clock before */
+  int limited;     /* beats whose code the limit moved */
   comp_result_t queue[QUEUE_SIZE];
   int head;
   int tail;
@@ -114,10 +116,29 @@ int comp_ref_clock(int beat, int ok, int code, int vref, int run, int freeze, in
 {
   int first;
   int target;
-  int error;
+  int step_now;
 
   if (rate > RATE_MAX) {
     rate = RATE_MAX;
+  }
+
+  /* error step limit on every valid beat, with the STEP of the clock before */
+  step_now = ref.step_prev;
+  ref.step_prev = step;
+  if (beat && ok) {
+    if (!ref.held_valid || !run || step_now == 0) {
+      ref.held = code;
+    } else if (code > ref.held + step_now) {
+      ref.held += step_now;
+      ref.limited++;
+    } else if (code < ref.held - step_now) {
+      ref.held -= step_now;
+      ref.limited++;
+    } else {
+      ref.held = code;
+    }
+    ref.held_valid = 1;
+    code = ref.held;
   }
 
   if (preset) {
@@ -128,7 +149,6 @@ int comp_ref_clock(int beat, int ok, int code, int vref, int run, int freeze, in
       ref.out[i] = (int64_t)preset_duty << DUTY_TO_HIST;
     }
     ref.count = 0;
-    ref.held = 0;
     return 0;
   }
   if (!run) {
@@ -138,20 +158,6 @@ int comp_ref_clock(int beat, int ok, int code, int vref, int run, int freeze, in
   if (freeze || !beat || !ok) {
     return 0;
   }
-
-  /* error step limit, then back to a code so the average is unchanged when off */
-  error = vref - code;
-  if (step > 0) {
-    if (error > ref.held + step) {
-      error = ref.held + step;
-      ref.limited++;
-    } else if (error < ref.held - step) {
-      error = ref.held - step;
-      ref.limited++;
-    }
-  }
-  ref.held = error;
-  code = vref - error;
 
   first = (ref.count == 0) || (rate != ref.rate);
   ref.rate = rate;
