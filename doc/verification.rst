@@ -743,13 +743,14 @@ updates that needed a later value. A preset reloads the model. A period left
 open when ``run_i`` falls is dropped, and an update already in flight may still
 land.
 
-Every valid sample enters the average through the error step limit of
-``COMP_STEP.STEP``. The limited error follows the error e = vref - v by at most
-``STEP`` LSB from one valid sample to the next, and the sample enters the
-average as vref less the limited error, so a limit of 0 leaves the arithmetic
-as before. The limited error starts at 0 out of reset and after a preset, a
-suspect sample leaves it alone, and the reference of the sample's own clock is
-used. The unit bench's reference (``comp_ref.c``) applies the same rule.
+Every valid beat passes the error step limit of ``COMP_STEP.STEP`` as the
+compensator note defines it. The checker holds the limited code of the last
+valid beat, takes the code whole on the first valid beat after reset, while
+``run_i`` is low and while ``STEP`` is 0, and otherwise moves it toward the
+code by at most ``STEP``. It follows every valid beat, also those that a
+freeze or a preset keeps out of the average, a preset does not touch it, and
+``STEP`` is taken from the clock before the beat. The average takes the limited
+code. The unit bench's reference (``comp_ref.c``) applies the same rule.
 
 On-time checker
 ~~~~~~~~~~~~~~~
@@ -2187,17 +2188,16 @@ the default plant. The loads of 10 A and 50 A lie on either side of the
 valley current's sign change, near 30 A.
 
 The front end confirms the first sample of an equal pair and leaves the second
-suspect, because the sample after the pair does not confirm it (Confirmation,
-in the sense front end note). A pair of two therefore never trips, and the
-forced false trips use a run of three equal samples. The trip is made on the
-first two, the third is suspect, and the fourth is the first valid sample
-after the trip pair, back at the old level.
+suspect when it lies beyond the Hampel threshold, because the sample after the
+pair does not confirm it (Confirmation, in the sense front end note). At the
+reset k of 3.0 no equal pair above ``TDET_THRESH.HIGH`` trips. The forced
+false trips therefore raise ``SENSE_HAMPEL_V`` k to 255 (a threshold of about
+64 LSB) and use a pair of 56 LSB, which passes as valid, trips on the high
+threshold and is followed by a valid sample at the old level.
 
-The false-trip bound is taken as the current that the provisional override
-adds in one voltage-sample period, ``I_x = m1`` times 24 ns (17.6 A on the
-default plant), put into the bound of the forced false trip above, with the
-ripple seen over 10 us before the pair. On the default plant it is about
-7.8 mV plus that ripple.
+Every false trip and every outlier pair is held to the false-trip bound of the
+transient note: 10 mV from the reference, ripple included. The ripple seen over
+10 us before the pair is printed with it.
 
 .. list-table::
    :header-rows: 1
@@ -2216,8 +2216,8 @@ ripple seen over 10 us before the pair. On the default plant it is about
        slots, at 10 A and 100 A
      - no kill or fault, output within the false-trip bound over 30 us
    * - ``false_trip_10a``, ``false_trip_50a``
-     - equal runs of three samples at twice ``TDET_THRESH.HIGH``, low and then
-       high, on an unchanged load
+     - equal pairs of 56 LSB, low and then high, on an unchanged load, with
+       the front end opened as above
      - one event per pair, direction as the pair pretends, ``FallbackFalseTrip``,
        output within the false-trip bound, no kill, recovered
    * - ``false_trip_real_steps``
@@ -2225,9 +2225,9 @@ ripple seen over 10 us before the pair. On the default plant it is about
        and back, with the converter's noise
      - no event ends as a false trip, and every step of 20% or more opens one
    * - ``false_trip_then_step``
-     - a false trip from an equal run, then an 80 A step up whose first sample
-       comes one, two or four samples after the sample that ends the false
-       trip, and an 80 A release one sample after a high run
+     - a false trip from an equal pair, then an 80 A step up whose first
+       sample comes one, two or four samples after the sample that ends the
+       false trip, and an 80 A release one sample after a high pair
      - the first event is a false trip, and a later one in the step's
        direction ran an override with no fallback
    * - ``first_step_up_10a``, ``first_step_up_50a``, ``first_step_down_10a``,
@@ -2253,23 +2253,24 @@ were not built in Verilator.
      - Measured
    * - ``comp_step``
      - fails
-     - the first update gives duty 0x0c9f against the reference's 0x0bb2; with
-       both limits at 0 the same stimulus matches all 18,973 updates
+     - update 7 gives duty 0x0bb2 against the reference's 0x5e13; with both
+       limits at 0 the same stimulus matched all 18,973 updates
    * - ``outlier_pair_linear``, ``outlier_pair_tob``
      - fail
      - the first pair at code 0 and 10 A moves the output 523 mV (LINEAR) and
-       460 mV (TOB) against a bound of about 9.7 mV, and OV kills
+       460 mV (TOB) against the 10 mV bound, and OV kills
    * - ``false_trip_10a``, ``false_trip_50a``
      - fail
-     - logged as ``FallbackPlausibility``, output moves 512 mV and 506 mV, OV
-       kills
+     - logged as ``FallbackPlausibility``, the output moves 516 mV at 10 A,
+       and OV kills
    * - ``false_trip_real_steps``
      - pass
      - 16 events on 16 steps, none a false trip
    * - ``false_trip_then_step``
      - fails
-     - the step one or two samples later is folded into the run's event, and
-       four samples later the event falls back and the output collapses
+     - the step one or two samples later, and the release one sample later,
+       are folded into the pair's event, and four samples later the event falls
+       back on plausibility
    * - ``first_step_up_50a``
      - pass
      - settled in 0.21 us against the ideal's 0.20 us
