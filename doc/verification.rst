@@ -2290,6 +2290,17 @@ were not built in Verilator.
        allowed, and two clean steps fall back on plausibility; the window
        check judged all 200 overrides and none passed the window
 
+All top-level tests of ``dv/tests/tests.list`` ran with the window check and
+the compensator check's step limit (in a first form that limited the error
+rather than the code), and those that failed were run again with the rule as
+the compensator note gives it. Three tests that passed before now fail on the
+compensator check alone (``short_soft_start``, ``sensor_noise_loop`` and
+``tob_fb_protection``), because the compensator does not apply the limit yet,
+and they are listed. Over the 145 tests the window check judged 538 overrides
+and left 24 unplaced. Two passed the window by more than the tolerance: the
+second pair's event in ``outlier_pair_tob`` (3.0 A) and an event of
+``pest_converge_hi_lo`` (24 A), both in runs that had ended in a kill.
+
 Estimator reset against the trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
