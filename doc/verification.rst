@@ -2293,13 +2293,16 @@ were not built in Verilator.
 All top-level tests of ``dv/tests/tests.list`` ran with the window check and
 the compensator check's step limit (in a first form that limited the error
 rather than the code), and those that failed were run again with the rule as
-the compensator note gives it. Three tests that passed before now fail on the
-compensator check alone (``short_soft_start``, ``sensor_noise_loop`` and
-``tob_fb_protection``), because the compensator does not apply the limit yet,
-and they are listed. Over the 145 tests the window check judged 538 overrides
+the compensator note gives it. Six tests that passed before now fail on the
+compensator check alone (``short_soft_start``, ``sensor_noise_loop``,
+``tob_fb_protection``, ``tob_suspect_kill``, ``cover2_event_abort`` and
+``cover2_second_settle``), because the compensator does not apply the limit
+yet, and they are listed. Over the 145 tests the window check judged 538 overrides
 and left 24 unplaced. Two passed the window by more than the tolerance: the
 second pair's event in ``outlier_pair_tob`` (3.0 A) and an event of
-``pest_converge_hi_lo`` (24 A), both in runs that had ended in a kill.
+``pest_converge_hi_lo`` (24 A), both in runs that had ended in a kill. The kill
+of ``pest_converge_hi_lo`` comes on its first release and is seen on the tree
+without these tests as well.
 
 Estimator reset against the trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
