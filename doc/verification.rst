@@ -214,6 +214,21 @@ The bench also flags any unknown value driven into the block after reset, and
 a sample monitor checks that no current channel strobes more often than once
 every 8 clocks.
 
+The window check holds every override against the committed ``CBS_WINDOW``.
+The stage model keeps each phase's lowest and highest current at tick
+resolution for every voltage-sample interval, over the last 6.3 ms. Each event
+that the bench reads from the log with a takeover, and at the end of every test
+each entry the log still holds, is placed by its trip timestamp and judged from
+the trip to one interval past its handback (takeover plus ``t_on``, ``t_off``
+and ``t_hold``). No phase may pass ``I_MAX`` or ``I_MIN`` by more than the
+current a phase gains on its high side in one voltage-sample interval,
+(Vin - Vo) / L times 24 ns, 2.2 A on the default plant. That is the margin that
+software leaves between ``I_MAX`` and the OC limit (Programming the window, in
+the transient note), so an excess beyond it can reach an OC cut. An entry is
+judged once, at its first read, because the timestamp wraps after 65,536
+clocks. Entries read before the timestamps are calibrated, or whose trip has
+left the record, are counted as not placed, and every test prints the counts.
+
 Tests
 -----
 
@@ -727,6 +742,15 @@ any value they take between the closing sample and the strobe, and counts the
 updates that needed a later value. A preset reloads the model. A period left
 open when ``run_i`` falls is dropped, and an update already in flight may still
 land.
+
+Every valid beat passes the error step limit of ``COMP_STEP.STEP`` as the
+compensator note defines it. The checker holds the limited code of the last
+valid beat, takes the code whole on the first valid beat after reset, while
+``run_i`` is low and while ``STEP`` is 0, and otherwise moves it toward the
+code by at most ``STEP``. It follows every valid beat, also those that a
+freeze or a preset keeps out of the average, a preset does not touch it, and
+``STEP`` is taken from the clock before the beat. The average takes the limited
+code. The unit bench's reference (``comp_ref.c``) applies the same rule.
 
 On-time checker
 ~~~~~~~~~~~~~~~
@@ -1516,6 +1540,12 @@ oldest sample of each mean.
    * - ``tob_perf_0`` to ``tob_perf_7``
      - 25 seeded steps each
      - misses within the shard's share, no fallback, latency
+   * - ``tob_perf2_0`` to ``tob_perf2_7``
+     - a second draw of 25 seeded steps each, on seeds 501 to 515 that the
+       first draw does not use, run by ``make perf-draw2`` outside CI from
+       ``dv/tests/perf_draw2.list``
+     - as ``tob_perf_*`` per shard, and the target prints every step's scoring
+       and holds the total to 10 misses in 200
    * - ``tob_dr01_release_1v0``, ``tob_dr01_release_0v5``, ``tob_dr01_step_5v``
      - 200 A to 0 A at 1.0 V and 0.5 V, and 0 to 200 A at 5 V to 1.5 V and
        0.5 MHz (DR-01)
@@ -2007,6 +2037,14 @@ held to the limit and to zero kills. The whole target no longer fits in CI
 and runs on its own. CI runs ``false_trig_short`` (125,000 samples in TOB,
 judged alone) from ``dv/tests/tests.list``.
 
+The requirement's own stimulus places every outlier independently, so that two
+fall together only by chance, with the same sizes, noise, held codes and
+missing strobes. ``make false-triggers-req`` runs it from
+``dv/tests/false_triggers_req.list`` in the same eight shards (six in TOB, two
+in LINEAR, 4,000,000 samples in all) with the same totals and limits, and CI
+runs its short form ``false_trig_req_short`` (125,000 samples in TOB, judged
+alone). The run with equal pairs stays as it was and goes beyond that stimulus.
+
 Results
 ~~~~~~~
 
@@ -2196,6 +2234,133 @@ until the linear loop answers, which is +5.4 mV at once and 18 mV/us for the
 18 A of the design review's case (DR-18), and the bound fails within a
 microsecond.
 
+Outlier pairs, false trips and the first step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An equal pair of outliers looks like the ESR jump of a real step. The
+compensator limits the step of its error input, and a trip on a pair ends as a
+false trip when the first valid sample after it is back inside
+``TDET_FALSE.BAND``. These tests run at the reset values of both registers on
+the default plant. The loads of 10 A and 50 A lie on either side of the
+valley current's sign change, near 30 A.
+
+The front end confirms the first sample of an equal pair and leaves the second
+suspect when it lies beyond the Hampel threshold, because the sample after the
+pair does not confirm it (Confirmation, in the sense front end note). At the
+reset k of 3.0 no equal pair above ``TDET_THRESH.HIGH`` trips. The forced
+false trips therefore raise ``SENSE_HAMPEL_V`` k to 255 (a threshold of about
+64 LSB) and use a pair of 56 LSB, which passes as valid, trips on the high
+threshold and is followed by a valid sample at the old level.
+
+Every false trip and every outlier pair is held to the false-trip bound of the
+transient note: 10 mV from the reference, ripple included. The ripple seen over
+10 us before the pair is printed with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``comp_step``
+     - compensator unit bench at rate 1, ``COMP_STEP.STEP`` 32 and then 8,
+       error steps of up to 600 LSB and outlier pairs of 3 LSB to near full
+       scale, either sign, on 2% of the samples
+     - every update equal to the reference's, at least 50 pairs and 100
+       limited samples
+   * - ``outlier_pair_linear``, ``outlier_pair_tob``
+     - full-scale pairs of either sign in each of four successive sample
+       slots, at 10 A and 100 A
+     - no kill or fault, output within the false-trip bound over 30 us
+   * - ``false_trip_10a``, ``false_trip_50a``
+     - equal pairs of 56 LSB, low and then high, on an unchanged load, with
+       the front end opened as above
+     - one event per pair, direction as the pair pretends, ``FallbackFalseTrip``,
+       output within the false-trip bound, no kill, recovered
+   * - ``false_trip_real_steps``
+     - steps of 20 A (four times), 40 A (twice), 60 A and 100 A up from 60 A
+       and back, with the converter's noise
+     - no event ends as a false trip, and every step of 20% or more opens one
+   * - ``false_trip_then_step``
+     - a false trip from an equal pair, then an 80 A step up whose first
+       sample comes one, two or four samples after the sample that ends the
+       false trip, and an 80 A release one sample after a high pair
+     - the first event is a false trip, and a later one in the step's
+       direction ran an override with no fallback
+   * - ``first_step_up_10a``, ``first_step_up_50a``, ``first_step_down_10a``,
+       ``first_step_down_50a``
+     - the first TOB step after a cold start: 10 to 90 A, 50 to 130 A, 90 to
+       10 A and 130 to 50 A
+     - peak within 15% and settling within 1.5 times the ideal's, taking over
+       at the detector model's trip, as the performance run scores, no
+       fallback, latency within its bound
+
+The tests above were run in the simulator at the seeds of
+``dv/tests/tests.list`` on a tree whose compensator has no error step limit and
+whose detector has no false-trip check, so most of them fail there and are
+listed in ``dv/tests/known_issues.list``. ``tb_top`` with these tests passed
+Verilator's lint, and ``comp_step`` also ran in Verilator. The top-level tests
+were not built in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test or target
+     - Result
+     - Measured
+   * - ``comp_step``
+     - fails
+     - update 7 gives duty 0x0bb2 against the reference's 0x5e13; with both
+       limits at 0 the same stimulus matched all 18,973 updates
+   * - ``outlier_pair_linear``, ``outlier_pair_tob``
+     - fail
+     - the first pair at code 0 and 10 A moves the output 523 mV (LINEAR) and
+       460 mV (TOB) against the 10 mV bound, and OV kills
+   * - ``false_trip_10a``, ``false_trip_50a``
+     - fail
+     - logged as ``FallbackPlausibility``, the output moves 516 mV at 10 A,
+       and OV kills
+   * - ``false_trip_real_steps``
+     - pass
+     - 16 events on 16 steps, none a false trip
+   * - ``false_trip_then_step``
+     - fails
+     - the step one or two samples later, and the release one sample later,
+       are folded into the pair's event, and four samples later the event falls
+       back on plausibility
+   * - ``first_step_up_50a``
+     - pass
+     - settled in 0.21 us against the ideal's 0.20 us
+   * - ``first_step_up_10a``, ``first_step_down_10a``, ``first_step_down_50a``
+     - fail
+     - settled in 13.44, 14.06 and 7.97 us against the ideal's 0.20, 2.49 and
+       2.48 us, every peak met
+   * - ``false_trig_req_short``
+     - pass
+     - no trip, event or kill in 125,009 samples with 131 outliers
+   * - ``make false-triggers-req``
+     - pass
+     - no trip, event or kill in 4,000,033 samples over eight shards
+   * - ``make perf-draw2``
+     - fails
+     - 41 of 200 steps miss (2 on the peak, 39 on settling) against 10
+       allowed, and two clean steps fall back on plausibility; the window
+       check judged all 200 overrides and none passed the window
+
+All top-level tests of ``dv/tests/tests.list`` ran with the window check and
+the compensator check's step limit (in a first form that limited the error
+rather than the code), and those that failed were run again with the rule as
+the compensator note gives it. Six tests that passed before now fail on the
+compensator check alone (``short_soft_start``, ``sensor_noise_loop``,
+``tob_fb_protection``, ``tob_suspect_kill``, ``cover2_event_abort`` and
+``cover2_second_settle``), because the compensator does not apply the limit
+yet, and they are listed. Over the 145 tests the window check judged 538 overrides
+and left 24 unplaced. Two passed the window by more than the tolerance: the
+second pair's event in ``outlier_pair_tob`` (3.0 A) and an event of
+``pest_converge_hi_lo`` (24 A), both in runs that had ended in a kill. The kill
+of ``pest_converge_hi_lo`` comes on its first release and is seen on the tree
+without these tests as well.
+
 Estimator reset against the trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2325,3 +2490,17 @@ marked as known issues in ``dv/tests/known_issues.list`` run but fail.
      - ``make false-triggers``, and ``false_trig_short`` in CI (known issue)
    * - A forced false trip with the plausibility check failing (DR-18)
      - ``tob_fb_false_trip`` (known issue)
+   * - Error step limit of the compensator and full-scale pairs (DR-20)
+     - ``comp_step``, ``outlier_pair_linear``, ``outlier_pair_tob`` (known
+       issues)
+   * - First step after a start on either side of the valley (DR-21)
+     - ``first_step_up_10a``, ``first_step_up_50a``, ``first_step_down_10a``,
+       ``first_step_down_50a``
+   * - False trip at loads either side of the valley (DR-22)
+     - ``false_trip_10a``, ``false_trip_50a`` (known issues)
+   * - A real step just after a false trip (DR-25)
+     - ``false_trip_then_step`` (known issue)
+   * - Real steps not taken for false trips (DR-26)
+     - ``false_trip_real_steps``
+   * - Phase currents inside the window during every override
+     - the window check in every top-level test

@@ -50,6 +50,21 @@ void model_comp_flush(model_comp_t *comp) {
   comp->count = 0;
 }
 
+void model_comp_step_limit(model_comp_t *comp, int step) {
+  comp->err_step = step & 0xFF;
+}
+
+int32_t model_comp_limit(model_comp_t *comp, uint32_t code, int run) {
+  int32_t x = (int32_t)(code & 0xFFFu);
+  int32_t step = comp->err_step;
+  if (!comp->held_valid || !run || step == 0) comp->held = x;
+  else if (x > comp->held + step) comp->held += step;
+  else if (x < comp->held - step) comp->held -= step;
+  else comp->held = x;
+  comp->held_valid = 1;
+  return comp->held;
+}
+
 uint32_t model_comp_update(model_comp_t *comp, uint32_t v_avg, uint32_t vref,
                            int bank) {
   const int32_t *coef = comp->coef[bank & 1];
@@ -96,7 +111,7 @@ int model_comp_sample(model_comp_t *comp, uint32_t code, int ok, uint32_t vref,
                       int bank) {
   uint32_t v_avg;
   if (!ok) return 0;
-  comp->sum += code & 0xFFFu;
+  comp->sum += model_comp_limit(comp, code, 1);
   comp->count++;
   if (comp->count < (1 << comp->rate_log2)) return 0;
   v_avg = (uint32_t)(comp->sum >> comp->rate_log2);

@@ -23,6 +23,8 @@ module ag_comp_check
   import "DPI-C" function int model_dpi_comp_coef(input int bank, input int index,
                                                   input int value);
   import "DPI-C" function int model_dpi_comp_preset(input int duty);
+  import "DPI-C" function int model_dpi_comp_limit(input int code, input int run,
+                                                   input int step);
   import "DPI-C" function int model_dpi_comp_save();
   import "DPI-C" function int model_dpi_comp_restore();
   import "DPI-C" function int model_dpi_comp_update(input int v_avg, input int vref,
@@ -61,10 +63,10 @@ module ag_comp_check
   int unsigned         late_choices;  // updates matched on a later reference or bank
   int unsigned         dropped;       // updates flushed by a preset or a stop
   int unsigned         strays;
-  int                  limited;         // last limited code, -1 before the first valid beat
-  int                  step_prev;       // COMP_STEP.STEP of the previous clock
   int                  trace_file = 0;  // set by a test to log every matched update
   int                  trace_tag = -1;  // logged with each update while not negative
+  int                  step_q = 0;      // COMP_STEP.STEP of the clock before
+  int                  limited;         // limited code of the last valid beat
 
   function automatic choice_t current_choice();
     choice_t choice;
@@ -139,23 +141,9 @@ module ag_comp_check
       pending_count = 0;
       sum           = '0;
       count         = 0;
-      limited       = -1;
-      step_prev     = 0;
     end else begin
       choice_t now;
-      int      code;
       now = current_choice();
-
-      // error step limit, on every valid beat
-      code = int'(vout_i.code);
-      if (vout_i.beat && vout_i.ok) begin
-        if (limited >= 0 && step_prev != 0 && run_i) begin
-          if (code > limited + step_prev) code = limited + step_prev;
-          else if (code < limited - step_prev) code = limited - step_prev;
-        end
-        limited = code;
-      end
-      step_prev = int'(cfg_i.err_step);
 
       // preset and stop
       if (preset_i) begin
@@ -179,8 +167,14 @@ module ag_comp_check
       end
 
       // averaging of valid samples
+      // The step limit follows every valid beat, counted or not, with the
+      // STEP of the clock before.
+      if (vout_i.beat && vout_i.ok)
+        limited = model_dpi_comp_limit(int'(vout_i.code), int'(run_i), step_q);
+      step_q = int'(cfg_i.err_step);
+
       if (run_i && !freeze_i && !preset_i && vout_i.beat && vout_i.ok) begin
-        sum = sum + (VCodeW + 5)'(code);
+        sum = sum + (VCodeW + 5)'(limited);
         count++;
         samples++;
         if (count >= (1 << cfg_i.rate_log2)) begin

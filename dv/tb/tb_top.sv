@@ -323,6 +323,8 @@ module tb_top;
   `include "tests/cover2_transient.svh"
   `include "tests/cover2_sense.svh"
   `include "tests/cover2_config.svh"
+  `include "tests/false_trip_cases.svh"
+  `include "ag_window_check.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -412,6 +414,15 @@ module tb_top;
   `TB_TEST("false_trig_tob_6", test_false_triggers(TOB, 500_000, 1'b0))
   `TB_TEST("false_trig_linear_1", test_false_triggers(LINEAR, 500_000, 1'b0))
   `TB_TEST("false_trig_linear_2", test_false_triggers(LINEAR, 500_000, 1'b0))
+  `TB_TEST("false_trig_req_short", test_false_triggers(TOB, 125_000, 1'b1, 0.0))
+  `TB_TEST("false_trig_req_tob_1", test_false_triggers(TOB, 500_000, 1'b0, 0.0))
+  `TB_TEST("false_trig_req_tob_2", test_false_triggers(TOB, 500_000, 1'b0, 0.0))
+  `TB_TEST("false_trig_req_tob_3", test_false_triggers(TOB, 500_000, 1'b0, 0.0))
+  `TB_TEST("false_trig_req_tob_4", test_false_triggers(TOB, 500_000, 1'b0, 0.0))
+  `TB_TEST("false_trig_req_tob_5", test_false_triggers(TOB, 500_000, 1'b0, 0.0))
+  `TB_TEST("false_trig_req_tob_6", test_false_triggers(TOB, 500_000, 1'b0, 0.0))
+  `TB_TEST("false_trig_req_linear_1", test_false_triggers(LINEAR, 500_000, 1'b0, 0.0))
+  `TB_TEST("false_trig_req_linear_2", test_false_triggers(LINEAR, 500_000, 1'b0, 0.0))
   `TB_TEST("tob_sequence", test_tob_sequence())
   `TB_TEST("tob_latency", test_tob_latency())
   `TB_TEST("tob_perf_0", test_tob_perf(0))
@@ -422,6 +433,24 @@ module tb_top;
   `TB_TEST("tob_perf_5", test_tob_perf(5))
   `TB_TEST("tob_perf_6", test_tob_perf(6))
   `TB_TEST("tob_perf_7", test_tob_perf(7))
+  `TB_TEST("tob_perf2_0", test_tob_perf(0, "tob_perf2"))
+  `TB_TEST("tob_perf2_1", test_tob_perf(1, "tob_perf2"))
+  `TB_TEST("tob_perf2_2", test_tob_perf(2, "tob_perf2"))
+  `TB_TEST("tob_perf2_3", test_tob_perf(3, "tob_perf2"))
+  `TB_TEST("tob_perf2_4", test_tob_perf(4, "tob_perf2"))
+  `TB_TEST("tob_perf2_5", test_tob_perf(5, "tob_perf2"))
+  `TB_TEST("tob_perf2_6", test_tob_perf(6, "tob_perf2"))
+  `TB_TEST("tob_perf2_7", test_tob_perf(7, "tob_perf2"))
+  `TB_TEST("outlier_pair_linear", test_outlier_pair(LINEAR, "outlier_pair_linear"))
+  `TB_TEST("outlier_pair_tob", test_outlier_pair(TOB, "outlier_pair_tob"))
+  `TB_TEST("false_trip_10a", test_false_trip(FtValleyLowAmps, "false_trip_10a"))
+  `TB_TEST("false_trip_50a", test_false_trip(FtValleyHighAmps, "false_trip_50a"))
+  `TB_TEST("false_trip_real_steps", test_false_trip_real_steps())
+  `TB_TEST("false_trip_then_step", test_false_trip_then_step())
+  `TB_TEST("first_step_up_10a", test_first_step(10.0, 90.0, "first_step_up_10a"))
+  `TB_TEST("first_step_up_50a", test_first_step(50.0, 130.0, "first_step_up_50a"))
+  `TB_TEST("first_step_down_10a", test_first_step(90.0, 10.0, "first_step_down_10a"))
+  `TB_TEST("first_step_down_50a", test_first_step(130.0, 50.0, "first_step_down_50a"))
   `TB_TEST("tob_dr01_release_1v0", test_tob_dr01_release_1v0())
   `TB_TEST("tob_dr01_release_0v5", test_tob_dr01_release_0v5())
   `TB_TEST("tob_dr01_step_5v", test_tob_dr01_step_5v())
@@ -519,6 +548,8 @@ module tb_top;
     @(posedge clk);
     if (!test_matched) $fatal(1, "unknown test '%s'", test_name);
     wait (test_done);
+    win_check_log();
+    win_summary();
 
     repeat (16) @(posedge clk);
     $display("%s: %0d clocks, %0d APB transfers, %0d PSLVERR, %0d gate rule violations", test_name,

@@ -28,6 +28,10 @@ static struct {
   int count;
   int sum;
   int rate;
+  int held;        /* limited code of the last valid beat */
+  int held_valid;  /* a valid beat has been seen since reset */
+  int step_prev;   /* COMP_STEP.STEP of the clock before */
+  int limited;     /* beats whose code the limit moved */
   comp_result_t queue[QUEUE_SIZE];
   int head;
   int tail;
@@ -108,13 +112,33 @@ static void update(int err_now, int bank, int duty_min, int duty_max)
  * schedules an update.
  */
 int comp_ref_clock(int beat, int ok, int code, int vref, int run, int freeze, int preset,
-                   int preset_duty, int rate, int bank, int duty_min, int duty_max)
+                   int preset_duty, int rate, int bank, int duty_min, int duty_max, int step)
 {
   int first;
   int target;
+  int step_now;
 
   if (rate > RATE_MAX) {
     rate = RATE_MAX;
+  }
+
+  /* error step limit on every valid beat, with the STEP of the clock before */
+  step_now = ref.step_prev;
+  ref.step_prev = step;
+  if (beat && ok) {
+    if (!ref.held_valid || !run || step_now == 0) {
+      ref.held = code;
+    } else if (code > ref.held + step_now) {
+      ref.held += step_now;
+      ref.limited++;
+    } else if (code < ref.held - step_now) {
+      ref.held -= step_now;
+      ref.limited++;
+    } else {
+      ref.held = code;
+    }
+    ref.held_valid = 1;
+    code = ref.held;
   }
 
   if (preset) {
@@ -171,6 +195,11 @@ int comp_ref_pop(int *duty, int *sat, int *bank)
 void comp_ref_cancel(void)
 {
   ref.head = ref.tail;
+}
+
+int comp_ref_limited(void)
+{
+  return ref.limited;
 }
 
 int comp_ref_pending(void)
