@@ -4,42 +4,44 @@ top=$1
 out=$2
 
 # SYNTHESIS
-# A netlist given in AG_EQUIV_NETLIST, with its stages in AG_EQUIV_STAGES, is
-# checked as it stands.
+# The module is synthesized alone, with the parameters of AG_EQUIV_PARAMETERS
+# (NAME=VALUE ..). Its netlist is checked, or, where AG_EQUIV_NETLIST names a
+# netlist with modules, the module of that name in it, and the synthesis alone
+# gives the hints. AG_EQUIV_STAGES, where set, gives them in its place.
 mkdir -p "$out"
+rm -f "$out/summary.txt"
 start=$(date +%s)
-if [[ -n ${AG_EQUIV_NETLIST:-} ]]; then
-  netlist=$AG_EQUIV_NETLIST
-  stages=${AG_EQUIV_STAGES:?AG_EQUIV_STAGES is not set}
+parameters=(${AG_EQUIV_PARAMETERS:-})
+export AG_SYNTH_PARAMETERS="${parameters[*]}"
+export AG_SYNTH_BOXES_BY_PARAMETERS=1
+if [[ -n ${AG_EQUIV_STAGES:-} ]]; then
+  stages=$AG_EQUIV_STAGES
 else
   export AG_SYNTH_TOP=$top
   export AG_SYNTH_OUT=$out/synth
-  export AG_SYNTH_BOXES_BY_PARAMETERS=1
   if ! gatesyn "$AG_ROOT/tools/synth.tcl" > "$out/synth.log" 2>&1; then
     tail -n 20 "$out/synth.log"
     echo "$top: synthesis failed"
     exit 5
   fi
-  netlist=$AG_SYNTH_OUT/$top.v
   stages=$AG_SYNTH_OUT/stages
 fi
+netlist=${AG_EQUIV_NETLIST:-$out/synth/$top.v}
 
 # REFERENCE AND JOB
-# AG_EQUIV_CUT names the instance and module of the reset synchronizer and the
-# copies of its last stage. It is then a black box in the reference and cut out
-# of a copy of the netlist.
 run=$out/check
 rm -rf "$run"
 mkdir -p "$run/in/lib"
 
 # Macros with a Liberty of their own are read from it, in the reference and in
 # the job, and compared at their pins. Other modules named in
-# AG_SYNTH_BLACKBOXES are black boxes of the reference.
+# AG_SYNTH_BLACKBOXES are black boxes of the reference, named by their
+# parameters as in the synthesis.
 libs=()
-ref_options=()
-if [[ ${AG_SYNTH_BOXES_BY_PARAMETERS:-0} == 1 ]]; then
-  ref_options+=(--boxes-by-parameters)
-fi
+ref_options=(--boxes-by-parameters)
+for parameter in "${parameters[@]}"; do
+  ref_options+=(-G "$parameter")
+done
 for lib in $AG_SYNTH_LIBS; do
   cp "$lib" "$run/in/lib/"
   libs+=("'in/lib/$(basename "$lib")'")
@@ -51,19 +53,6 @@ for module in ${AG_SYNTH_BLACKBOXES:-}; do
   done
   ref_options+=(--blackbox "$module")
 done
-if [[ -n ${AG_EQUIV_CUT:-} ]]; then
-  read -r cut_instance cut_module cut_copies <<< "$AG_EQUIV_CUT"
-  ref_options+=(--blackbox "$cut_module")
-  python3 "$AG_ROOT/syn/cut_reset_sync.py" --netlist "$netlist" --output "$run/in/$top.v" \
-    --instance "$cut_instance" --module "$cut_module" --copies "${cut_copies:-1}" \
-    > "$out/cut.log" 2>&1 || {
-    cat "$out/cut.log"
-    echo "$top: synchronizer not cut"
-    exit 5
-  }
-else
-  cp "$netlist" "$run/in/$top.v"
-fi
 gatesyn ref --top "$top" --ignore-assertions "${ref_options[@]}" \
   --findings "$run/in/${top}_ref.findings" -o "$run/in/${top}_ref.v" -f "$AG_SYNTH_FILE_LIST" \
   > "$out/ref.log" 2>&1 || {
@@ -71,6 +60,20 @@ gatesyn ref --top "$top" --ignore-assertions "${ref_options[@]}" \
   echo "$top: reference failed"
   exit 5
 }
+
+# A netlist with modules gives the module and those below it, without the
+# black boxes, whose instances take the reference's names of the boxes.
+if [[ -n ${AG_EQUIV_NETLIST:-} ]]; then
+  python3 "$AG_ROOT/syn/netlist_module.py" --netlist "$netlist" --top "$top" \
+    --boxes ${AG_SYNTH_BLACKBOXES:-} --box-list "$run/in/${top}_ref.v.boxes" \
+    --output "$run/in/$top.v" > "$out/module.log" 2>&1 || {
+    cat "$out/module.log"
+    echo "$top: module not taken from $netlist"
+    exit 5
+  }
+else
+  cp "$netlist" "$run/in/$top.v"
+fi
 cp -r "$stages" "$run/in/stages"
 sed -e "s/@TOP@/$top/g" -e "s|@LIBS@|$(IFS=,; echo "${libs[*]}" | sed 's/,/, /g')|" \
   -e "s/@BUDGET@/${AG_EQUIV_BUDGET:-1800}/" -e "s/@THREADS@/${AG_EQUIV_THREADS:-2}/" \
@@ -82,6 +85,7 @@ eqcheck --config job.yaml > equivalence.log 2>&1
 code=$?
 echo $code > exit_code
 end=$(date +%s)
+printf 'exit %s\nseconds %s\n' "$code" "$((end - start))" > "$out/summary.txt"
 echo "$top: exit $code in $((end - start)) s"
 grep -h 'Verdict' eqcheck.log 2>/dev/null | tail -n 1
 exit $code

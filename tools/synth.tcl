@@ -79,10 +79,20 @@ foreach folder $includes {
 foreach module [env_or AG_SYNTH_BLACKBOXES {}] {
   lappend read_options -blackbox $module
 }
+foreach parameter [env_or AG_SYNTH_PARAMETERS {}] {
+  lappend read_options -parameter $parameter
+}
 # A box with parameters is named by their values, as in the reference, because
 # the checker refuses parameters on an instance.
 if {[env_or AG_SYNTH_BOXES_BY_PARAMETERS 0]} {
   lappend read_options -boxes_by_parameters
+}
+# Modules named in AG_SYNTH_KEEP_MODULES stay modules of their own, with the
+# names, ports and directions of the text and nothing optimised over their
+# borders, each built where it stands with the times of the whole design.
+set keep_modules [env_or AG_SYNTH_KEEP_MODULES {}]
+if {$keep_modules ne ""} {
+  set_keep_hierarchy -in_place $keep_modules
 }
 read_rtl {*}$read_options {*}$sources
 

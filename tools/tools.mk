@@ -17,6 +17,8 @@ AG_SYNTH_CMD = gatesyn $(AG_ROOT)/tools/synth.tcl
 # Router: the stock OpenROAD flow runs with laypnr in place of openroad
 AG_PNR_EXE = $(shell command -v laypnr)
 AG_PNR_VERSION_CMD = laypnr -version
+# Settings of the router's own, which the floorplan step's hook sources (syn/floorplan_pre.tcl)
+AG_PNR_FLOW_VARS = AG_PNR_SETTINGS=$(AG_ROOT)/tools/pnr_settings.tcl
 
 AG_EQUIV_VERSION_CMD = eqcheck --version
 
