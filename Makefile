@@ -89,13 +89,15 @@ RAM_MACRO_LIB := $(ASAP7_DIR)/lib/NLDM/$(RAM_MACRO).lib
 
 SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_EXTRA_BOXES ?=
+SYNTH_KEEP_MODULES ?=
 PNR_DIR ?= $(BUILD)/pnr
+PNR_SYNTH_DIR ?= $(BUILD)/pnr_synth
 PNR_RESULTS := $(PNR_DIR)/results/asap7/ag_top/base
 # Copies of the reset synchronizer's last stage in the top, one for each unit
 RESET_COPIES := 13
 NUM_CORES ?= $(shell nproc)
 
-.PHONY: synth synth-netlist pnr
+.PHONY: synth synth-netlist pnr pnr-equiv
 
 # Synthesis fails on negative setup slack. The layout starts from the netlist
 # alone and gives its own verdict, so it also runs while a unit misses.
@@ -113,11 +115,14 @@ synth: synth-netlist
 	python3 $(AG_ROOT)/syn/synth_report.py --synth $(SYNTH_DIR)/synth_summary.txt \
 	  --sta $(SYNTH_DIR)/sta_summary.txt --output $(SYNTH_DIR)/report.txt --check
 
+# SYNTH_KEEP_MODULES names modules that stay modules of their own, with the
+# ports of their text; without it the netlist is flat.
 synth-netlist: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
 synth-netlist: export AG_SYNTH_SDC = $(AG_ROOT)/syn/ag_top.sdc
 synth-netlist: export AG_SYNTH_OUT = $(SYNTH_DIR)
 synth-netlist: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
 synth-netlist: export AG_SYNTH_BLACKBOXES = $(RAM_MACRO) $(SYNTH_EXTRA_BOXES)
+synth-netlist: export AG_SYNTH_KEEP_MODULES = $(SYNTH_KEEP_MODULES)
 synth-netlist: export AG_SYNTH_TECH_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef
 synth-netlist: export AG_SYNTH_CELL_LEF = $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 synth-netlist: export AG_SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -129,12 +134,23 @@ synth-netlist:
 	cd $(SYNTH_DIR) && rm -f ag_top.v ag_top_ref.v synth_summary.txt sta_summary.txt report.txt
 	cd $(SYNTH_DIR) && $(AG_SYNTH_CMD) > synth.log 2>&1 || { tail -n 20 synth.log; exit 1; }
 
-# The flow runs every stage anew on each call, from the netlist of synthesis. The
-# routed netlist is then proved against the RTL with the reset synchronizer as a
-# black box on both sides, after a script has checked that its two flip-flops
-# are wired as the synchronizer's RTL says. The synchronizer is proved alone by
-# make equiv. The checker's hints come from a second synthesis with the
-# synchronizer as a black box, because it drops stages that hold its registers.
+# LAYOUT WITH THE UNIT HIERARCHY
+# The whole design is laid out at once, so that the paths between units are
+# timed, but synthesis keeps every module that make equiv proves alone (the
+# units, the reset synchronizer and the parts of ag_tdet and ag_cbs) as a
+# module with the ports of its text. The flow keeps that hierarchy through
+# layout, puts every buffer, clock tree and new gate on one side of a module's
+# port and adds no port, and writes the routed netlist with its modules. The
+# flow runs every stage anew on each call. Its netlist is timed at both
+# corners, and then proved against the RTL in the same parts as make equiv:
+# each kept module against its RTL with its kept children as black boxes, and
+# the top with its thirteen units as black boxes. Every check runs with the
+# checker's rule against new pulses on clocks and resets, and one that ends in
+# anything but a proof fails the target, also when the checker gives no
+# answer. The checker's hints come from a synthesis of each module alone.
+PNR_UNIT_MODULES = $(EQUIV_UNITS) $(TDET_PARTS) ag_cbs_seq ag_cbs_solver $(CBS_SOLVER_PARTS)
+PNR_EQUIV_DIR = $(PNR_DIR)/equivalence
+
 pnr: export AG_STA_OUT = $(PNR_DIR)
 pnr: export AG_STA_NETLIST = $(PNR_RESULTS)/6_final.v
 pnr: export AG_STA_SPEF = $(PNR_RESULTS)/6_final.spef
@@ -142,27 +158,49 @@ pnr: export AG_STA_TOP = ag_top
 pnr: export AG_STA_SDC = $(PNR_RESULTS)/6_final.sdc
 pnr: export AG_STA_SLOW_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
 pnr: export AG_STA_FAST_LIBS = $(ASAP7_FAST_LIBS) $(RAM_MACRO_LIB)
-pnr: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
-pnr: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
-pnr: export AG_SYNTH_BLACKBOXES = $(RAM_MACRO)
-pnr: export AG_EQUIV_NETLIST = $(PNR_RESULTS)/6_final.v
-pnr: export AG_EQUIV_STAGES = $(PNR_DIR)/hints/stages
-pnr: export AG_EQUIV_CUT = u_reset_sync ag_reset_sync $(RESET_COPIES)
-pnr: export AG_EQUIV_THREADS = $(NUM_CORES)
-pnr: export AG_EQUIV_BUDGET = $(EQUIV_BUDGET)
-pnr: synth-netlist
+pnr:
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)
+	$(MAKE) synth-netlist SYNTH_DIR=$(PNR_SYNTH_DIR) SYNTH_KEEP_MODULES="$(PNR_UNIT_MODULES)"
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(AG_ROOT)/syn/config.mk \
-	  WORK_HOME=$(PNR_DIR) AG_SYNTH_DIR=$(SYNTH_DIR) OPENROAD_EXE=$(AG_PNR_EXE) NUM_CORES=$(NUM_CORES) \
-	  > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+	  WORK_HOME=$(PNR_DIR) AG_SYNTH_DIR=$(PNR_SYNTH_DIR) OPENROAD_EXE=$(AG_PNR_EXE) $(AG_PNR_FLOW_VARS) \
+	  NUM_CORES=$(NUM_CORES) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
 	cd $(PNR_DIR) && sta -no_splash -threads $(NUM_CORES) -exit $(AG_ROOT)/syn/sta_corners.tcl > sta.log 2>&1 \
 	  || { tail -n 20 sta.log; exit 1; }
-	$(MAKE) synth-netlist SYNTH_DIR=$(PNR_DIR)/hints SYNTH_EXTRA_BOXES=ag_reset_sync
-	$(AG_EQUIV_UNIT_CMD) ag_top $(PNR_DIR)/equivalence || true
+	$(MAKE) pnr-equiv || true
 	python3 $(AG_ROOT)/syn/pnr_report.py --logs $(PNR_DIR)/logs/asap7/ag_top/base \
-	  --sta $(PNR_DIR)/sta_summary.txt --equivalence $(PNR_DIR)/equivalence/check/exit_code \
-	  --output $(PNR_DIR)/report.txt
+	  --sta $(PNR_DIR)/sta_summary.txt --equivalence $(PNR_EQUIV_DIR) \
+	  --checks "$(EQUIV_CHECKS) ag_top" --output $(PNR_DIR)/report.txt
+
+# The routed equivalence alone, on the netlist of the last make pnr
+pnr-equiv: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
+pnr-equiv: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
+pnr-equiv: export AG_SYNTH_TECH_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef
+pnr-equiv: export AG_SYNTH_CELL_LEF = $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+pnr-equiv: export AG_SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+pnr-equiv: export AG_SYNTH_TIE_HIGH = TIEHIx1_ASAP7_75t_R H
+pnr-equiv: export AG_SYNTH_TIE_LOW = TIELOx1_ASAP7_75t_R L
+pnr-equiv: export AG_SYNTH_THREADS = $(NUM_CORES)
+pnr-equiv: export AG_EQUIV_NETLIST = $(PNR_RESULTS)/6_final.v
+pnr-equiv: export AG_EQUIV_THREADS = $(NUM_CORES)
+pnr-equiv: export AG_EQUIV_BUDGET = $(EQUIV_BUDGET)
+pnr-equiv:
+	@mkdir -p $(PNR_EQUIV_DIR)
+	@failed=""; \
+	for check in $(EQUIV_CHECKS) ag_top; do \
+	  boxes=""; sdc=$(AG_ROOT)/syn/ag_unit.sdc; parameters=""; \
+	  for spec in $(EQUIV_PARTS); do \
+	    if [ "$${spec%%:*}" = "$$check" ]; then boxes=$$(echo $${spec#*:} | tr , ' '); fi; \
+	  done; \
+	  for spec in $(EQUIV_PARAMETERS); do \
+	    if [ "$${spec%%:*}" = "$$check" ]; then parameters=$$(echo $${spec#*:} | tr , ' '); fi; \
+	  done; \
+	  if [ $$check = ag_top ]; then boxes="$(EQUIV_UNITS)"; sdc=$(AG_ROOT)/syn/ag_top.sdc; fi; \
+	  AG_SYNTH_SDC=$$sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $$boxes" AG_EQUIV_PARAMETERS="$$parameters" \
+	    $(AG_EQUIV_UNIT_CMD) $$check $(PNR_EQUIV_DIR)/$$check || failed="$$failed $$check"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-equiv: not proved:$$failed"; exit 1; fi; \
+	echo "pnr-equiv: proved: $(EQUIV_CHECKS) ag_top"
 
 # FORMAL PROOFS
 # Every job runs to the end. sby exits non-zero on a failed, undecided or
@@ -253,6 +291,9 @@ EQUIV_CHECKS ?= ag_reset_sync ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_c
   $(TDET_PARTS) ag_tdet ag_cbs_seq $(CBS_SOLVER_PARTS) ag_cbs_solver ag_cbs \
   ag_pest ag_evcap ag_phase_mgr ag_dpwm ag_prot
 EQUIV_TOP ?= yes
+# Parameters that the top gives a checked module (module:name=value,..); the
+# module is checked with them, as it stands in the design
+EQUIV_PARAMETERS := ag_reset_sync:Copies=$(RESET_COPIES)
 
 .PHONY: equiv
 
@@ -278,11 +319,15 @@ equiv:
 	  done; \
 	done; \
 	for check in $(EQUIV_CHECKS); do \
-	  boxes=""; \
+	  boxes=""; parameters=""; \
 	  for spec in $(EQUIV_PARTS); do \
 	    if [ "$${spec%%:*}" = "$$check" ]; then boxes=$$(echo $${spec#*:} | tr , ' '); fi; \
 	  done; \
+	  for spec in $(EQUIV_PARAMETERS); do \
+	    if [ "$${spec%%:*}" = "$$check" ]; then parameters=$$(echo $${spec#*:} | tr , ' '); fi; \
+	  done; \
 	  AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_unit.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $$boxes" \
+	    AG_EQUIV_PARAMETERS="$$parameters" \
 	    $(AG_EQUIV_UNIT_CMD) $$check $(EQUIV_DIR)/$$check || failed="$$failed $$check"; \
 	done; \
 	if [ "$(EQUIV_TOP)" = yes ]; then \

@@ -8,10 +8,13 @@ endif
 AG_SYNTH_DIR ?= $(AG_ROOT)/build/synth
 
 # DESIGN
-# The flow takes the netlist of make synth as it stands and synthesizes nothing itself.
+# The flow takes the netlist of synthesis as it stands and synthesizes nothing itself.
 export SYNTH_NETLIST_FILES = $(AG_SYNTH_DIR)/ag_top.v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(AG_ROOT)/syn/ag_top.sdc
+# The netlist holds the units as modules, and OpenROAD keeps them through
+# every step and in the routed netlist, so that each can be proved alone.
+export OPENROAD_HIERARCHICAL = 1
 
 # MACROS
 # The capture buffer sits on four 256 x 64 SRAMs from the kit.

@@ -63,20 +63,35 @@ def read_sta(path, errors):
     return values
 
 
-def read_equivalence(path, errors):
-    try:
-        with open(path, encoding="utf-8") as handle:
-            return int(handle.read().strip())
-    except (OSError, ValueError) as error:
-        errors.append(f"{path}: {error}")
-        return None
+def read_equivalence(folder, checks, errors):
+    """Exit code and time of each check, from its folder below the given one."""
+    results = {}
+    for check in checks:
+        path = os.path.join(folder, check, "check", "exit_code")
+        try:
+            with open(path, encoding="utf-8") as handle:
+                code = int(handle.read().strip())
+        except (OSError, ValueError):
+            code = None
+        seconds = None
+        try:
+            with open(os.path.join(folder, check, "summary.txt"), encoding="utf-8") as handle:
+                for line in handle:
+                    words = line.split()
+                    if len(words) == 2 and words[0] == "seconds":
+                        seconds = int(words[1])
+        except (OSError, ValueError):
+            pass
+        results[check] = (code, seconds)
+    return results
 
 
 def main():
     parser = argparse.ArgumentParser(description="Layout sign-off report")
     parser.add_argument("--logs", required=True, help="folder of the flow's step metrics")
     parser.add_argument("--sta", required=True, help="summary of routed timing")
-    parser.add_argument("--equivalence", required=True, help="file with the checker's exit code")
+    parser.add_argument("--equivalence", required=True, help="folder with a folder for each check")
+    parser.add_argument("--checks", required=True, help="the checks, parted by spaces")
     parser.add_argument("--output", required=True, help="report to write")
     parser.add_argument("--macros", type=int, default=4, help="SRAM macros the design holds")
     args = parser.parse_args()
@@ -84,7 +99,7 @@ def main():
     errors = []
     metrics = read_metrics(args.logs, errors)
     sta = read_sta(args.sta, errors)
-    equivalence = read_equivalence(args.equivalence, errors)
+    equivalence = read_equivalence(args.equivalence, args.checks.split(), errors)
     if errors:
         for error in errors:
             print(f"pnr_report: {error}", file=sys.stderr)
@@ -104,8 +119,10 @@ def main():
             continue
         checks.append((label, f"{sta[key]:.1f}", sta[key] >= 0))
     verdicts = {0: "equivalent", 1: "not equivalent", 2: "no answer"}
-    checks.append(("Equivalence to the RTL",
-                   f"{verdicts.get(equivalence, 'not run')} (exit {equivalence})", equivalence == 0))
+    for check, (code, seconds) in equivalence.items():
+        verdict = verdicts.get(code, "not run" if code is None else "not checked")
+        took = f", {seconds} s" if seconds is not None else ""
+        checks.append((f"Equivalence of {check} to the RTL", f"{verdict} (exit {code}{took})", code == 0))
 
     lines = ["Layout sign-off", ""]
     rows = [(label, value, "pass" if ok else "FAIL") for label, value, ok in checks]
