@@ -32,6 +32,9 @@ module tb_props;
   logic                        kill;
   phase_mask_t                 oc_cut;
   logic                        low_disable;
+  ival_t       [NumPhases-1:0] iph_avg;
+  duty_t                       duty_ff;
+  slope_t                      slope_down;
   phase_mask_t                 pwmh;
   phase_mask_t                 pwml;
   gate_t       [NumPhases-1:0] gate;
@@ -54,6 +57,9 @@ module tb_props;
       .kill_i         (kill),
       .oc_cut_i       (oc_cut),
       .low_disable_i  (low_disable),
+      .iph_avg_i      (iph_avg),
+      .duty_ff_i      (duty_ff),
+      .slope_down_i   (slope_down),
       .pwmh_o         (pwmh),
       .pwml_o         (pwml),
       .gate_o         (gate),
@@ -130,9 +136,12 @@ module tb_props;
     kill = 1'b0;
     oc_cut = '0;
     low_disable = 1'b0;
+    duty_ff = duty_t'(16'h1555);
+    slope_down = slope_t'($urandom);
     for (int p = 0; p < NumPhases; p++) begin
       slot[p] = phase_idx_t'(p);
       duty[p] = duty_t'(16'h4000);
+      iph_avg[p] = '0;
     end
 
     prot_cfg = '{
@@ -192,7 +201,10 @@ module tb_props;
       if (chance(2)) run = !run || chance(900);
       for (int p = 0; p < NumPhases; p++) begin
         if (chance(20)) duty[p] = duty_t'($urandom);
+        if (chance(20)) iph_avg[p] = ival_t'($urandom);
       end
+      if (chance(5)) duty_ff = duty_t'($urandom);
+      if (chance(5)) slope_down = slope_t'($urandom);
 
       override_cmd = '0;
       if (chance(2)) begin
