@@ -8,8 +8,10 @@ a review of the finished main-path RTL added the CR cases, and a review of the
 transient path's specification, by a reviewer who read only the requirements
 and that specification, added eight more (R3). A later review of the
 transient path's changes (the provisional override, the per-phase current
-bounds and the start of the ideal response) added DR-14 to DR-19, and the
-defects found while closing the targets are kept as the F cases. The table
+bounds and the start of the ideal response) added DR-14 to DR-19, a review
+of the handback and wrong-sample changes (dead-time compensation, the error
+step limit and the false-trip check) added DR-20 to DR-26, and the defects
+found while closing the targets are kept as the F cases. The table
 keeps each failing case, its severity, the fix or the reason for none, and the
 test or run that covers it.
 
@@ -170,13 +172,69 @@ test or run that covers it.
      - minor
      - A fallback after the provisional started first removes the added
        current, then hands back.
-     - ``tob_fb_false_trip`` (a known issue)
+     - ``tob_fb_false_trip``
    * - DR-19
      - Steps of about 25.5 to 26.5 A stay inside the 1% band in the ideal but
        leave it in the design.
      - risk
      - None. They count among the misses of the performance run.
      - ``tob_perf_0`` to ``tob_perf_7``
+   * - DR-20
+     - A level clamp of the compensator's error at a few tens of LSB caps the
+       linear loop's own recovery: a 100 A LINEAR step rings into an OV or UV
+       kill and a 10 mV/us ramp lags 73 mV.
+     - serious
+     - The compensator limits the step of its input from one valid sample to
+       the next (``COMP_STEP``), not its level.
+     - ``load_step_linear``, ``vref_ramp``, ``ramp_steps``, ``cold_start``,
+       ``comp_freq`` unchanged; ``comp_step`` (unit); ``outlier_pair_linear``,
+       ``outlier_pair_tob``
+   * - DR-21
+     - A conduction slope learned without dead-time compensation absorbs the
+       dead-time step at the valley's sign change, so presets on either side
+       of it miss by 1.2% of duty (37 mV).
+     - serious
+     - The DPWM compensates the dead time per phase and per edge, and the
+       slope is learned with the compensation in place.
+     - ``first_step_up_10a``, ``first_step_up_50a``, ``first_step_down_10a``,
+       ``first_step_down_50a``; ``tob_perf_0`` to ``tob_perf_7``
+   * - DR-22
+     - A false trip freezes the observer's reading of the pair as the working
+       load, and a preset moved to it removes 1.2% of duty on an unchanged
+       load.
+     - serious
+     - A false trip sets the working load to the trip's base load, so the
+       preset is the pre-trip duty.
+     - ``false_trip_10a``, ``false_trip_50a``
+   * - DR-23
+     - Both edges flip only at negative currents, as in a release's hold,
+       whose duty then drifts the phase currents by about 2.4 A/us.
+     - minor
+     - The override's hold duty goes through the same compensation.
+     - ``tob_limited_12v_1v5`` (a known issue), ``tob_dr01_release_1v0``
+   * - DR-24
+     - A preset from one load ignores each phase's offset at the handback, so
+       phases with negative valleys gain dead time until they cross zero.
+     - minor
+     - The compensation uses each phase's own current, and its latest sample
+       while an override runs (F-13).
+     - ``tob_handback_8ph``; the settling of ``tob_perf_0`` to ``tob_perf_7``
+   * - DR-25
+     - After a false trip the detector re-arms only after its release count,
+       so a real step inside that count is left to the linear loop.
+     - minor
+     - A false trip re-arms the detector at once against its pre-trip
+       baselines. A step that comes while the false trip's event is still
+       open waits for the close (a known issue).
+     - ``false_trip_then_step``, ``false_trip_step_in_removal`` (a known
+       issue)
+   * - DR-26
+     - The third valid sample after a trip, read literally, is strobed after
+       the override's first edges, whose recovery pulls a real 10% step
+       toward the band.
+     - minor
+     - The check uses the first valid sample after the two tripping samples.
+     - ``false_trip_real_steps``; the detector's unit cases
    * - R2-1
      - A 200 A release with m2 taken at the reference ends 0.25 V low, because
        the output rises during t_off and the current falls faster.
