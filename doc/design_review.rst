@@ -538,3 +538,65 @@ test or run that covers it.
        refresh only when the load mean moved by more than 1/32.
      - ``tob_sequence``, ``pest_bounds``; ``tob_perf_0`` to ``tob_perf_7``
        (81 to 47 misses, still a known issue)
+   * - F-13
+     - The cycle average that the dead-time compensation reads after an
+       override spans the override's ramps, or is the pre-event value, so the
+       first cycles are compensated on the wrong side of zero (1.2% of duty,
+       about 9.6 A at eight phases and 1 MHz).
+     - serious
+     - During an override each phase's latest sample is used, and the window
+       the override ends in averages only the samples after it.
+     - ``tob_handback_8ph``; the settling of ``tob_perf_0`` to ``tob_perf_7``
+   * - F-14
+     - A conduction slope learned from every steady sample takes in the
+       volt-seconds of slow load ramps, and a 195 A to 10 A release was
+       preset 0.78% of duty low.
+     - serious
+     - The slope is learned only between loads held for 1,024 samples, by
+       sign-sign steps from zero.
+     - ``first_step_up_10a`` to ``first_step_down_50a``; ``tob_perf_0`` to
+       ``tob_perf_7``
+   * - F-15
+     - A re-solve during a hold put the hold's start before the takeover, the
+       hold level went below the load, and the hold ran to its time maximum
+       (``tob_limited_12v_1v5`` fell back Saturated). The solver and its
+       reference also differed on a low-first state whose first ramp would
+       end before the takeover (``t_on`` 101 against 77).
+     - serious
+     - The hold starts no earlier than the takeover. The reference takes the
+       end ripple from unrounded instants, as specified.
+     - ``cbs_solve_limited``, ``cbs_solve_second_half``,
+       ``tob_limited_12v_1v5`` (a known issue for its handback)
+   * - F-16
+     - An 8-sample capacitor fit spreads about 6.4 A rms on 2 LSB of voltage
+       noise, so clean steps of 34 A and 42 A fell back on plausibility.
+     - serious
+     - The fit takes 2 W samples from the first valid sample after the trip
+       sample. The check comes about six samples later.
+     - ``tob_perf_0`` to ``tob_perf_7``, ``tdet_estimates``
+   * - F-17
+     - In the second part the sequencer re-solved when the load mean moved by
+       1/32 of the last request's load, but the trip estimate and the
+       observed means differ by up to 5.7% on an unchanged load, so noise
+       draws loaded a minimum on-time pulse late in the sequence.
+     - serious
+     - The bound is 1/8 of the working load.
+     - ``tob_sequence``; ``tob_sequence_seed9`` (a known issue of another
+       cause)
+   * - F-18
+     - A removal after a plausibility fault left the charge the override had
+       added on the output (about 40 mV), and the compensator, restarting
+       from a zero history, swung the output by 241 mV.
+     - serious
+     - With a capacitor fit that lies between the base load and the observed
+       load, the override is re-solved to land on the fit's load. Otherwise
+       the added current is removed against the observed load.
+     - ``tob_fb_false_trip``, ``tob_fb_plausibility``;
+       ``plausibility_landing_fit`` (a known weakness)
+   * - F-19
+     - A one-phase load creeping over the high threshold was taken for three
+       false trips, since its next sample is near the pre-trip level.
+     - serious
+     - A false trip also needs both samples of the pair at least twice the
+       band beyond the pre-trip level.
+     - ``tob_handback_1ph``
