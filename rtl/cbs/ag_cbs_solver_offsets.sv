@@ -70,9 +70,18 @@ module ag_cbs_solver_offsets
   logic signed [TsW-1:0] takeover_b_q;
   logic [InvTW-1:0] inv_period_b_q;
   cyc_t duty_b_q;
+  logic [CycW:0] duty_rest_b_q;  // 1 - D, Q1.20
   phase_mask_t take_b_q;
   period_t period_b_q;
 
+  cyc_t duty_top;
+  logic duty_round;
+
+  assign duty_top   = duty_i[DW-1-:CycW];
+  assign duty_round = duty_i[DW-CycW-1];
+
+  // 1 - D is formed beside D from the same rounding, not from D, so that no
+  // subtractor sits ahead of the D (1 - D) multiplier.
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPhases; p++) begin
       pos_b_q[p] <= pos_prod[p][27-:CycW];
@@ -80,8 +89,9 @@ module ag_cbs_solver_offsets
     origin_b_q     <= $signed(origin_i - now_i);
     takeover_b_q   <= $signed(takeover_i - now_i);
     inv_period_b_q <= inv_period_i;
-    duty_b_q       <= (duty_i[DW-1:DW-CycW] == '1) ? '1 :
-        duty_i[DW-1:DW-CycW] + cyc_t'(duty_i[DW-CycW-1]);
+    duty_b_q       <= (duty_top == '1) ? '1 : duty_top + cyc_t'(duty_round);
+    duty_rest_b_q  <= (duty_top == '1) ? (CycW + 1)'(1) :
+        {1'b0, ~duty_top} + (CycW + 1)'(!duty_round);
     take_b_q       <= take_i;
     period_b_q     <= period_i;
   end
@@ -160,7 +170,7 @@ module ag_cbs_solver_offsets
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .a_i   ($signed({2'b00, duty_b_q})),
-      .b_i   ((CycW + 1)'(1 << CycW) - (CycW + 1)'(duty_b_q)),
+      .b_i   (duty_rest_b_q),
       .p_o   (duty_prod)
   );
 
