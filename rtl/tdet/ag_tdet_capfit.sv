@@ -448,15 +448,12 @@ module ag_tdet_capfit
   localparam int unsigned WtzLowW = TzLowW + 4 + FitNW;
   localparam int unsigned WtzHighW = SumTzW - TzLowW + FitNW + 1;
 
-  localparam int unsigned TLowW = SumTW / 2 + 1;  // sum_t split for sum_t sum_z
-  localparam int unsigned THighW = SumTW - TLowW;
+  localparam int unsigned TParts = 3;  // sum_t split for sum_t sum_z
+  localparam int unsigned TPartW = SumTW / TParts;
 
-  logic        [ TLowW+ChunkSumW-1:0] tz_low_lo_h_q;
-  logic        [ TLowW+ChunkSumW-1:0] tz_mid_lo_h_q;
-  logic signed [     TLowW+TopSumW:0] tz_top_lo_h_q;
-  logic        [THighW+ChunkSumW-1:0] tz_low_hi_h_q;
-  logic        [THighW+ChunkSumW-1:0] tz_mid_hi_h_q;
-  logic signed [    THighW+TopSumW:0] tz_top_hi_h_q;
+  logic        [TPartW+ChunkSumW-1:0] tz_low_part_h_q[TParts];
+  logic        [TPartW+ChunkSumW-1:0] tz_mid_part_h_q[TParts];
+  logic signed [    TPartW+TopSumW:0] tz_top_part_h_q[TParts];
   logic        [ SumTW+ChunkSumW-1:0] tz_low_h_q;
   logic        [ SumTW+ChunkSumW-1:0] tz_mid_h_q;
   logic signed [     SumTW+TopSumW:0] tz_top_h_q;
@@ -487,14 +484,13 @@ module ag_tdet_capfit
 
   always_ff @(posedge clk_i) begin
     if (fire_g_q) begin
-      tz_low_lo_h_q <= (TLowW + ChunkSumW)'(sum_t_q[TLowW-1:0]) * (TLowW + ChunkSumW)'(sum_z_low_q);
-      tz_mid_lo_h_q <= (TLowW + ChunkSumW)'(sum_t_q[TLowW-1:0]) * (TLowW + ChunkSumW)'(sum_z_mid_q);
-      tz_top_lo_h_q <= $signed({1'b0, sum_t_q[TLowW-1:0]}) * sum_z_top_q;
-      tz_low_hi_h_q <= (THighW + ChunkSumW)'(sum_t_q[SumTW-1:TLowW]) *
-          (THighW + ChunkSumW)'(sum_z_low_q);
-      tz_mid_hi_h_q <= (THighW + ChunkSumW)'(sum_t_q[SumTW-1:TLowW]) *
-          (THighW + ChunkSumW)'(sum_z_mid_q);
-      tz_top_hi_h_q <= $signed({1'b0, sum_t_q[SumTW-1:TLowW]}) * sum_z_top_q;
+      for (int i = 0; i < TParts; i++) begin
+        tz_low_part_h_q[i] <= (TPartW + ChunkSumW)'(sum_t_q[i*TPartW+:TPartW]) *
+            (TPartW + ChunkSumW)'(sum_z_low_q);
+        tz_mid_part_h_q[i] <= (TPartW + ChunkSumW)'(sum_t_q[i*TPartW+:TPartW]) *
+            (TPartW + ChunkSumW)'(sum_z_mid_q);
+        tz_top_part_h_q[i] <= $signed({1'b0, sum_t_q[i*TPartW+:TPartW]}) * sum_z_top_q;
+      end
       wtt_h_q <= DzW'(size_q) * DzW'(sum_tt_q);
       t2_h_q <= DzW'(sum_t_q) * DzW'(sum_t_q);
     end
@@ -502,12 +498,15 @@ module ag_tdet_capfit
       size_h_q <= size_q;
     end
     if (fire_h_q) begin
-      tz_low_h_q <= (SumTW + ChunkSumW)'(tz_low_lo_h_q) +
-          ((SumTW + ChunkSumW)'(tz_low_hi_h_q) << TLowW);
-      tz_mid_h_q <= (SumTW + ChunkSumW)'(tz_mid_lo_h_q) +
-          ((SumTW + ChunkSumW)'(tz_mid_hi_h_q) << TLowW);
-      tz_top_h_q <= (SumTW + TopSumW + 1)'(tz_top_lo_h_q) +
-          ((SumTW + TopSumW + 1)'(tz_top_hi_h_q) <<< TLowW);
+      tz_low_h_q <= (SumTW + ChunkSumW)'(tz_low_part_h_q[0]) +
+          ((SumTW + ChunkSumW)'(tz_low_part_h_q[1]) << TPartW) +
+          ((SumTW + ChunkSumW)'(tz_low_part_h_q[2]) << (2 * TPartW));
+      tz_mid_h_q <= (SumTW + ChunkSumW)'(tz_mid_part_h_q[0]) +
+          ((SumTW + ChunkSumW)'(tz_mid_part_h_q[1]) << TPartW) +
+          ((SumTW + ChunkSumW)'(tz_mid_part_h_q[2]) << (2 * TPartW));
+      tz_top_h_q <= (SumTW + TopSumW + 1)'(tz_top_part_h_q[0]) +
+          ((SumTW + TopSumW + 1)'(tz_top_part_h_q[1]) <<< TPartW) +
+          ((SumTW + TopSumW + 1)'(tz_top_part_h_q[2]) <<< (2 * TPartW));
       wtz_low_h_q <= WtzLowW'(size_h_q) * WtzLowW'(sum_tz_low_q);
       wtz_high_h_q <= $signed({1'b0, size_h_q}) * sum_tz_top_q;
       den_q <= wtt_h_q - t2_h_q;
