@@ -1104,6 +1104,17 @@ the duty from before the update that took the pair's first sample. We average
 because sample noise moves the duty by several hundred LSB from one update to
 the next.
 
+The mean stops early when the output leaves ``CBS_SETTLE.BAND`` before the
+trip. It then ends with the value of the first valid sample outside the band,
+which still predates that sample's own update, and later samples are not
+recorded until a valid sample is back inside the band. After a plain step the
+pair's first sample is that sample, so nothing changes. A step whose ESR jump
+lies under the threshold trips only once the droop has crept over it. On one
+phase a 25 A step tripped 262 clocks after the step, when the compensator had
+answered the droop for four updates and its duty stood at 2.5 times the steady
+duty. Preset to that duty at the handback, the linear loop drove the phase to
+its OC limit within one switching period.
+
 Requests and results
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -310,6 +310,31 @@ module ag_cbs_seq
       .load_mean_o (load_mean)
   );
 
+  // DUTY BEFORE THE BAND WAS LEFT
+  // A step whose ESR jump stays under the threshold trips only once the droop
+  // has crept over it, and by then the compensator has answered the droop for
+  // several updates. The pre-event duty therefore stops with the first valid
+  // sample outside the settle band.
+  logic  last_in_band_q;
+  logic  band_take_q;
+  duty_t band_duty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_in_band_q <= 1'b0;
+      band_take_q    <= 1'b0;
+      band_duty_q    <= '0;
+    end else begin
+      if (beat_ok) begin
+        last_in_band_q <= in_band;
+      end
+      band_take_q <= beat_ok && last_in_band_q;
+      if (band_take_q || !run_i) begin
+        band_duty_q <= pre_duty;
+      end
+    end
+  end
+
   // OVERRIDE PROGRESS
   // The DPWM reports the running interval. The sequencer keeps only how long
   // its kind has run and which of the loaded intervals were cut.
@@ -812,7 +837,7 @@ module ag_cbs_seq
           solve_wait_d     = 1'b0;
           provisional_d    = 1'b0;
           early_loaded_d   = 1'b0;
-          duty_hold_d      = pre_duty;
+          duty_hold_d      = band_duty_q;
           settle_d         = '0;
           state_d          = EvtHandback;
           if (kill_i) begin
