@@ -1290,6 +1290,13 @@ after a release, with the mean of the eight usable samples before the beat,
 and counts the clocks since that sample's strobe at the present rate. Between
 beats it counts like ``E``.
 
+The load mean is held at ``i_base`` whenever it lies past ``i_base`` against
+the trip's direction (below it after a step up, above it after a release). The
+observer reads a jump of the voltage code as capacitor current. Where a code
+offset of 30 LSB ends in the middle of an event, the mean of the next eight
+samples fell about 20 A below the unchanged load, and a removal taken against
+it left the summed current 13 A under the load.
+
 At the fallback the sequencer loads the low sides after a step up, or the high
 sides after a release, for the smaller of the two, truncated to ticks and
 saturated at 8191. It is registered two clocks after the counts it is made

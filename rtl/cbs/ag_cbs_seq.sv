@@ -486,11 +486,19 @@ module ag_cbs_seq
   logic      ref_hold_q;
   isum_val_t ref_q;
   isum_val_t excess_load;
+  logic      mean_behind;
+  isum_val_t observed_load;
+
+  // The observer reads a jump of the voltage code as capacitor current, for
+  // instance where a code offset ends, and its mean can then fall behind the
+  // load before the event. The removal never goes past that load.
+  assign mean_behind   = dir_up_q ? (mean_wide < base_wide) : (mean_wide > base_wide);
+  assign observed_load = mean_behind ? i_base_q : load_mean;
 
   assign rebase = (state_q == EvtSolve || state_q == EvtRun) && !interrupt && !timeout
       && oc_cut_i == '0 && (land || false_beat);
   assign ref_now = land ? land_load : i_base_q;
-  assign excess_load = rebase ? ref_now : ref_hold_q ? ref_q : load_mean;
+  assign excess_load = rebase ? ref_now : ref_hold_q ? ref_q : observed_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
