@@ -1104,6 +1104,17 @@ the duty from before the update that took the pair's first sample. We average
 because sample noise moves the duty by several hundred LSB from one update to
 the next.
 
+The mean stops early when the output leaves ``CBS_SETTLE.BAND`` before the
+trip. It then ends with the value of the first valid sample outside the band,
+which still predates that sample's own update, and later samples are not
+recorded until a valid sample is back inside the band. After a plain step the
+pair's first sample is that sample, so nothing changes. A step whose ESR jump
+lies under the threshold trips only once the droop has crept over it. On one
+phase a 25 A step tripped 262 clocks after the step, when the compensator had
+answered the droop for four updates and its duty stood at 2.5 times the steady
+duty. Preset to that duty at the handback, the linear loop drove the phase to
+its OC limit within one switching period.
+
 Requests and results
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1278,6 +1289,13 @@ from the observed load in the same ticks. Every usable beat sets it to
 after a release, with the mean of the eight usable samples before the beat,
 and counts the clocks since that sample's strobe at the present rate. Between
 beats it counts like ``E``.
+
+The load mean is held at ``i_base`` whenever it lies past ``i_base`` against
+the trip's direction (below it after a step up, above it after a release). The
+observer reads a jump of the voltage code as capacitor current. Where a code
+offset of 30 LSB ends in the middle of an event, the mean of the next eight
+samples fell about 20 A below the unchanged load, and a removal taken against
+it left the summed current 13 A under the load.
 
 At the fallback the sequencer loads the low sides after a step up, or the high
 sides after a release, for the smaller of the two, truncated to ticks and
