@@ -45,12 +45,23 @@ static struct {
   int last_ts;
   int i_load;
   int hist[TDET_HIST];
+  int dev_hist[TDET_HIST];
 
   /* last trip */
   int dir_up;
   int trip_ts;
   int i_base;
   int di_cur;
+  int dev_base;
+
+  /* false-trip check */
+  int ft_check;     /* the next beat is the checked one */
+  int ft_pair[2];   /* deviations of the pair, first and second */
+  int ft_keep;      /* armed through trips inside the open event */
+  int ft_after;     /* valid samples since the checked sample, -1 when none */
+  int ft_i_base;
+  int ft_dev_base;
+  int last_false;
 
   /* capacitor fit */
   int fit_on;
@@ -107,11 +118,14 @@ static int sat(i64 value, int max) {
 void model_tdet_init(void) {
   memset(&st, 0, sizeof(st));
   st.armed = 1;
+  st.ft_after = -1;
 }
 
 void model_tdet_config(const model_tdet_cfg_t *config) { cfg = *config; }
 
 void model_tdet_fit_window(int window) { cfg.fit_window = window; }
+
+void model_tdet_false_band(int band) { cfg.false_band = band; }
 
 void model_tdet_terms(const model_tdet_terms_t *plant) { terms = *plant; }
 
@@ -163,6 +177,8 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
 
   if (!in->ok) {
     st.prev_valid = 0;
+    st.ft_check = 0;
+    st.last_false = 0;
     return;
   }
 
@@ -219,7 +235,28 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   st.last_ts = in->ts;
   for (int i = TDET_HIST - 1; i > 0; i--) st.hist[i] = st.hist[i - 1];
   st.hist[0] = st.i_load;
+  for (int i = TDET_HIST - 1; i > 0; i--) st.dev_hist[i] = st.dev_hist[i - 1];
+  st.dev_hist[0] = dev;
   out->i_load = st.i_load;
+
+  /* FALSE TRIP, on the first beat after a trip that starts a fit */
+  int false_trip = 0;
+  if (st.ft_check) {
+    int band = cfg.false_band;
+    int toward = st.dir_up ? 1 : -1;
+    int pair_out = toward * (st.ft_pair[0] - st.dev_base) >= 2 * band &&
+                   toward * (st.ft_pair[1] - st.dev_base) >= 2 * band;
+    if (band > 0 && pair_out && abs(dev - st.dev_base) <= band) false_trip = 1;
+    st.ft_check = 0;
+  }
+  if (st.ft_after >= 0) st.ft_after++;
+  if (false_trip) {
+    st.ft_after = 0;
+    st.ft_i_base = st.i_base;
+    st.ft_dev_base = st.dev_base;
+  } else if (st.ft_after > 5) {
+    st.ft_after = -1;
+  }
 
   /* SECOND STEP */
   /* Whether the sample enters the fit, unless a second step ends the fit on it.
@@ -227,6 +264,14 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
      of the fit goes on. */
   int second = 0;
   int fit_take = st.fit_on && in->isum_ok && ts_diff(in->ts, st.fit_trip_ts) <= 32 * w;
+  if (false_trip) {
+    st.sec_hold_fault = 1;
+    st.sec_hold_start = 0;
+    st.sec_hold_split = 0;
+    st.sec_hold_chk = 0;
+    st.chk_pending = 0;
+    st.fit_on = 0;
+  }
   int sec_hold = st.sec_hold_fault || st.sec_hold_start || st.sec_hold_split ||
                  (st.sec_hold_chk && (st.sec_run == 0 || st.sec_fit_n < 2));
   if (sec_hold) st.sec_run = 0;
@@ -270,12 +315,29 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       if (dev < 0 && 2048 * num >= bound) trip = 1;
     }
   }
+  if (false_trip) {
+    st.armed = 1;
+    st.band_run = 0;
+    st.ft_keep = 1;
+  }
   if (trip) {
     st.dir_up = dev > 0;
     st.trip_ts = st.prev_ts;
-    st.i_base = (int)floor_div((i64)st.hist[2] + st.hist[3] + st.hist[4] + st.hist[5], 4);
+    /* A pair that begins within four valid samples after a false trip's
+       checked sample still has the outliers in its history. */
+    if (st.ft_after >= 2 && st.ft_after <= 5) {
+      st.i_base = st.ft_i_base;
+      st.dev_base = st.ft_dev_base;
+    } else {
+      st.i_base = (int)floor_div((i64)st.hist[2] + st.hist[3] + st.hist[4] + st.hist[5], 4);
+      st.dev_base =
+          (int)floor_div((i64)st.dev_hist[2] + st.dev_hist[3] + st.dev_hist[4] + st.dev_hist[5], 4);
+    }
     st.di_cur = sat(floor_div((i64)st.hist[0] + st.hist[1], 2) - st.i_base, TDET_ISUM_MAX);
-    st.armed = 0;
+    if (!(st.ft_keep && in->event_open)) {
+      st.armed = 0;
+      st.ft_keep = 0;
+    }
     st.band_run = 0;
   } else if (!st.armed) {
     if (abs(dev) <= cfg.band) {
@@ -292,6 +354,14 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   out->trip_ts = st.trip_ts;
   out->i_base = st.i_base;
   out->di_cur = st.di_cur;
+  out->dev_base = st.dev_base;
+  out->false_trip = false_trip;
+  st.last_false = false_trip;
+  if (fit_trip && cfg.false_band > 0) {
+    st.ft_check = 1;
+    st.ft_pair[0] = st.prev_dev;
+    st.ft_pair[1] = dev;
+  }
 
   /* CHK, three valid samples after the fit's last */
   if (fit_trip || second) {
@@ -399,7 +469,7 @@ static const struct {
     FIELD(TDET_THRESH, HIGH),       FIELD(TDET_THRESH, LOW),         FIELD(TDET_SLOPE, MIN),
     FIELD(TDET_RELEASE, BAND),      FIELD(TDET_RELEASE, COUNT),      FIELD(TDET_RELEASE, WINDOW),
     FIELD(TDET_PLAUS, REL),         FIELD(TDET_PLAUS, ABS),          FIELD(TDET_SECOND, STEP),
-    FIELD(TDET_SECOND, COUNT),      FIELD(CBS_WINDOW, I_MAX),        FIELD(CBS_WINDOW, I_MIN),
+    FIELD(TDET_SECOND, COUNT),      FIELD(TDET_FALSE, BAND),         FIELD(CBS_WINDOW, I_MAX),        FIELD(CBS_WINDOW, I_MIN),
     {"SENSE_HAMPEL_V.TOL",
      (int)((AG_SENSE_HAMPEL_V_RESET & AG_SENSE_HAMPEL_TOL_MASK) >> AG_SENSE_HAMPEL_TOL_SHIFT)},
     FIELD(PROT_OC, LIMIT),
@@ -435,6 +505,9 @@ void tm_beat(int run, int ok, int code, int ts, int vref, int isum, int isum_ok,
              double *slope_exact);
 int tm_di_fit(void);
 int tm_armed(void);
+void tm_false_band(int band);
+int tm_false_trip(void);
+int tm_dev_base(void);
 
 #ifdef __cplusplus
 }
@@ -495,6 +568,12 @@ void tm_beat(int run, int ok, int code, int ts, int vref, int isum, int isum_ok,
 int tm_di_fit(void) { return model_tdet_di_fit(); }
 
 int tm_armed(void) { return model_tdet_armed(); }
+
+void tm_false_band(int band) { model_tdet_false_band(band); }
+
+int tm_false_trip(void) { return st.last_false; }
+
+int tm_dev_base(void) { return st.dev_base; }
 
 /* SELF-TEST
    Closed-form cases: a ramp with a gap in the timestamps and across the wrap

@@ -18,6 +18,7 @@ typedef struct {
   int second_step;
   int second_count;
   int fit_window; /* W of the fit's closing step, one clock behind window */
+  int false_band; /* TDET_FALSE.BAND, 0 is off */
 } model_tdet_cfg_t;
 
 /* Plant terms in their register formats */
@@ -65,11 +66,15 @@ typedef struct {
   int second;
   int di_second;
   int second_held;    /* a counted sample that the second-step rules kept at zero */
+
+  int false_trip;
+  int dev_base;       /* pre-trip level of the last trip */
 } model_tdet_out_t;
 
 void model_tdet_init(void);
 void model_tdet_config(const model_tdet_cfg_t *cfg);
 void model_tdet_fit_window(int window);
+void model_tdet_false_band(int band);
 void model_tdet_terms(const model_tdet_terms_t *terms);
 void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out);
 

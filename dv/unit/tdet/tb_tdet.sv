@@ -58,6 +58,9 @@ module tb_tdet;
   import "DPI-C" function int tm_reset(input string field);
   import "DPI-C" function int tm_di_fit();
   import "DPI-C" function int tm_armed();
+  import "DPI-C" function void tm_false_band(input int band);
+  import "DPI-C" function int tm_false_trip();
+  import "DPI-C" function int tm_dev_base();
   import "DPI-C" function void tm_beat(
     input int run,
     input int ok,
@@ -279,8 +282,7 @@ module tb_tdet;
     cfg.plaus_abs = isum_val_t'(tm_reset("TDET_PLAUS.ABS"));
     cfg.second_step = isum_val_t'(tm_reset("TDET_SECOND.STEP"));
     cfg.second_count = 8'(tm_reset("TDET_SECOND.COUNT"));
-    // The detector model has no false-trip check, so the bench keeps it off.
-    cfg.false_band = '0;
+    cfg.false_band = dev_t'(tm_reset("TDET_FALSE.BAND"));
   endfunction
 
   // INPUT BEATS
@@ -393,6 +395,7 @@ module tb_tdet;
   int second_held = 0;
   int seconds = 0;
   int low_rule_trips = 0;
+  int false_trips = 0;
   int worst_pipe = 0;
   int last_trip_dir;
 
@@ -415,6 +418,7 @@ module tb_tdet;
     int  second;
     int  di_second;
     real slope_exact;
+    int  false_trip;
   } expect_t;
 
   function automatic expect_t model_beat(input beat_in_t b);
@@ -423,13 +427,16 @@ module tb_tdet;
               b.cfg.release_count, b.cfg.window, b.cfg.plaus_rel, b.cfg.plaus_abs,
               b.cfg.second_step, b.cfg.second_count);
     tm_fit_window(int'(b.fit_window));
+    tm_false_band(int'(b.cfg.false_band));
     tm_terms(longint'(b.terms.inv_esr), longint'(b.terms.c_gain), longint'(b.terms.esr_gain),
              longint'(b.terms.inv_tau));
     tm_beat(b.run, b.ok, b.code, b.ts, b.vref, b.isum, b.isum_ok, b.event_open, b.i_work, e.dev,
             e.slope, e.win_ok, e.i_load, e.trip, e.dir_up, e.trip_ts, e.i_base, e.di_cur, e.chk,
             e.di_cap, e.plaus_fault, e.plaus_margin, e.second_held, e.second, e.di_second,
             e.slope_exact);
+    e.false_trip = tm_false_trip();
     beats_checked++;
+    if (e.false_trip) false_trips++;
     if (e.second_held) second_held++;
     return e;
   endfunction
@@ -462,9 +469,9 @@ module tb_tdet;
       report($sformatf("%s: output %0d clocks after the input beat", at, cycle - b.cycle), "latency");
     if (tdet.ok !== b.ok[0]) report($sformatf("%s: ok %b, input %0d", at, tdet.ok, b.ok), "ok");
     if (!b.ok) begin
-      if (tdet.trip || tdet.chk || tdet.second)
-        report($sformatf("%s: pulse on a suspect beat (trip %b chk %b second %b)", at, tdet.trip,
-                         tdet.chk, tdet.second), "pulse");
+      if (tdet.trip || tdet.chk || tdet.second || tdet.false_trip)
+        report($sformatf("%s: pulse on a suspect beat (trip %b chk %b second %b false_trip %b)",
+                         at, tdet.trip, tdet.chk, tdet.second, tdet.false_trip), "pulse");
       return;
     end
     valid_checked++;
@@ -497,6 +504,12 @@ module tb_tdet;
     expect_int(at, "trip_ts", int'(tdet.trip_ts), e.trip_ts);
     expect_int(at, "i_base", d_base, e.i_base);
     expect_int(at, "di_cur", d_cur, e.di_cur);
+
+    // false trip
+    if (tdet.false_trip != e.false_trip[0])
+      report($sformatf("%s: false_trip %b, expected %0d (dev %0d, dev_base %0d)", at,
+                       tdet.false_trip, e.false_trip, e.dev, tm_dev_base()), "false_trip");
+    if (e.false_trip) $display("  false trip at %s: dev %0d, dev_base %0d", at, e.dev, tm_dev_base());
 
     // capacitor estimate and plausibility
     if (tdet.chk != e.chk[0]) begin
@@ -1254,6 +1267,99 @@ module tb_tdet;
     direct = 1'b0;
   endtask
 
+  // FALSE TRIPS
+  // Equal pairs at the detector input, which the front end never passes, then
+  // real steps from the rig whose next sample carries the converter's noise.
+  function automatic int quiet_code(input int i);
+    return 2000 + (i % 5) - 2;
+  endfunction
+
+  task automatic false_pair(input string label, input int size, input int after[$],
+                            input bit after_ok[$], output int seen_trips, output int seen_false);
+    int trips_before, false_before;
+    trips_before = trips;
+    false_before = false_trips;
+    for (int i = 0; i < 24; i++) direct_beat(quiet_code(i), 1'b1, 1050);
+    direct_beat(2000 - size, 1'b1, 1050);
+    direct_beat(2000 - size, 1'b1, 1050);
+    foreach (after[i]) direct_beat(after[i], after_ok[i], 1050);
+    for (int i = 0; i < 40; i++) direct_beat(quiet_code(i + 3), 1'b1, 1050);
+    seen_trips = trips - trips_before;
+    seen_false = false_trips - false_before;
+    $display("false-trip case %s: pair of %0d LSB, %0d trips, %0d false trips", label, size,
+             seen_trips, seen_false);
+  endtask
+
+  task automatic run_false_trip();
+    int sizes[6] = '{48, 56, 80, 120, 200, 400};
+    int seen_trips, seen_false;
+    real steps[6] = '{20.0, 30.0, 40.0, 60.0, 80.0, 120.0};
+
+    vref = vcode_t'(2000);
+    vout_direct = '0;
+    isum_direct = '0;
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b1;
+    repeat (6) @(posedge clk);
+
+    // equal outlier pairs both ways, the next sample back at the level with noise
+    foreach (sizes[i]) begin
+      for (int sign = 1; sign >= -1; sign -= 2) begin
+        false_pair($sformatf("outlier pair %0d", sign * sizes[i]), sign * sizes[i],
+                   '{quiet_code(i) + (sign > 0 ? 3 : -3)}, '{1'b1}, seen_trips, seen_false);
+        if (seen_trips != 1 || seen_false != 1)
+          intent($sformatf("pair of %0d LSB: %0d trips and %0d false trips, expected one of each",
+                           sign * sizes[i], seen_trips, seen_false));
+      end
+    end
+
+    // a suspect beat after the pair: no check, and the trip stands
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      false_pair($sformatf("suspect next %0d", sign * 80), sign * 80, '{2000, 2001}, '{1'b0, 1'b1},
+                 seen_trips, seen_false);
+      if (seen_trips != 1 || seen_false != 0)
+        intent($sformatf("pair of %0d LSB with a suspect next beat: %0d trips, %0d false trips",
+                         sign * 80, seen_trips, seen_false));
+    end
+
+    // a step whose pair begins one to four valid samples after the checked one
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int sign = 1; sign >= -1; sign -= 2) begin
+        int after[$];
+        bit after_ok[$];
+        after.push_back(quiet_code(gap) + 1);
+        for (int k = 0; k < gap; k++) after.push_back(quiet_code(k));
+        for (int k = 0; k < 12; k++) after.push_back(2000 - sign * (50 + 6 * k));
+        foreach (after[k]) after_ok.push_back(1'b1);
+        false_pair($sformatf("step %0d after", gap + 1), sign * 60, after, after_ok, seen_trips,
+                   seen_false);
+        if (seen_trips < 2 || seen_false != 1)
+          intent($sformatf("step %0d samples after a false trip (%0d): %0d trips, %0d false trips",
+                           gap + 1, sign, seen_trips, seen_false));
+      end
+    end
+
+    repeat (SamplePeriod) @(posedge clk);
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b0;
+
+    // real steps of 10% of the rated current and more, both ways
+    foreach (steps[i]) begin
+      for (int up = 1; up >= 0; up--) begin
+        real from_a, to_a;
+        int false_before;
+        from_a = up ? 60.0 : 60.0 + steps[i];
+        to_a = up ? 60.0 + steps[i] : 60.0;
+        false_before = false_trips;
+        step_case($sformatf("real step %0.0f A", to_a - from_a), from_a, to_a, 30.0, 40);
+        if (false_trips != false_before)
+          intent($sformatf("real step %0.0f -> %0.0f A taken for a false trip", from_a, to_a));
+      end
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tdet_steps";
@@ -1305,14 +1411,15 @@ module tb_tdet;
       "tdet_direct": run_direct();
       "tdet_estimates": run_estimates();
       "tdet_event_rules": run_event_rules();
+      "tdet_false_trip": run_false_trip();
       "tdet_plaus", "tdet_plaus_far", "tdet_plaus_small": run_plaus();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_samples(4);
 
-    $display("%s: %0d beats compared (%0d valid), %0d trips (%0d up, %0d on the low threshold), %0d chk, %0d plaus_fault, %0d second",
+    $display("%s: %0d beats compared (%0d valid), %0d trips (%0d up, %0d on the low threshold), %0d chk, %0d plaus_fault, %0d second, %0d false trips",
              test_name, beats_checked, valid_checked, trips, trips_up, low_rule_trips, chks,
-             plaus_faults, seconds);
+             plaus_faults, seconds, false_trips);
     $display("  %0d counted samples kept out of the second-step count; worst trip beat %0d clocks after the pair's first strobe",
              second_held, worst_pipe);
     foreach (mismatch[kind]) $display("  mismatches in %s: %0d", kind, mismatch[kind]);
