@@ -522,9 +522,11 @@ detector stream keeps the detector's output rules.
      - Pass
    * - ``props_transient``
      - 100,000 clocks of random detector beats with trips, checks,
-       plausibility faults and second steps, solver results, kills, cuts,
-       ``run_i``, enable, commits of the mode, timeout, settle rule and
-       headroom, and resets between clock edges (81 events with seed 1)
+       plausibility faults, second steps and false trips (mostly on the first
+       valid beat after a trip), solver results, kills, cuts, ``run_i``,
+       enable, commits of the mode, timeout, settle rule and headroom, and
+       resets between clock edges (63 events with seed 1, 12 of them closed
+       on a false trip, and at least one such close is required)
      - Pass
    * - ``props_evcap_log``
      - 100,000 clocks of events from 1 to 80 clocks long, latches at random

@@ -178,8 +178,10 @@ module tb_transient_props;
     int unsigned wrap_count = 0;
     int unsigned kill_left = 0;
     int unsigned events_seen = 0;
+    int unsigned false_ends = 0;
     int unsigned config_left = 0;
     logic open_before = 1'b0;
+    logic trip_before = 1'b0;
 
     for (int step = 5; step >= 0; step--) begin
       @(negedge clk);
@@ -237,6 +239,9 @@ module tb_transient_props;
           tdet.chk         = chance(60);
           tdet.plaus_fault = tdet.chk && chance(150);
           tdet.second      = chance(8);
+          // mostly on the first valid beat after a trip, as the detector gives it
+          tdet.false_trip  = trip_before ? chance(400) : chance(4);
+          trip_before      = tdet.trip;
         end
       end
 
@@ -246,10 +251,13 @@ module tb_transient_props;
       if (chance(1)) pulse_reset();
 
       if (event_open && !open_before) events_seen++;
+      if (evt.valid && evt.fallback == FallbackFalseTrip) false_ends++;
       open_before = event_open;
     end
-    $display("%s: %0d events opened", test_name, events_seen);
+    $display("%s: %0d events opened, %0d closed on a false trip", test_name, events_seen,
+             false_ends);
     if (events_seen < 50) $error("%s: only %0d events in the run", test_name, events_seen);
+    if (false_ends == 0) $error("%s: no event closed on a false trip", test_name);
   endtask
 
   // EVENT LOG
