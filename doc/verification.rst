@@ -221,10 +221,7 @@ that the bench reads from the log with a takeover, and at the end of every test
 each entry the log still holds, is placed by its trip timestamp and judged from
 the trip to one interval past its handback (takeover plus ``t_on``, ``t_off``
 and ``t_hold``). No phase may pass ``I_MAX`` or ``I_MIN`` by more than the
-current a phase gains on its high side in one voltage-sample interval,
-(Vin - Vo) / L times 24 ns, 2.2 A on the default plant. That is the margin that
-software leaves between ``I_MAX`` and the OC limit (Programming the window, in
-the transient note), so an excess beyond it can reach an OC cut. An entry is
+1.0 A that the transient note allows during an event (Current window). An entry is
 judged once, at its first read, because the timestamp wraps after 65,536
 clocks. Entries read before the timestamps are calibrated, or whose trip has
 left the record, are counted as not placed, and every test prints the counts.
@@ -1981,6 +1978,15 @@ alone.
        at the old load, second steps placed across the fit and its ``chk``,
        and the holds of the count on stages at 5000 and 200 uF, which must
        reach a faulting ``chk`` with no second step
+   * - ``tdet_false_trip``
+     - ``TDET_FALSE.BAND`` at its reset value of 6 in every detector test.
+       Bench-written equal pairs of 48 to 400 LSB both ways, whose next sample
+       is back at the level with 1 to 5 LSB of noise, must each trip once and
+       end as a false trip. A pair followed by a suspect beat must trip with
+       no false trip. A step whose pair begins one to four valid samples after
+       the checked sample must trip again, with the false trip's baselines.
+       Rig steps of 20 to 120 A both ways from 60 A must never be taken for
+       false trips
    * - ``tdet_estimates``
      - steps of 10% to 100% of the rated 200 A, centred on 100 A, both ways, on
        the stage at the programmed values and with ESR at a third and C_eff at
@@ -2060,6 +2066,19 @@ holds, the hold on a ``di_fit`` far from ``di_cur`` was taken out of the model
 on a copy of the tree, and ``tdet_event_rules`` then failed with 27
 mismatches on the ``second`` and ``chk`` beats of two of the placed second
 steps and of the stage at 200 uF.
+
+With the false-trip check in the model, the fifteen unit tests and the four
+top-level detector tests ran again with ``make test TEST='tdet_.*'`` in the
+simulator, ``TDET_FALSE.BAND`` at 6. Every one passes except
+``tdet_false_trip``. Its pairs all end as false trips, the suspect beat stops
+the check, no rig step is taken for a false trip, and steps whose pair begins
+one to three valid samples after the checked sample take the false trip's
+baselines exactly. A step whose pair begins on the fourth sample trips with a
+fresh baseline instead (``i_base`` 913 against the held 1064). The reason the
+transient note gives, a history that still holds the outliers, ends after the
+third sample, but its rule says four, and the fresh baseline there is still
+137 LSB off the summed current of 1,050 LSB, so the test keeps the rule and is
+listed. The Verilator build of the unit bench was not run.
 
 ``tdet_estimates`` printed the same figures in both simulators. Over the
 steps of 40% to 100% (14 a stage) they were as follows, with errors against

@@ -2,10 +2,11 @@
 // The plant's per-phase current extremes are kept for every voltage-sample
 // interval. Every event read from the log with an override is held against
 // them from its trip to one interval past its handback, and the committed
-// CBS_WINDOW may be passed by no more than the current a phase gains on its
-// high side in one interval. Each sequence number is judged once, at its first
-// read, because the trip timestamp wraps after 65,536 clocks.
+// CBS_WINDOW may be passed by no more than WinTolerance. Each sequence number
+// is judged once, at its first read, because the trip timestamp wraps after
+// 65,536 clocks.
 localparam int WinRingDepth = 1 << 18;  // intervals, about 6.3 ms
+localparam real WinTolerance = 1.0;  // A, Transient path, Current window
 localparam int WinReports = 5;
 
 real    win_hi_ring[WinRingDepth];
@@ -81,7 +82,7 @@ function automatic void win_check_entry(input tb_event_t entry);
     win_unplaced++;
     return;
   end
-  tolerance = tb_iph_sample_gain();
+  tolerance = WinTolerance;
   worst = -1e9;
   worst_clock = -1;
   worst_phase = -1;
