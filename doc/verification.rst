@@ -2271,6 +2271,22 @@ false trips therefore raise ``SENSE_HAMPEL_V`` k to 255 (a threshold of about
 64 LSB) and use a pair of 56 LSB, which passes as valid, trips on the high
 threshold and is followed by a valid sample at the old level.
 
+Checked against the sense front end note, opening k is not the only way a pair
+reaches the detector as two valid samples, though it is the only one these
+tests use:
+
+- A pair within the Hampel threshold, k max(MAD, floor) / 16, passes whole.
+  That is 12 LSB at the reset settings and grows with the window's MAD under
+  ripple or a voltage ramp. A flat pair of 14 LSB after a level run gives the
+  window the slope ``TDET_SLOPE.MIN`` and trips on the low threshold, which
+  needs a MAD of 5 LSB at the reset k.
+- The test is off for the first seven samples after reset, so a pair of any
+  size passes there.
+
+A strobe missing after the pair leaves its second sample suspect (``missing``),
+and a third deviating sample makes a run rather than a pair, so neither opens
+another way. These routes were found by reading the note and were not run.
+
 Every false trip and every outlier pair is held to the false-trip bound of the
 transient note: 10 mV from the reference, ripple included. The ripple seen over
 10 us before the pair is printed with it.
