@@ -2396,6 +2396,14 @@ second pair's event in ``outlier_pair_tob`` (3.0 A) and an event of
 of ``pest_converge_hi_lo`` comes on its first release and is seen on the tree
 without these tests as well.
 
+With the window check held to the transient note's 1.0 A, the 52 top-level
+tests of TOB, false trips, outlier pairs and the first step ran again in the
+simulator (``make test`` with ``tob_.*``, ``false_trip.*``, ``outlier_pair.*``
+and ``first_step.*``). The check judged 416 overrides and left 2 unplaced, and
+none passed the window. The largest excess was 0.37 A, in
+``tob_limited_12v_1v5``, and every other override stayed inside it. The other
+top-level tests were not run with the new figure.
+
 Estimator reset against the trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
