@@ -323,8 +323,8 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   if (trip) {
     st.dir_up = dev > 0;
     st.trip_ts = st.prev_ts;
-    /* A pair that begins within four valid samples after a false trip's
-       checked sample still has the outliers in its history. */
+    /* A pair that begins one to four valid samples after a false trip's
+       checked sample takes the false trip's baselines. */
     if (st.ft_after >= 2 && st.ft_after <= 5) {
       st.i_base = st.ft_i_base;
       st.dev_base = st.ft_dev_base;
@@ -469,7 +469,8 @@ static const struct {
     FIELD(TDET_THRESH, HIGH),       FIELD(TDET_THRESH, LOW),         FIELD(TDET_SLOPE, MIN),
     FIELD(TDET_RELEASE, BAND),      FIELD(TDET_RELEASE, COUNT),      FIELD(TDET_RELEASE, WINDOW),
     FIELD(TDET_PLAUS, REL),         FIELD(TDET_PLAUS, ABS),          FIELD(TDET_SECOND, STEP),
-    FIELD(TDET_SECOND, COUNT),      FIELD(TDET_FALSE, BAND),         FIELD(CBS_WINDOW, I_MAX),        FIELD(CBS_WINDOW, I_MIN),
+    FIELD(TDET_SECOND, COUNT),      FIELD(TDET_FALSE, BAND),         FIELD(CBS_WINDOW, I_MAX),
+    FIELD(CBS_WINDOW, I_MIN),
     {"SENSE_HAMPEL_V.TOL",
      (int)((AG_SENSE_HAMPEL_V_RESET & AG_SENSE_HAMPEL_TOL_MASK) >> AG_SENSE_HAMPEL_TOL_SHIFT)},
     FIELD(PROT_OC, LIMIT),
