@@ -1268,8 +1268,9 @@ module tb_tdet;
   endtask
 
   // FALSE TRIPS
-  // Equal pairs at the detector input, which the front end never passes, then
-  // real steps from the rig whose next sample carries the converter's noise.
+  // Equal pairs written straight into the detector, then real steps from the
+  // rig whose next sample carries the converter's noise. The front end leaves
+  // the second sample of a large pair suspect unless it is opened.
   function automatic int quiet_code(input int i);
     return 2000 + (i % 5) - 2;
   endfunction
