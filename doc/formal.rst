@@ -525,8 +525,9 @@ detector stream keeps the detector's output rules.
        plausibility faults, second steps and false trips (mostly on the first
        valid beat after a trip), solver results, kills, cuts, ``run_i``,
        enable, commits of the mode, timeout, settle rule and headroom, and
-       resets between clock edges (63 events with seed 1, 12 of them closed
-       on a false trip, and at least one such close is required)
+       resets between clock edges (63 events with seed 1 in the simulator
+       and 90 in Verilator, 12 and 18 of them closed on a false trip, and at
+       least one such close is required)
      - Pass
    * - ``props_evcap_log``
      - 100,000 clocks of events from 1 to 80 clocks long, latches at random

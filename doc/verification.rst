@@ -2078,7 +2078,7 @@ fresh baseline instead (``i_base`` 913 against the held 1064). The reason the
 transient note gives, a history that still holds the outliers, ends after the
 third sample, but its rule says four, and the fresh baseline there is still
 137 LSB off the summed current of 1,050 LSB, so the test keeps the rule and is
-listed. The Verilator build of the unit bench was not run.
+listed. ``tdet_false_trip`` also ran in Verilator, with the same mismatches.
 
 ``tdet_estimates`` printed the same figures in both simulators. Over the
 steps of 40% to 100% (14 a stage) they were as follows, with errors against
