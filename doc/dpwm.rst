@@ -56,7 +56,8 @@ Ports
    * - ``iph_avg_i[p]``
      - in
      - Latest cycle average of phase p's current, 93.75 mA per LSB, from the
-       phase manager. 0 for a phase that is not active.
+       phase manager. 0 for a phase that is not active, and 1023 for a phase
+       that has joined and has no average yet.
    * - ``duty_ff_i``
      - in
      - Vo / Vin, Q0.16, from the plant terms.

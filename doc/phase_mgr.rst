@@ -211,6 +211,13 @@ phase, and at other times every average of the phase, clean or not. An
 override moves the currents far inside one window, and in a hold each phase's
 current stays within half its ripple of its latest sample.
 
+From the clock in which a phase joins ``active_o`` until its first sample or
+average is taken, ``iph_avg_o[p]`` is 1023, the largest positive value. The
+phase's inductor starts from zero, so its first valleys are not below zero,
+and a value of 0 would make the DPWM take the low-to-high dead time from
+pulses that do not lose it. The first window after a join gives no average,
+so this covers at least the first two pulses.
+
 Carrier starts of idle phases are ignored, and their accumulators are held
 clear. The closed windows wait for one shared pipeline (lowest phase first),
 so an average is ready 5 clocks after its carrier start when no other phase

@@ -111,27 +111,39 @@ module ag_phase_mgr
   // runs each phase is given its latest valid sample, and the window it ends
   // in averages only the samples after it. The hold keeps each current
   // constant, so a sample is within half the ripple of the hold's average.
-  ival_t [NumPhases-1:0] iph_avg_q;
+  // A joined phase shows the top value until its first average or sample,
+  // because its inductor starts from zero and no valley below zero hands
+  // a dead time to its high side.
+  localparam ival_t AvgTop = ival_t'((1 << (IValW - 1)) - 1);
+
+  ival_t       [NumPhases-1:0] iph_avg_q;
+  phase_mask_t                 iph_known_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      iph_avg_q <= '0;
+      iph_avg_q   <= '0;
+      iph_known_q <= '0;
     end else begin
       for (int p = 0; p < NumPhases; p++) begin
         if (clear || !active[p]) begin
-          iph_avg_q[p] <= '0;
+          iph_avg_q[p]   <= '0;
+          iph_known_q[p] <= 1'b0;
         end else if (override_busy_i) begin
           if (iph_i[p].beat && iph_i[p].ok) begin
-            iph_avg_q[p] <= iph_i[p].amps;
+            iph_avg_q[p]   <= iph_i[p].amps;
+            iph_known_q[p] <= 1'b1;
           end
         end else if (avg_valid && avg_phase == phase_idx_t'(p)) begin
-          iph_avg_q[p] <= avg_fresh;
+          iph_avg_q[p]   <= avg_fresh;
+          iph_known_q[p] <= 1'b1;
         end
       end
     end
   end
 
-  assign iph_avg_o = iph_avg_q;
+  for (genvar p = 0; p < NumPhases; p++) begin : g_iph_avg
+    assign iph_avg_o[p] = (!clear && active[p] && !iph_known_q[p]) ? AvgTop : iph_avg_q[p];
+  end
 
   // BALANCE
   ag_pm_balance u_balance (
