@@ -127,7 +127,8 @@ module tb_props;
         dead_lh: 6'd4,
         min_on: 8'd10,
         min_off: 8'd10,
-        dither_en: 1'b1
+        dither_en: 1'b1,
+        dt_comp_en: 1'b1
     };
     run = 1'b0;
     active = '0;
@@ -174,13 +175,14 @@ module tb_props;
 
   // DPWM RANDOM RUN
   task automatic random_dpwm_config();
-    dpwm_cfg.period    = period_t'(chance(100) ? pick(100, 800) : pick(167, 400));
-    dpwm_cfg.dead_hl   = chance(100) ? 6'(pick(0, 63)) : 6'(pick(0, 6));
-    dpwm_cfg.dead_lh   = chance(100) ? 6'(pick(0, 63)) : 6'(pick(0, 6));
-    dpwm_cfg.min_on    = chance(100) ? 8'(pick(0, 255)) : 8'(pick(0, 20));
-    dpwm_cfg.min_off   = chance(100) ? 8'(pick(0, 255)) : 8'(pick(0, 20));
-    dpwm_cfg.dither_en = chance(500);
-    n_slots            = phase_cnt_t'(pick(0, 9));
+    dpwm_cfg.period     = period_t'(chance(100) ? pick(100, 800) : pick(167, 400));
+    dpwm_cfg.dead_hl    = chance(100) ? 6'(pick(0, 63)) : 6'(pick(0, 6));
+    dpwm_cfg.dead_lh    = chance(100) ? 6'(pick(0, 63)) : 6'(pick(0, 6));
+    dpwm_cfg.min_on     = chance(100) ? 8'(pick(0, 255)) : 8'(pick(0, 20));
+    dpwm_cfg.min_off    = chance(100) ? 8'(pick(0, 255)) : 8'(pick(0, 20));
+    dpwm_cfg.dither_en  = chance(500);
+    dpwm_cfg.dt_comp_en = chance(500);
+    n_slots             = phase_cnt_t'(pick(0, 9));
   endtask
 
   task automatic run_dpwm();
