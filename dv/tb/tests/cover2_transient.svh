@@ -357,7 +357,7 @@ endtask
 // at once, with the gates off within the driver bound. The first reason
 // recorded stays in the log, so the removal case logs FallbackPlausibility
 // and the settle case FallbackProtection. On the default plant chk comes with
-// the 14th sample after the first one, so 160 clocks after that sample the
+// the 20th sample after the first one, so 208 clocks after that sample the
 // removal runs and the event of an 80 A step still has its low sides on.
 task automatic c2_kill_at(input int reason, input longint after_t0, input string name);
   localparam int HiccupUnits = 4;
@@ -400,7 +400,7 @@ task automatic test_cover2_late_kill();
   ag_reg_write(ag_reg("PROT_HICCUP"), 4);
   ag_reg_write(ag_reg("TDET_PLAUS"), 0);
   ag_commit();
-  c2_kill_at(TbFallbackPlausibility, 160, "cover2_late_kill, removal");
+  c2_kill_at(TbFallbackPlausibility, 208, "cover2_late_kill, removal");
 
   ag_reg_write(ag_reg("TDET_PLAUS"), (tm_reset("TDET_PLAUS.ABS") << 16) |
                                      tm_reset("TDET_PLAUS.REL"));
