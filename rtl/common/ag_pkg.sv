@@ -511,20 +511,4 @@ package ag_pkg;
     logic [3:0]                 retry_count;
   } fault_status_t;
 
-  // SATURATING ADD
-  // Sum of two signed values of the given width, saturated to that width. The
-  // operands and the result are sign-extended to 64 bits, so a caller casts
-  // both ways, for example excess_t'(sat_add(64'(a), 64'(b), ExcessW)).
-  function automatic logic signed [63:0] sat_add(input logic signed [63:0] a,
-                                                 input logic signed [63:0] b,
-                                                 input int unsigned width);
-    logic signed [64:0] sum;
-    logic signed [64:0] top;
-    sum = 65'(a) + 65'(b);
-    top = (65'sd1 <<< (width - 1)) - 65'sd1;
-    if (sum > top) return 64'(top);
-    if (sum < -top - 65'sd1) return 64'(-top - 65'sd1);
-    return 64'(sum);
-  endfunction
-
 endpackage
