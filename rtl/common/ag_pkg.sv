@@ -19,6 +19,7 @@ package ag_pkg;
 
   // TIME
   localparam int unsigned TsW = 16;  // free-running strobe timestamp, clocks
+  localparam int unsigned StrobeClocks = 8;  // nominal spacing of one channel's strobes
   localparam int unsigned PeriodW = 10;  // switching period, ticks
   localparam int unsigned OnTimeW = 14;  // on-time, ticks with 4 fraction bits
   localparam int unsigned OnTimeFracW = 4;

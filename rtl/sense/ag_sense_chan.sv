@@ -426,7 +426,7 @@ module ag_sense_chan
 
 `ifndef SYNTHESIS
   // Strobes of one channel come at least eight clocks apart.
-  localparam int unsigned MinSpacing = 8;
+  localparam int unsigned MinSpacing = StrobeClocks;
   int unsigned since_strobe;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
