@@ -444,36 +444,64 @@ module ag_cbs_seq
 
   typedef logic signed [ISumW+1:0] wide_load_t;
 
+  localparam wide_load_t LoadMax = wide_load_t'({1'b0, {(ISumW - 1) {1'b1}}});
+  localparam wide_load_t LoadMin = wide_load_t'(isum_val_t'({1'b1, {(ISumW - 1) {1'b0}}}));
+
   isum_val_t  fit_load;
-  wide_load_t fit_wide;
+  wide_load_t fit_sum;  // not saturated
+  logic       fit_over;
+  logic       fit_under;
+  wide_load_t fit_base;  // fit_load - i_base
+  wide_load_t fit_mean;  // fit_load - load_mean
   wide_load_t base_wide;
   wide_load_t mean_wide;
   logic       fit_short;  // fit on the far side of the load before the event
   logic       fit_long;  // fit past the observed load
   logic       fit_ok;
+  logic       land_on_base;
+  logic       land_on_mean;
   isum_val_t  land_load;
   logic       land;
 
   assign fit_load  = add_sat(i_base_q, tdet_i.di_cap);
-  assign fit_wide  = wide_load_t'(fit_load);
   assign base_wide = wide_load_t'(i_base_q);
   assign mean_wide = wide_load_t'(load_mean);
 
+  // The differences come from the unsaturated sum, and the overflow picks the
+  // saturated fit's own, so the fit's adder runs beside the comparisons
+  // instead of ahead of them.
+  assign fit_sum   = base_wide + wide_load_t'(tdet_i.di_cap);
+  assign fit_over  = fit_sum > LoadMax;
+  assign fit_under = fit_sum < LoadMin;
+
   always_comb begin
-    if (dir_up_q) begin
-      fit_short = fit_wide < base_wide - wide_load_t'(FitMargin);
-      fit_long  = fit_wide > mean_wide + wide_load_t'(FitMargin);
-      land_load = fit_load;
-      if (fit_wide < base_wide) land_load = i_base_q;
-      if (fit_wide > mean_wide) land_load = load_mean;
+    if (fit_over) begin
+      fit_base = LoadMax - base_wide;
+      fit_mean = LoadMax - mean_wide;
+    end else if (fit_under) begin
+      fit_base = LoadMin - base_wide;
+      fit_mean = LoadMin - mean_wide;
     end else begin
-      fit_short = fit_wide > base_wide + wide_load_t'(FitMargin);
-      fit_long  = fit_wide < mean_wide - wide_load_t'(FitMargin);
-      land_load = fit_load;
-      if (fit_wide > base_wide) land_load = i_base_q;
-      if (fit_wide < mean_wide) land_load = load_mean;
+      fit_base = wide_load_t'(tdet_i.di_cap);
+      fit_mean = base_wide + wide_load_t'(tdet_i.di_cap) - mean_wide;
     end
   end
+
+  always_comb begin
+    if (dir_up_q) begin
+      fit_short    = fit_base < -wide_load_t'(FitMargin);
+      fit_long     = fit_mean > wide_load_t'(FitMargin);
+      land_on_base = fit_base < 0;
+      land_on_mean = fit_mean > 0;
+    end else begin
+      fit_short    = fit_base > wide_load_t'(FitMargin);
+      fit_long     = fit_mean < -wide_load_t'(FitMargin);
+      land_on_base = fit_base > 0;
+      land_on_mean = fit_mean < 0;
+    end
+  end
+
+  assign land_load = land_on_mean ? load_mean : land_on_base ? i_base_q : fit_load;
 
   assign fit_ok = !fit_short && !fit_long;
   assign land   = chk_bad && fit_ok;
@@ -654,6 +682,34 @@ module ag_cbs_seq
   assign reenter_ok = fallback_q == FallbackNone || fallback_q == FallbackSaturated;
   assign resolve_fits = track_busy && !override_q.load && track_remain >= RequestRest
       && strobed_in_kind;
+
+  // ESTIMATE FROM THE NEXT WORKING LOAD
+  // Every candidate of i_work_next is taken against i_base ahead of the
+  // select, to keep the fit's comparisons out of the subtraction. The fit's
+  // own difference is exact except at the most negative base, where the
+  // negated base wraps and the sum saturates.
+  isum_val_t fit_est;
+  isum_val_t base_est;
+  isum_val_t mean_est;
+  isum_val_t work_est;
+  isum_val_t land_est;
+  isum_val_t est_next;  // i_work_next - i_base, saturated, without a second step
+
+  assign fit_est  = (base_wide == LoadMin) ? isum_val_t'(LoadMin) : isum_val_t'(fit_base);
+  assign base_est = add_sat(i_base_q, -i_base_q);
+  assign mean_est = add_sat(load_mean, -i_base_q);
+  assign work_est = add_sat(i_work_q, -i_base_q);
+  assign land_est = land_on_mean ? mean_est : land_on_base ? base_est : fit_est;
+
+  always_comb begin
+    if (land) begin
+      est_next = land_est;
+    end else if ((chk_ok || refresh) && !ref_hold_q) begin
+      est_next = mean_est;
+    end else begin
+      est_next = work_est;
+    end
+  end
 
   always_comb begin
     if (second_beat) begin
@@ -929,7 +985,7 @@ module ag_cbs_seq
             pending_d        = 1'b1;
             pending_second_d = 1'b1;
           end else if (chk_ok || refresh || land) begin
-            di_est_d = add_sat(i_work_next, -i_base_q);
+            di_est_d = est_next;
             if (load_trigger || land) pending_d = 1'b1;
           end
 
