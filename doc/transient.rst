@@ -1306,12 +1306,16 @@ When the smaller count is zero or negative the override is aborted and the
 event hands back at once.
 
 A plausibility fault says that the observer and the capacitor fit disagree.
-Taken in the trip's direction, the fit is kept when it lies between the load
-before the event (``i_base``) and the observed load mean, each widened by
-107 current LSB (10 A, the reset ``TDET_PLAUS.ABS``). An offset of the voltage
-code moves the observer alone and leaves the fit there, while a wrong
-programmed ESR throws the fit past ``i_base``. With the fit kept, the override
-is landed instead of removed:
+Taken in the trip's direction, the fit is kept unless it lies more than
+107 current LSB (10 A, the reset ``TDET_PLAUS.ABS``) past the load before the
+event (``i_base``) against the trip. An offset of the voltage code moves the
+observer alone and leaves the fit there, while a wrong programmed ESR throws
+the fit past ``i_base``. A fit beyond the observed load mean is kept as well
+and lands on that mean. On a slow release edge the fit can read a larger step
+than the observer while the override has not yet brought the current down to
+the load, and a removal, which can only undo what the override did, would then
+hand back with the current still far above the load (70 A above an 87 A load
+in one case). With the fit kept, the override is landed instead of removed:
 
 - ``i_work`` becomes the fit's load ``i_base + di_cap``, held between
   ``i_base`` and the load mean, and is the estimate used,

@@ -435,11 +435,12 @@ module ag_cbs_seq
   assign excess_clear = accept || reopen_q;
 
   // LOAD AFTER A FAULT
-  // After a plausibility fault the fit is taken for the load when it lies
-  // between the load before the event and the observed load, within a margin
-  // of the detector's reset ABS. An offset of the voltage moves the observer
-  // alone and leaves the fit there, while a wrong ESR throws the fit past the
-  // load before the event. A fit outside that range leaves the observed load.
+  // After a plausibility fault the fit is kept unless it lies past the load
+  // before the event, beyond a margin of the detector's reset ABS. An offset of
+  // the voltage moves the observer alone and leaves the fit there, while a
+  // wrong ESR throws the fit past the load before the event. A fit beyond the
+  // observed load lands on that load, because a removal can only undo the
+  // override and would hand back with the current still short of the step.
   localparam isum_val_t FitMargin = isum_val_t'(107);
 
   typedef logic signed [ISumW+1:0] wide_load_t;
@@ -449,7 +450,6 @@ module ag_cbs_seq
   wide_load_t base_wide;
   wide_load_t mean_wide;
   logic       fit_short;  // fit on the far side of the load before the event
-  logic       fit_long;  // fit past the observed load
   logic       fit_ok;
   isum_val_t  land_load;
   logic       land;
@@ -462,20 +462,18 @@ module ag_cbs_seq
   always_comb begin
     if (dir_up_q) begin
       fit_short = fit_wide < base_wide - wide_load_t'(FitMargin);
-      fit_long  = fit_wide > mean_wide + wide_load_t'(FitMargin);
       land_load = fit_load;
       if (fit_wide < base_wide) land_load = i_base_q;
       if (fit_wide > mean_wide) land_load = load_mean;
     end else begin
       fit_short = fit_wide > base_wide + wide_load_t'(FitMargin);
-      fit_long  = fit_wide < mean_wide - wide_load_t'(FitMargin);
       land_load = fit_load;
       if (fit_wide > base_wide) land_load = i_base_q;
       if (fit_wide < mean_wide) land_load = load_mean;
     end
   end
 
-  assign fit_ok = !fit_short && !fit_long;
+  assign fit_ok = !fit_short;
   assign land   = chk_bad && fit_ok;
 
   // REMOVAL REFERENCE
