@@ -435,11 +435,12 @@ module ag_cbs_seq
   assign excess_clear = accept || reopen_q;
 
   // LOAD AFTER A FAULT
-  // After a plausibility fault the fit is taken for the load when it lies
-  // between the load before the event and the observed load, within a margin
-  // of the detector's reset ABS. An offset of the voltage moves the observer
-  // alone and leaves the fit there, while a wrong ESR throws the fit past the
-  // load before the event. A fit outside that range leaves the observed load.
+  // After a plausibility fault the fit is kept unless it lies past the load
+  // before the event, beyond a margin of the detector's reset ABS. An offset of
+  // the voltage moves the observer alone and leaves the fit there, while a
+  // wrong ESR throws the fit past the load before the event. A fit beyond the
+  // observed load lands on that load, because a removal can only undo the
+  // override and would hand back with the current still short of the step.
   localparam isum_val_t FitMargin = isum_val_t'(107);
 
   typedef logic signed [ISumW+1:0] wide_load_t;
@@ -456,7 +457,6 @@ module ag_cbs_seq
   wide_load_t base_wide;
   wide_load_t mean_wide;
   logic       fit_short;  // fit on the far side of the load before the event
-  logic       fit_long;  // fit past the observed load
   logic       fit_ok;
   logic       land_on_base;
   logic       land_on_mean;
@@ -490,12 +490,10 @@ module ag_cbs_seq
   always_comb begin
     if (dir_up_q) begin
       fit_short    = fit_base < -wide_load_t'(FitMargin);
-      fit_long     = fit_mean > wide_load_t'(FitMargin);
       land_on_base = fit_base < 0;
       land_on_mean = fit_mean > 0;
     end else begin
       fit_short    = fit_base > wide_load_t'(FitMargin);
-      fit_long     = fit_mean < -wide_load_t'(FitMargin);
       land_on_base = fit_base > 0;
       land_on_mean = fit_mean < 0;
     end
@@ -503,7 +501,7 @@ module ag_cbs_seq
 
   assign land_load = land_on_mean ? load_mean : land_on_base ? i_base_q : fit_load;
 
-  assign fit_ok = !fit_short && !fit_long;
+  assign fit_ok = !fit_short;
   assign land   = chk_bad && fit_ok;
 
   // REMOVAL REFERENCE
