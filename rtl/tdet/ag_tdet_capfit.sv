@@ -470,6 +470,22 @@ module ag_tdet_capfit
   fit_n_t                             size_h_q;
   logic signed [             NzW-1:0] num_q;
 
+  // The low field of num_low is subtracted on its own, and its borrow picks
+  // one of two top differences formed beside it, to keep the carry out of the
+  // top field's chain.
+  localparam int unsigned NumLowW = SumTW + ChunkSumW;
+  localparam int unsigned NumTopW = NzW - NumLowW;
+
+  logic [  NumLowW:0] low_diff;
+  logic [NumTopW-1:0] top_diff;
+  logic [NumTopW-1:0] top_diff_borrow;
+  logic [NumTopW-1:0] wtz_top;
+
+  assign wtz_top = NumTopW'(wtz_low_h_q[WtzLowW-1:NumLowW]);
+  assign low_diff = {1'b0, tz_low_h_q} - {1'b0, wtz_low_h_q[NumLowW-1:0]};
+  assign top_diff = NumTopW'(tz_top_h_q) - wtz_top;
+  assign top_diff_borrow = NumTopW'(tz_top_h_q) + ~wtz_top;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fire_h_q <= 1'b0;
@@ -492,7 +508,7 @@ module ag_tdet_capfit
         tz_top_part_h_q[i] <= $signed({1'b0, sum_t_q[i*TPartW+:TPartW]}) * sum_z_top_q;
       end
       wtt_h_q <= DzW'(size_q) * DzW'(sum_tt_q);
-      t2_h_q <= DzW'(sum_t_q) * DzW'(sum_t_q);
+      t2_h_q  <= DzW'(sum_t_q) * DzW'(sum_t_q);
     end
     if (fire_g_q) begin
       size_h_q <= size_q;
@@ -512,7 +528,7 @@ module ag_tdet_capfit
       den_q <= wtt_h_q - t2_h_q;
     end
     if (fire_q) begin
-      num_low_q  <= $signed({tz_top_h_q, tz_low_h_q}) - NzW'(wtz_low_h_q);
+      num_low_q  <= {low_diff[NumLowW] ? top_diff_borrow : top_diff, low_diff[NumLowW-1:0]};
       num_high_q <= (NzW'(tz_mid_h_q) << ZChunkW) - (NzW'(wtz_high_h_q) <<< TzLowW);
     end
     if (fire_j_q) begin
