@@ -483,8 +483,8 @@ module ag_tdet_capfit
 
   assign wtz_top = NumTopW'(wtz_low_h_q[WtzLowW-1:NumLowW]);
   assign low_diff = {1'b0, tz_low_h_q} - {1'b0, wtz_low_h_q[NumLowW-1:0]};
-  assign top_diff = NumTopW'(tz_top_h_q) - wtz_top;
-  assign top_diff_borrow = NumTopW'(tz_top_h_q) + ~wtz_top;
+  assign top_diff = tz_top_h_q - wtz_top;
+  assign top_diff_borrow = tz_top_h_q + ~wtz_top;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
