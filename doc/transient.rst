@@ -463,15 +463,12 @@ State
 
 A request carries the voltage code ``v`` and the aligned summed current ``isum``
 of one sample, their strobe time ``ts``, the reference, the working load current
-``i_load``, the current deficit and the interval that runs between the sample and
-the takeover. The solver works with ::
+``i_load`` and the interval that runs between the sample and the takeover. The
+solver forms ::
 
   delta = i_load - isum                    (current deficit)
   v_c   = v + ESR delta
   Q     = C_eff (vref - v_c)               (charge deficit)
-
-The sequencer forms ``delta`` itself, for every candidate of the working load
-ahead of its select, so the solver's first stage only registers it.
 
 and projects them over ``tau = takeover - ts`` ticks to the planned takeover at
 the gate guards, with the slope ``s`` of the summed current in the running
@@ -1122,8 +1119,7 @@ Requests and results
 ~~~~~~~~~~~~~~~~~~~~
 
 Every request carries the sample's code, sum and strobe time, the reference,
-``i_work`` and its deficit against the sum, the active phase count, the running
-interval and ``second_half``.
+``i_work``, the active phase count, the running interval and ``second_half``.
 ``second_half`` is set while the last interval runs, and also in the first
 interval of a sequence that a result loaded after a last interval had run,
 because such a sequence still ends the event. A request made in clock ``c``
