@@ -723,43 +723,6 @@ module ag_cbs_seq
     end
   end
 
-  // DEFICIT OF THE REQUEST
-  // The solver's delta is taken against isum for every candidate of the
-  // working load ahead of the select, so the fit's comparisons do not run
-  // into the subtraction.
-  function automatic load_delta_t deficit_of(input isum_val_t load, input isum_val_t isum);
-    return load_delta_t'(load) - load_delta_t'(isum);
-  endfunction
-
-  load_delta_t second_delta;
-  load_delta_t mean_delta;
-  load_delta_t base_delta;
-  load_delta_t fit_delta;
-  load_delta_t work_delta;
-  load_delta_t trip_delta;
-  load_delta_t land_delta;
-  load_delta_t delta_next;
-
-  assign second_delta = deficit_of(add_sat(tdet_i.i_base, tdet_i.di_second), tdet_i.isum);
-  assign mean_delta   = deficit_of(load_mean, tdet_i.isum);
-  assign base_delta   = deficit_of(i_base_q, tdet_i.isum);
-  assign fit_delta    = deficit_of(fit_load, tdet_i.isum);
-  assign work_delta   = deficit_of(i_work_q, tdet_i.isum);
-  assign trip_delta   = deficit_of(i_trip, tdet_i.isum);
-  assign land_delta   = land_on_mean ? mean_delta : land_on_base ? base_delta : fit_delta;
-
-  always_comb begin
-    if (second_beat) begin
-      delta_next = second_delta;
-    end else if (land) begin
-      delta_next = land_delta;
-    end else if ((chk_ok || refresh) && !ref_hold_q) begin
-      delta_next = mean_delta;
-    end else begin
-      delta_next = work_delta;
-    end
-  end
-
   // DEAD TIME BEFORE A HIGH SIDE
   // The high interval of a low-first result loses the low-to-high dead time at
   // its start, while the low sides' body diodes still carry a positive phase
@@ -1305,7 +1268,6 @@ module ag_cbs_seq
     req_o.vref        = vref_i;
     req_o.isum        = tdet_i.isum;
     req_o.i_load      = (state_q == EvtIdle) ? i_trip : i_work_next;
-    req_o.load_delta  = (state_q == EvtIdle) ? trip_delta : delta_next;
     req_o.n_active    = n_active_i;
   end
 

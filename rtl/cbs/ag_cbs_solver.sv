@@ -214,7 +214,7 @@ module ag_cbs_solver
     k_fine_q <= fine_k;
     duty_fine_q <= fine_duty;
     duty_wide_q <= fine ? fine_duty : {terms_i.duty_ff, {(DW - DutyW) {1'b0}}};
-    delta_q <= DeltaW'(req_i.load_delta);
+    delta_q <= DeltaW'(req_i.i_load) - DeltaW'(req_i.isum);
     dv_q <= $signed({1'b0, req_i.vref}) - $signed({1'b0, req_i.code});
     tau_q <= tau;
     slope_q <= slope;
@@ -255,7 +255,6 @@ module ag_cbs_solver
   logic unused_inputs;
 
   assign unused_inputs = ^{
-    req_i.isum,
     terms_i.inv_vin,
     terms_i.inv_esr,
     terms_i.inv_c,

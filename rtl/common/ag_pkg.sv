@@ -82,7 +82,6 @@ package ag_pkg;
   typedef logic [VinCodeW-1:0] vincode_t;
   typedef logic signed [IValW-1:0] ival_t;
   typedef logic signed [ISumW-1:0] isum_val_t;
-  typedef logic signed [ISumW:0] load_delta_t;  // difference of two summed currents
   typedef logic [TsW-1:0] ts_t;
   typedef logic [PeriodW-1:0] period_t;
   typedef logic [OnTimeW-1:0] ontime_t;
@@ -408,18 +407,17 @@ package ag_pkg;
   } cbs_seg_e;
 
   typedef struct packed {
-    logic        valid;
-    logic        second_half;  // the request falls in the second interval
-    cbs_seg_e    seg;          // interval that runs from the sample to takeover
-    ts_t         ts;           // strobe time of the state's samples
-    ts_t         takeover;     // planned takeover at the gate guards
-    ts_t         origin;       // provisional takeover, where the phase offsets are taken
-    vcode_t      code;
-    vcode_t      vref;
-    isum_val_t   isum;         // aligned summed current
-    isum_val_t   i_load;       // working load current
-    load_delta_t load_delta;   // i_load - isum
-    phase_cnt_t  n_active;
+    logic       valid;
+    logic       second_half;  // the request falls in the second interval
+    cbs_seg_e   seg;          // interval that runs from the sample to takeover
+    ts_t        ts;           // strobe time of the state's samples
+    ts_t        takeover;     // planned takeover at the gate guards
+    ts_t        origin;       // provisional takeover, where the phase offsets are taken
+    vcode_t     code;
+    vcode_t     vref;
+    isum_val_t  isum;         // aligned summed current
+    isum_val_t  i_load;       // working load current
+    phase_cnt_t n_active;
   } cbs_req_t;
 
   typedef struct packed {

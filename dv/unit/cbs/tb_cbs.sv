@@ -381,7 +381,6 @@ module tb_cbs;
     req.vref        = vref;
     req.isum        = isum_val_t'(isum);
     req.i_load      = isum_val_t'(i_load);
-    req.load_delta  = load_delta_t'(req.i_load) - load_delta_t'(req.isum);
     req.n_active    = phases;
     entry.due       = cycle + longint'(CbsLatency);
     entry.req       = req;
