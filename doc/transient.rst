@@ -1319,8 +1319,9 @@ in one case). With the fit kept, the override is landed instead of removed:
 
 - ``i_work`` becomes the fit's load ``i_base + di_cap``, held between
   ``i_base`` and the load mean, and is the estimate used,
-- a re-solve is asked for from the fault's beat or the next usable sample, as
-  at ``chk``,
+- a re-solve is asked for from the next usable sample after the fault's beat,
+  which takes the registered ``i_work``, so that the fit's comparisons stay off
+  the path of the request,
 - the result starts a new first interval outside the second part, so that
   interval is re-solved on every usable sample,
 - later ``chk`` beats and low-side refreshes no longer change ``i_work``.

@@ -673,8 +673,7 @@ module ag_cbs_seq
 
   assign in_second_part = track_last || second_part_q;
   assign load_trigger = (chk_ok || refresh) && !ref_hold_q && (!in_second_part || load_moved_q);
-  assign resolve_due = (track_first && !in_second_part) || pending_q || load_trigger || second_beat
-      || land;
+  assign resolve_due = (track_first && !in_second_part) || pending_q || load_trigger || second_beat;
 
   // A second step opens a new solve only in an event that has not fallen back
   assign reenter_ok = fallback_q == FallbackNone || fallback_q == FallbackSaturated;
@@ -712,8 +711,6 @@ module ag_cbs_seq
   always_comb begin
     if (second_beat) begin
       i_work_next = add_sat(tdet_i.i_base, tdet_i.di_second);
-    end else if (land) begin
-      i_work_next = land_load;
     end else if ((chk_ok || refresh) && !ref_hold_q) begin
       i_work_next = load_mean;
     end else begin
@@ -976,7 +973,7 @@ module ag_cbs_seq
           if (land && fallback_q == FallbackNone) fallback_d = FallbackPlausibility;
 
           // new estimates
-          i_work_d = i_work_next;
+          i_work_d = land ? land_load : i_work_next;
           if (second_beat) begin
             di_est_d         = tdet_i.di_second;
             second_d         = 1'b1;
@@ -1064,7 +1061,7 @@ module ag_cbs_seq
           if (state_q == EvtRun && state_d == EvtRun && sample_ok && resolve_due && resolve_fits)
           begin
             req_valid        = 1'b1;
-            req_trigger      = !track_first || pending_q || load_trigger || second_beat || land;
+            req_trigger      = !track_first || pending_q || load_trigger || second_beat;
             pending_d        = 1'b0;
             pending_second_d = 1'b0;
           end
