@@ -33,6 +33,8 @@ tb_shadow_t shadow_written;
 tb_shadow_t shadow_committed;
 bit commit_pending;
 
+import "DPI-C" function int tm_reset(input string field);
+
 function automatic tb_shadow_t tb_shadow_default();
   tb_shadow_t value;
   value.dead_hl = 4;

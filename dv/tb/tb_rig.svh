@@ -1,3 +1,7 @@
+// CONVERTER SCALES
+localparam int NominalSpacing = 8;  // voltage strobe spacing of the converter model
+localparam real AmpsPerLsb = 0.09375;  // phase current per code LSB
+
 // RIG
 import "DPI-C" function void tb_rig_init(input int seed);
 import "DPI-C" function void tb_rig_clock(

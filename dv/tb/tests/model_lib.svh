@@ -9,7 +9,6 @@ import "DPI-C" function int model_dpi_ramp_steps_fine(input longint from_fine, i
                                                       input int slew_uv_per_us);
 
 // CYCLE COUNT AND PROBES
-localparam int NominalSpacing = 8;  // voltage strobe spacing of the converter model
 // OV and UV need two valid samples past the code, and the second one's verdict
 // waits for the strobe after it, so it comes two spacings after clock 0.
 localparam int VerdictSpacing = 2 * NominalSpacing;

@@ -5,7 +5,6 @@
 // which is rig clock tb_clock() - 1, the numbering of the kill-bound watch.
 
 localparam int WatchMargin = 64;  // clocks past a period before a phase counts as stopped
-localparam real AmpsPerLsb = 0.09375;
 localparam int HandoverZeroLsb = 16;  // PM_HANDOVER zero band after reset
 localparam int HandoverSlackLsb = 4;  // the block judges sampled means, we judge the plant's
 

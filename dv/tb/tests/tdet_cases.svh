@@ -132,7 +132,6 @@ import "DPI-C" function void tm_config(
   input int second_count
 );
 import "DPI-C" function void tm_plant(input real c_uf, input real esr_uohm);
-import "DPI-C" function int tm_reset(input string field);
 import "DPI-C" function void tm_beat(
   input int run,
   input int ok,
