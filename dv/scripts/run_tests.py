@@ -85,6 +85,14 @@ def seed_of(args):
     return "1"
 
 
+def test_of(name, args):
+    """Test that a list entry runs: its +TEST, which a seed variant shares."""
+    for word in args:
+        if word.startswith("+TEST="):
+            return word.split("=", 1)[1]
+    return name
+
+
 def source_digest(extra):
     """Digest of every design, bench and property source, by content.
 
@@ -204,7 +212,7 @@ def run_one(test, options, lock_table):
             output = proc.stdout + proc.stderr
             failed_line = re.search(r"^\s*(%?Error|FAIL|Fatal|%Fatal)", output,
                                     re.MULTILINE)
-            passed = (proc.returncode == 0 and f"PASS {name}" in output
+            passed = (proc.returncode == 0 and f"PASS {test_of(name, args)}" in output
                       and not failed_line)
         log.write_text(" ".join(map(str, cmd)) + "\n" + output)
         reason = "" if passed else last_error(output)
