@@ -1063,8 +1063,8 @@ missed figure or bin may stand in ``dv/tests/known_issues.list`` under the name
 ``coverage``, but a run that could not be judged never passes. A known issue
 written as ``name@verilator`` holds for the Verilator runs only, so a test
 that fails there on its own random stream stays guarded in the simulator's
-test step. Three tests are listed that way (``tob_sequence``,
-``tob_latency``, ``pest_converge_lo_hi``).
+test step. Two tests are listed that way (``tob_sequence``,
+``tob_latency``).
 ``build/coverage/report.txt`` holds the tool's summary, the figures per file and
 per unit, every missed point, the exclusions, the bins and the hit counts of the
 RTL's cover properties.
@@ -1531,6 +1531,11 @@ oldest sample of each mean.
        256 and 768, dump), with an 80 A step before the read and its release
        after the arm
      - every field of the entry as above, the dump against the strobe log
+   * - ``tob_sequence_seed9``
+     - ``tob_sequence`` at seed 9, a noise draw on which the logged ``t_on``
+       once differed from the high time at the pins
+     - as ``tob_sequence``; the list entry is judged by the pass line of
+       ``tob_sequence``
    * - ``tob_latency``
      - 40, 60, 100, 150 and 200 A, both ways
      - every step within 48 clocks, clean entries
