@@ -1325,7 +1325,8 @@ module ag_cbs_seq
       state_q != EvtRemove && state_d == EvtRemove |-> (override_d.load || override_d.abort) && fallback_d != FallbackNone)
   `AG_ASSERT(
       FalseTripWorksNoLoad,
-      state_q != EvtRemove && state_d == EvtRemove && false_beat && fallback_q == FallbackNone |-> i_work_d == i_base_q)
+      state_q != EvtRemove && state_d == EvtRemove && fallback_q == FallbackNone
+      && fallback_d == FallbackFalseTrip |-> i_work_d == i_base_q)
   `AG_ASSERT_NEVER(LoadWhileWaiting, state_q == EvtRemove && wait_q > WaitW'(1) && override_d.load)
   `AG_ASSERT(
       RemovalOneSide,

@@ -239,8 +239,9 @@ module tb_transient_props;
           tdet.chk         = chance(60);
           tdet.plaus_fault = tdet.chk && chance(150);
           tdet.second      = chance(8);
-          // mostly on the first valid beat after a trip, as the detector gives it
-          tdet.false_trip  = trip_before ? chance(400) : chance(4);
+          // mostly on the first valid beat after a trip, as the detector gives
+          // it, and never with a trip or a chk
+          tdet.false_trip  = !tdet.trip && !tdet.chk && (trip_before ? chance(400) : chance(4));
           trip_before      = tdet.trip;
         end
       end
