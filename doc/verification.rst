@@ -1393,6 +1393,17 @@ and tests passing and none failing. That was over the half hour CI aims at,
 mostly because of the coverage build of ``tb_top``, and it is why the build and
 the share of the cores changed as described above.
 
+On two cores (``taskset -c 6,7``, a fresh clone of commit 0a5942e with an
+empty HOME, the other six cores busy with the sign-off runs), lint and elab
+took 12 s, formal 288 s, test 3,146 s with 245 passing and none failing, and
+mutants 1,845 s on one core. Coverage on the other core took about 51 minutes
+for the build of ``tb_top`` and had run 177 of its tests after 95 minutes, one
+of them failing on a property bench that drove a false trip on a ``chk`` beat,
+which the detector never does (the bench follows that rule since). CI on two
+cores thus needs more than its two-hour limit, so the share of the cores that
+coverage gets, or the order of the steps, must change before CI runs on such a
+machine.
+
 We measured the build of ``tb_top`` with coverage before and after the change
 on the same shared machine, one build at a time with four compile jobs, by
 ``nice -n 5 /usr/bin/time -v verilator --binary ... -j 4`` with the runner's
