@@ -25,6 +25,7 @@ module ag_tdet
   localparam int unsigned LagSamples = 2;  // the slope leaves with the second valid sample after
   localparam int unsigned BaseSamples = 4;  // deviations in the pre-trip level
   localparam int unsigned HistDepth = BaseSamples + 1;  // and the first sample of the pair
+  localparam int unsigned StaleSamples = BaseSamples + 1;  // trips after a false trip on its levels
   localparam int unsigned StaleW = 3;
 
   localparam isum_val_t LoadMax = {1'b0, {(ISumW - 1) {1'b1}}};
@@ -298,7 +299,7 @@ module ag_tdet
   isum_val_t       di_cur;
   logic            false_trip;
   logic            after_false_q;  // a false trip came and no fit has started since
-  stale_t          stale_q;  // valid samples until the history is clear of the false pair
+  stale_t          stale_q;  // valid samples left on the false trip's levels
   isum_val_t       i_base_used;
   dev_t            dev_base_used;
   isum_val_t       i_base_q;
@@ -314,8 +315,9 @@ module ag_tdet
     trip = ok_s2_q && prev_valid_q && armed_q && run_s2_q && (droop || rise);
   end
 
-  // A pair that begins before the history has dropped the false pair takes the
-  // false trip's own levels.
+  // A pair that begins up to four valid samples after the checked sample takes
+  // the false trip's own levels. The fourth one's history is clear of the
+  // outliers, but the observer's capacitor voltage still carries them.
   assign i_base_used = (stale_q != '0) ? i_base_q : load_base;
   assign dev_base_used = (stale_q != '0) ? dev_base_q : dev_base;
   assign keep_armed = after_false_q && open_s2_q;
@@ -485,7 +487,7 @@ module ag_tdet
       if (run_rise) begin
         stale_q <= '0;
       end else if (false_trip) begin
-        stale_q <= stale_t'(BaseSamples);
+        stale_q <= stale_t'(StaleSamples);
       end else if (ok_s2_q && stale_q != '0) begin
         stale_q <= stale_q - 1'b1;
       end
