@@ -2026,6 +2026,8 @@ capture armed on the transient trigger (``CAP_CTRL`` 0).
   trip is run through the model, which must trip on the last pre-trigger entry.
   Its plausibility verdict then decides whether ``FallbackPlausibility`` must
   be logged. With the capacitance far off at least one step must log it.
+- ``tdet_tob_plaus_far_up``: the 5000 uF case of ``tdet_tob_plaus_far``, in
+  which the step up itself must log ``FallbackPlausibility``.
 
 False triggers
 ~~~~~~~~~~~~~~

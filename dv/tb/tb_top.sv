@@ -404,6 +404,7 @@ module tb_top;
   `TB_TEST("tdet_linear", test_tdet_linear())
   `TB_TEST("tdet_shed", test_tdet_shed())
   `TB_TEST("tdet_tob_plaus_far", test_tdet_tob_plaus(5000.0))
+  `TB_TEST("tdet_tob_plaus_far_up", test_tdet_tob_plaus(5000.0, 1'b1))
   `TB_TEST("tdet_tob_plaus_true", test_tdet_tob_plaus(1000.0))
   `TB_TEST("false_trig_short", test_false_triggers(TOB, 125_000))
   `TB_TEST("false_trig_tob_1", test_false_triggers(TOB, 500_000, 1'b0))

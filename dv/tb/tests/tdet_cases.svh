@@ -232,8 +232,9 @@ endtask
 // TOB with the plant's capacitance at c_uf against 1000 uF programmed. Each
 // step is captured around the trip, and the capture is run through the
 // detector model, whose verdict decides whether FallbackPlausibility must be
-// logged. Far off, at least one of the two steps must show it.
-task automatic test_tdet_tob_plaus(input real c_uf);
+// logged. Far off, at least one of the two steps must show it, and with
+// up_faults the step up itself must.
+task automatic test_tdet_tob_plaus(input real c_uf, input bit up_faults = 1'b0);
   tb_op_t op;
   longint pgood_clocks;
   real base;
@@ -289,6 +290,10 @@ task automatic test_tdet_tob_plaus(input real c_uf);
     fallback = info[7:4];
     di_amps = real'(tb_sext(di, ISumW)) * AmpsPerLsb;
     if (fallback == FallbackPlausibility) plaus_logged++;
+    if (up_faults && direction == 0)
+      tb_check(fallback == FallbackPlausibility,
+               $sformatf("step up of %0.0f A with the plant at %0.0f uF logged fallback %0d, not FallbackPlausibility",
+                         TdetTobStep, c_uf, fallback));
     $display("TOB step %s of %0.0f A, plant %0.0f uF, programmed %0d uF: %0d event(s), EVT_INFO 0x%08h (valid %b, dir %b, fallback %0d), EVT_DI %0.1f A",
              direction == 0 ? "up" : "down", TdetTobStep, c_uf, op.c_uf,
              events_after - events_before, info,
