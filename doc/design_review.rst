@@ -523,7 +523,8 @@ test or run that covers it.
        present release override (-22.4 A against the observer's -35.3 A
        before).
      - ``tdet_tob_plaus_far`` (one of its two steps must fault),
-       ``tdet_estimates``
+       ``tdet_tob_plaus_far_up`` and ``tdet_tob_plaus_twice`` (each step must
+       fault, both known issues), ``tdet_estimates``
    * - F-12
      - Steps up overran their first interval, because the trip estimate reads
        4 to 12% high (about 7% on average). The re-solves of the second part

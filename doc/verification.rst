@@ -2028,6 +2028,10 @@ capture armed on the transient trigger (``CAP_CTRL`` 0).
   be logged. With the capacitance far off at least one step must log it.
 - ``tdet_tob_plaus_far_up``: the 5000 uF case of ``tdet_tob_plaus_far``, in
   which the step up itself must log ``FallbackPlausibility``.
+- ``tdet_tob_plaus_twice``: 80 A steps both ways in TOB, 40% of the rated
+  current, with the stage at 2000 uF. Each of them must log
+  ``FallbackPlausibility``, as the reset margins promise for a C_eff off by a
+  factor of two.
 
 False triggers
 ~~~~~~~~~~~~~~

@@ -233,8 +233,9 @@ endtask
 // step is captured around the trip, and the capture is run through the
 // detector model, whose verdict decides whether FallbackPlausibility must be
 // logged. Far off, at least one of the two steps must show it, and with
-// up_faults the step up itself must.
-task automatic test_tdet_tob_plaus(input real c_uf, input bit up_faults = 1'b0);
+// up_faults or down_faults that step itself must.
+task automatic test_tdet_tob_plaus(input real c_uf, input real step_a = TdetTobStep,
+                                   input bit up_faults = 1'b0, input bit down_faults = 1'b0);
   tb_op_t op;
   longint pgood_clocks;
   real base;
@@ -271,7 +272,7 @@ task automatic test_tdet_tob_plaus(input real c_uf, input bit up_faults = 1'b0);
     ag_reg_write(ag_reg("CAP_CMD"), 1);
     tb_wait_us(2.0);
     tdet_read_events(events_before);
-    tb_load(direction == 0 ? base + TdetTobStep : base, TdetEdgeNs);
+    tb_load(direction == 0 ? base + step_a : base, TdetEdgeNs);
     events_after = events_before;
     waited = 0;
     while (events_after == events_before && waited < longint'(TdetEventWaitUs * ClockMhz)) begin
@@ -290,12 +291,12 @@ task automatic test_tdet_tob_plaus(input real c_uf, input bit up_faults = 1'b0);
     fallback = info[7:4];
     di_amps = real'(tb_sext(di, ISumW)) * AmpsPerLsb;
     if (fallback == FallbackPlausibility) plaus_logged++;
-    if (up_faults && direction == 0)
+    if (direction == 0 ? up_faults : down_faults)
       tb_check(fallback == FallbackPlausibility,
-               $sformatf("step up of %0.0f A with the plant at %0.0f uF logged fallback %0d, not FallbackPlausibility",
-                         TdetTobStep, c_uf, fallback));
+               $sformatf("step %s of %0.0f A with the plant at %0.0f uF logged fallback %0d, not FallbackPlausibility",
+                         direction == 0 ? "up" : "down", step_a, c_uf, fallback));
     $display("TOB step %s of %0.0f A, plant %0.0f uF, programmed %0d uF: %0d event(s), EVT_INFO 0x%08h (valid %b, dir %b, fallback %0d), EVT_DI %0.1f A",
-             direction == 0 ? "up" : "down", TdetTobStep, c_uf, op.c_uf,
+             direction == 0 ? "up" : "down", step_a, c_uf, op.c_uf,
              events_after - events_before, info,
              info[0], info[1], fallback, di_amps);
     tb_check(info[0] && info[1] == (direction == 0),
