@@ -2101,6 +2101,9 @@ transient note gives, a history that still holds the outliers, ends after the
 third sample, but its rule says four, and the fresh baseline there is still
 137 LSB off the summed current of 1,050 LSB, so the test keeps the rule and is
 listed. ``tdet_false_trip`` also ran in Verilator, with the same mismatches.
+The detector now holds the baselines through the fourth sample, and
+``tdet_false_trip`` passes in the simulator, with ``di_cur`` 781 on the step
+up of that case, as the model gives. It was not run again in Verilator.
 
 ``tdet_estimates`` printed the same figures in both simulators. Over the
 steps of 40% to 100% (14 a stage) they were as follows, with errors against
