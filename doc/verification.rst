@@ -2165,6 +2165,41 @@ The top-level detector tests ran with ``make test`` in the simulator, and all
 four pass: ``tdet_linear``, ``tdet_shed``, ``tdet_tob_plaus_far`` and
 ``tdet_tob_plaus_true``.
 
+Two top-level tests hold the plausibility check to its promise under the
+override, and both fail in the simulator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Step
+     - ``di_cur``, A
+     - ``di_cap``, A
+     - Margin, LSB
+     - Fallback
+   * - ``tdet_tob_plaus_far_up``
+     - 60 A up, 5000 uF
+     - 35.2
+     - 45.5
+     - -145
+     - none
+   * - ``tdet_tob_plaus_twice``
+     - 80 A up, 2000 uF
+     - 39.6
+     - 63.7
+     - -192
+     - none
+   * - ``tdet_tob_plaus_twice``
+     - 80 A down, 2000 uF
+     - -31.3
+     - -49.4
+     - -71
+     - none
+
+The figures are the model's on the captured beats, and the design logged the
+same verdicts. On the unit bench, which has no override, every step of 40% and
+more faults with C_eff at twice the programmed value (``tdet_estimates``).
+
 ``make false-triggers JOBS=4`` ran all eight shards in 9.5 minutes, 3.5 to
 5.6 minutes a shard on a loaded machine. They saw 578 trips, 419 events and 236 kills in 4,000,028
 samples, 144 trips, 105 events and 59 kills per million against a limit of
