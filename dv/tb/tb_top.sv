@@ -404,8 +404,6 @@ module tb_top;
   `TB_TEST("tdet_linear", test_tdet_linear())
   `TB_TEST("tdet_shed", test_tdet_shed())
   `TB_TEST("tdet_tob_plaus_far", test_tdet_tob_plaus(5000.0))
-  `TB_TEST("tdet_tob_plaus_far_up", test_tdet_tob_plaus(5000.0, TdetTobStep, 1'b1))
-  `TB_TEST("tdet_tob_plaus_twice", test_tdet_tob_plaus(2000.0, 80.0, 1'b1, 1'b1))
   `TB_TEST("tdet_tob_plaus_true", test_tdet_tob_plaus(1000.0))
   `TB_TEST("false_trig_short", test_false_triggers(TOB, 125_000))
   `TB_TEST("false_trig_tob_1", test_false_triggers(TOB, 500_000, 1'b0))
@@ -510,6 +508,11 @@ module tb_top;
   `TB_TEST("cover2_handover_timeout", test_cover2_handover_timeout())
   `TB_TEST("cover2_shed_zero", test_cover2_shed_zero())
   `TB_TEST("cover2_reset_bus", test_cover2_reset_bus())
+
+  // Placed last, because each process takes its seed in declaration order and
+  // an earlier place would move the random draws of every test after it.
+  `TB_TEST("tdet_tob_plaus_far_up", test_tdet_tob_plaus(5000.0, TdetTobStep, 1'b1))
+  `TB_TEST("tdet_tob_plaus_twice", test_tdet_tob_plaus(2000.0, 80.0, 1'b1, 1'b1))
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
