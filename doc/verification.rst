@@ -2026,6 +2026,12 @@ capture armed on the transient trigger (``CAP_CTRL`` 0).
   trip is run through the model, which must trip on the last pre-trigger entry.
   Its plausibility verdict then decides whether ``FallbackPlausibility`` must
   be logged. With the capacitance far off at least one step must log it.
+- ``tdet_tob_plaus_far_up``: the 5000 uF case of ``tdet_tob_plaus_far``, in
+  which the step up itself must log ``FallbackPlausibility``.
+- ``tdet_tob_plaus_twice``: 80 A steps both ways in TOB, 40% of the rated
+  current, with the stage at 2000 uF. Each of them must log
+  ``FallbackPlausibility``, as the reset margins promise for a C_eff off by a
+  factor of two.
 
 False triggers
 ~~~~~~~~~~~~~~
@@ -2095,6 +2101,9 @@ transient note gives, a history that still holds the outliers, ends after the
 third sample, but its rule says four, and the fresh baseline there is still
 137 LSB off the summed current of 1,050 LSB, so the test keeps the rule and is
 listed. ``tdet_false_trip`` also ran in Verilator, with the same mismatches.
+The detector now holds the baselines through the fourth sample, and
+``tdet_false_trip`` passes in the simulator, with ``di_cur`` 781 on the step
+up of that case, as the model gives. It was not run again in Verilator.
 
 ``tdet_estimates`` printed the same figures in both simulators. Over the
 steps of 40% to 100% (14 a stage) they were as follows, with errors against
@@ -2155,6 +2164,41 @@ model and the design agree on those beats.
 The top-level detector tests ran with ``make test`` in the simulator, and all
 four pass: ``tdet_linear``, ``tdet_shed``, ``tdet_tob_plaus_far`` and
 ``tdet_tob_plaus_true``.
+
+Two top-level tests hold the plausibility check to its promise under the
+override, and both fail in the simulator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Step
+     - ``di_cur``, A
+     - ``di_cap``, A
+     - Margin, LSB
+     - Fallback
+   * - ``tdet_tob_plaus_far_up``
+     - 60 A up, 5000 uF
+     - 35.2
+     - 45.5
+     - -145
+     - none
+   * - ``tdet_tob_plaus_twice``
+     - 80 A up, 2000 uF
+     - 39.6
+     - 63.7
+     - -192
+     - none
+   * - ``tdet_tob_plaus_twice``
+     - 80 A down, 2000 uF
+     - -31.3
+     - -49.4
+     - -71
+     - none
+
+The figures are the model's on the captured beats, and the design logged the
+same verdicts. On the unit bench, which has no override, every step of 40% and
+more faults with C_eff at twice the programmed value (``tdet_estimates``).
 
 ``make false-triggers JOBS=4`` ran all eight shards in 9.5 minutes, 3.5 to
 5.6 minutes a shard on a loaded machine. They saw 578 trips, 419 events and 236 kills in 4,000,028
