@@ -99,6 +99,31 @@ package ag_pkg;
   typedef logic [TdetWinW-1:0] win_t;
   typedef logic [EffW-1:0] eff_t;
 
+  // SATURATING ARITHMETIC
+  // The width follows the caller, so each adder and its overflow compare are
+  // built at the operands' own width. A single wide version was slower on the
+  // sequencer's critical paths. Yosys's read_slang stops on a module that calls
+  // one function at two widths, so each module keeps to a single width.
+  virtual class sat_math #(
+      parameter int unsigned W = 16
+  );
+    static function logic signed [W-1:0] add(input logic signed [W-1:0] a,
+                                             input logic signed [W-1:0] b);
+      logic signed [W:0] sum;
+      sum = {a[W-1], a} + {b[W-1], b};
+      if (sum[W] != sum[W-1]) begin
+        return sum[W] ? {1'b1, {(W - 1) {1'b0}}} : {1'b0, {(W - 1) {1'b1}}};
+      end
+      return sum[W-1:0];
+    endfunction
+
+    static function logic [W-1:0] add_unsigned(input logic [W-1:0] a, input logic [W-1:0] b);
+      logic [W:0] sum;
+      sum = {1'b0, a} + {1'b0, b};
+      return sum[W] ? '1 : sum[W-1:0];
+    endfunction
+  endclass
+
   // MODES AND CLASSES
   typedef enum logic [1:0] {
     ModeLinear      = 2'd0,
@@ -445,6 +470,17 @@ package ag_pkg;
     logic     last;          // the running interval is the last of the sequence
     tick_t    remain;        // clocks of the running interval from this one on
   } override_state_t;
+
+  // Event sequencer state
+  typedef enum logic [2:0] {
+    EvtIdle     = 3'd0,
+    EvtSolve    = 3'd1,  // first result under way
+    EvtRun      = 3'd2,  // override loaded, re-solves
+    EvtHandback = 3'd3,
+    EvtSettle   = 3'd4,
+    EvtClose    = 3'd5,
+    EvtRemove   = 3'd6   // removing the current of an override that fell back
+  } evt_state_e;
 
   // EVENT RECORD
   // Handed from the event sequencer to the event log once per event, at close.

@@ -15,3 +15,6 @@ lint_off -rule SYNCASYNCNET
 // that no unit reads.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'vref_fine'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ag_top.sv" -match "*'comp_sat'*"
+
+// The saturating adders are a class of the package, not a file of their own.
+lint_off -rule DECLFILENAME -file "*rtl/common/ag_pkg.sv" -match "*sat_math*"
