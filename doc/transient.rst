@@ -947,7 +947,19 @@ event log.
    * - File
      - Contents
    * - ``rtl/cbs/ag_cbs_seq.sv``
-     - States, requests, results, fallbacks, record
+     - Detector terms and the connections of the parts below
+   * - ``rtl/cbs/ag_cbs_seq_fsm.sv``
+     - States, fallbacks, commands to the DPWM and the event record
+   * - ``rtl/cbs/ag_cbs_seq_solve.sv``
+     - Solver requests, result checks, trims after a provisional or an early result
+   * - ``rtl/cbs/ag_cbs_seq_land.sv``
+     - Next working load and its estimate, landing after a plausibility fault
+   * - ``rtl/cbs/ag_cbs_seq_removal.sv``
+     - Reference load of the removal, removal command
+   * - ``rtl/cbs/ag_cbs_seq_progress.sv``
+     - Age of the running interval and the intervals cut at their maximum
+   * - ``rtl/cbs/ag_cbs_seq_trip.sv``
+     - Trip estimate, input headroom, duty held from before the band was left
    * - ``rtl/cbs/ag_cbs_seq_excess.sv``
      - Current that the override has added, in ticks of the removing side
    * - ``rtl/cbs/ag_cbs_seq_load.sv``

@@ -445,7 +445,7 @@ pins. These points are not covergroups:
 Two transient points cannot be seen at the pins, so we count them from the
 RTL's cover properties in the same database: a second step (``Second_C`` in
 ``ag_tdet``) and a re-solve after a cut interval (``CoverCutEnds`` in
-``ag_cbs_seq``).
+``ag_cbs_seq_progress``).
 
 Simulation speed
 ----------------

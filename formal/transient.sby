@@ -14,7 +14,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . ag_pkg.sv ag_regs_pkg.sv ag_regs_shadow.sv ag_cbs_seq_load.sv ag_cbs_seq_excess.sv ag_cbs_seq.sv ag_dpwm_override.sv ag_transient_formal.sv ag_transient_props.sv bind.sv --top ag_transient_formal
+read_slang -D FORMAL -D SYNTHESIS -I . ag_pkg.sv ag_regs_pkg.sv ag_regs_shadow.sv ag_cbs_seq_load.sv ag_cbs_seq_excess.sv ag_cbs_seq_trip.sv ag_cbs_seq_progress.sv ag_cbs_seq_land.sv ag_cbs_seq_removal.sv ag_cbs_seq_solve.sv ag_cbs_seq_fsm.sv ag_cbs_seq.sv ag_dpwm_override.sv ag_transient_formal.sv ag_transient_props.sv bind.sv --top ag_transient_formal
 prep -top ag_transient_formal
 
 [files]
@@ -24,6 +24,12 @@ prep -top ag_transient_formal
 ../rtl/regs/ag_regs_shadow.sv
 ../rtl/cbs/ag_cbs_seq_load.sv
 ../rtl/cbs/ag_cbs_seq_excess.sv
+../rtl/cbs/ag_cbs_seq_trip.sv
+../rtl/cbs/ag_cbs_seq_progress.sv
+../rtl/cbs/ag_cbs_seq_land.sv
+../rtl/cbs/ag_cbs_seq_removal.sv
+../rtl/cbs/ag_cbs_seq_solve.sv
+../rtl/cbs/ag_cbs_seq_fsm.sv
 ../rtl/cbs/ag_cbs_seq.sv
 ../rtl/dpwm/ag_dpwm_override.sv
 ag_transient_formal.sv
@@ -33,8 +39,8 @@ ag_transient_props.sv
 bind ag_transient_formal ag_transient_props u_props (
     .*,
     .mode       (cfg_core.mode),
-    .seq_state  (u_seq.state_q),
-    .seq_elapsed(u_seq.elapsed_q),
+    .seq_state  (u_seq.u_fsm.state_q),
+    .seq_elapsed(u_seq.u_fsm.elapsed_q),
     .hold_len   (u_override.hold_len_q),
     .last_len   (u_override.last_len_q)
 );

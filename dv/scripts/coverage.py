@@ -21,7 +21,7 @@ CONFIG = ROOT / "dv/coverage/coverage.vlt"
 TOP_BENCH = "dv/tb"
 
 # Planned points that the pins cannot show, counted from the RTL's cover properties
-PLANNED_PROPERTIES = [("rtl/tdet/ag_tdet.sv", "Second_C"), ("rtl/cbs/ag_cbs_seq.sv", "CoverCutEnds")]
+PLANNED_PROPERTIES = [("rtl/tdet/ag_tdet.sv", "Second_C"), ("rtl/cbs/ag_cbs_seq_progress.sv", "CoverCutEnds")]
 
 # Known-issue tests stop at their first $error and would leave no database
 KNOWN_ARGS = ["+verilator+error+limit+100000"]

@@ -13,5 +13,11 @@ ${AG_ROOT}/rtl/cbs/ag_cbs_solver_result.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_excess.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_load.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_trip.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_progress.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_land.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_removal.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_solve.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_fsm.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs.sv

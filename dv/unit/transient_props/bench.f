@@ -7,6 +7,12 @@ ${AG_ROOT}/rtl/regs/ag_regs_apb.sv
 ${AG_ROOT}/rtl/regs/ag_regs_shadow.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_excess.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_load.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_trip.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_progress.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_land.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_removal.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_solve.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_fsm.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq.sv
 ${AG_ROOT}/rtl/dpwm/ag_dpwm_override.sv
 ${AG_ROOT}/rtl/evcap/ag_evcap_log.sv

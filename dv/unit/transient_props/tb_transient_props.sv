@@ -535,8 +535,8 @@ endmodule
 bind ag_transient_formal ag_transient_props u_props (
     .*,
     .mode       (cfg_core.mode),
-    .seq_state  (u_seq.state_q),
-    .seq_elapsed(u_seq.elapsed_q),
+    .seq_state  (u_seq.u_fsm.state_q),
+    .seq_elapsed(u_seq.u_fsm.elapsed_q),
     .hold_len   (u_override.hold_len_q),
     .last_len   (u_override.last_len_q)
 );
