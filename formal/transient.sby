@@ -14,7 +14,11 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . ag_pkg.sv ag_regs_pkg.sv ag_regs_shadow.sv ag_cbs_seq_load.sv ag_cbs_seq_excess.sv ag_cbs_seq_trip.sv ag_cbs_seq_progress.sv ag_cbs_seq_land.sv ag_cbs_seq_removal.sv ag_cbs_seq_solve.sv ag_cbs_seq_fsm.sv ag_cbs_seq.sv ag_dpwm_override.sv ag_transient_formal.sv ag_transient_props.sv bind.sv --top ag_transient_formal
+# The excess count is read first, on its own, and the second read takes it as
+# a loaded module. Read in one piece the design calls the package's saturating
+# adder at two widths, and read_slang stops on the clash of their names.
+read_slang -D FORMAL -D SYNTHESIS -I . ag_pkg.sv ag_cbs_seq_excess.sv --top ag_cbs_seq_excess
+read_slang -D FORMAL -D SYNTHESIS -I . ag_pkg.sv ag_regs_pkg.sv ag_regs_shadow.sv ag_cbs_seq_load.sv ag_cbs_seq_trip.sv ag_cbs_seq_progress.sv ag_cbs_seq_land.sv ag_cbs_seq_removal.sv ag_cbs_seq_solve.sv ag_cbs_seq_fsm.sv ag_cbs_seq.sv ag_dpwm_override.sv ag_transient_formal.sv ag_transient_props.sv bind.sv --top ag_transient_formal
 prep -top ag_transient_formal
 
 [files]

@@ -60,15 +60,6 @@ module ag_cbs_seq_excess
     return shifted[RatioW-1:0];
   endfunction
 
-  function automatic excess_t add_sat(input excess_t a, input excess_t b);
-    logic signed [ExcessW:0] sum;
-    sum = {a[ExcessW-1], a} + {b[ExcessW-1], b};
-    if (sum[ExcessW] != sum[ExcessW-1]) begin
-      return sum[ExcessW] ? ExcessMin : ExcessMax;
-    end
-    return sum[ExcessW-1:0];
-  endfunction
-
   function automatic excess_t excess_sat(input logic signed [DriftW-1:0] value);
     if (value > DriftW'(ExcessMax)) return ExcessMax;
     if (value < DriftW'(ExcessMin)) return ExcessMin;
@@ -169,7 +160,7 @@ module ag_cbs_seq_excess
     end
   end
 
-  assign added_d = clear_i ? '0 : add_sat(added_q, step);
+  assign added_d = clear_i ? '0 : sat_math#(ExcessW)::add(added_q, step);
 
   // CURRENT ABOVE THE OBSERVED LOAD
   // After a real step the load has moved as well, and only the current above
@@ -200,9 +191,9 @@ module ag_cbs_seq_excess
     if (clear_i || rebase_i) begin
       above_d = ExcessMax;
     end else if (beat_c_q) begin
-      above_d = add_sat(over_c_q, drift_c_q);
+      above_d = sat_math#(ExcessW)::add(over_c_q, drift_c_q);
     end else begin
-      above_d = add_sat(above_q, step);
+      above_d = sat_math#(ExcessW)::add(above_q, step);
     end
   end
 
@@ -214,7 +205,7 @@ module ag_cbs_seq_excess
   logic signed [WholeW-1:0] whole;
   tick_t                    ticks_q;
 
-  assign ahead = add_sat(smaller_q, step_q <<< LeadShift);
+  assign ahead = sat_math#(ExcessW)::add(smaller_q, step_q <<< LeadShift);
   assign whole = ahead[ExcessW-1:RatioFracW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
