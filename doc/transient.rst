@@ -343,6 +343,34 @@ beat (that beat included) holds a sample of the fit. Such a fit saw two steps,
 and the second one is left to ``second``. A count that was restarted before the
 ``chk`` beat does not hold back the fault.
 
+A code offset that ends inside the fit, or a load that falls back during it,
+moves the voltage code back in one sample by about the trip's own jump. The
+override cannot do this, because it moves the current and the ESR drop follows
+the current over several samples. The observer reads the jump as capacitor
+current of the size of the trip's step, so on every sample that the fit takes
+the detector compares the change ``d = i_load - i_load_prev`` since the
+previous valid sample with the ``di_cur`` of the fit's own trip. With ::
+
+  m = TDET_PLAUS.ABS + floor(TDET_PLAUS.REL |di_cur| / 256),
+
+the sample is a return when::
+
+  |d| >= m  and  |d + di_cur| <= m.
+
+The fit reads a return as a step of its own and misses both loads, so the
+comparison above exceeds its margin. Where it does for a fit that holds a
+return, the load at the end of the fit is the one before the trip, and
+``di_cap`` is given as zero with ``chk``. The sequencer then lands on the
+load before the event (Fallback during the override). A fit whose comparison stays
+within the margin keeps its own ``di_cap``.
+
+With 2 LSB rms of voltage noise the observer's change between two samples has
+about 50 current LSB rms on the default plant, and a wrong ESR adds part of
+the override's own slope. For a 20 A trip a return then needs about three
+standard deviations, so we estimate that noise passes for a return on about
+2% of its fits. This matters only where the fit faults for another reason,
+and such a fit then lands on the load before the event instead of its own.
+
 The reset margins (ABS 107, 10 A, and REL 48/256) are chosen so that a correct
 plant raises no fault at steps of 20% of the rated current and above, while a
 C_eff off by a factor of two still faults at steps of 40% and above. They rely
@@ -1317,14 +1345,24 @@ the load, and a removal, which can only undo what the override did, would then
 hand back with the current still far above the load (70 A above an 87 A load
 in one case). With the fit kept, the override is landed instead of removed:
 
-- ``i_work`` becomes the fit's load ``i_base + di_cap``, held between
-  ``i_base`` and the load mean, and is the estimate used,
+- ``i_work`` becomes the fit's load ``i_base + di_cap``, held between the
+  pre-trip mean and the load mean, and is the estimate used,
 - a re-solve is asked for from the next usable sample after the fault's beat,
   which takes the registered ``i_work``, so that the fit's comparisons stay off
   the path of the request,
 - the result starts a new first interval outside the second part, so that
   interval is re-solved on every usable sample,
 - later ``chk`` beats and low-side refreshes no longer change ``i_work``.
+
+The pre-trip mean is the load mean at the first sample of the trip's pair,
+the mean of the eight usable samples before the pair, where ``i_base`` takes
+four. A landing leaves the error of its target in the current at the handback,
+so a fit at or past the pre-trip mean lands on that mean (``di_cap`` of zero
+after a return, for example). The rejection above still compares with
+``i_base``. For the bound the load mean is held at the pre-trip mean whenever
+it lies past it against the trip, because after a code offset has ended the
+observer reads the jump back as a load change and its mean falls past the
+load.
 
 The sequence then ends and hands back as usual. A removal alone would hand back
 with the charge the override added still on the output, about 40 mV after an
