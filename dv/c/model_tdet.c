@@ -77,12 +77,14 @@ static struct {
   i64 fit_t[TDET_FIT_MAX];
   i64 fit_z[TDET_FIT_MAX];
   int fit_i_load[2]; /* observer at the first two samples of the fit */
+  int fit_returned;  /* the fit took a sample that jumped back by the trip's step */
 
   /* chk waiting for its beat */
   int chk_pending;
   int chk_wait;
   int chk_di_cap;
   int chk_di_fit;
+  int chk_returned;
   int last_di_fit; /* di_fit of the latest chk */
 
   /* second step */
@@ -385,6 +387,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.last_di_fit = st.chk_di_fit;
     out->plaus_margin = abs(st.chk_di_cap - st.chk_di_fit) - allowed;
     out->plaus_fault = out->plaus_margin > 0;
+    if (out->plaus_fault && st.chk_returned) out->di_cap = 0;
     if (out->plaus_fault) st.sec_hold_fault = 1;
   }
 
@@ -404,6 +407,13 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
         st.fit_sum += (i64)(st.fit_last_isum + in->isum) * ts_diff(in->ts, st.fit_last_ts);
       }
       if (st.fit_n < 2) st.fit_i_load[st.fit_n] = st.i_load;
+
+      /* RETURN */
+      int back = st.i_load - st.hist[1];
+      int back_margin =
+          cfg.plaus_abs + (int)floor_div((i64)cfg.plaus_rel * abs(st.fit_di_cur), 256);
+      if (abs(back) >= back_margin && abs(back + st.fit_di_cur) <= back_margin)
+        st.fit_returned = 1;
       st.fit_last_ts = in->ts;
       st.fit_last_isum = in->isum;
       st.fit_t[st.fit_n] = ts_diff(in->ts, st.fit_first_ts);
@@ -435,6 +445,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.fit_trip_ts = st.prev_ts;
     st.fit_i_base = st.i_base;
     st.fit_di_cur = st.di_cur;
+    st.fit_returned = 0;
   }
   if (st.fit_on && st.fit_n >= 2 * fit_w) {
     i128 fit_num, fit_den;
@@ -445,6 +456,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.chk_wait = TDET_CHK_DELAY;
     st.chk_di_cap = sat((i64)quotient - st.fit_i_base, TDET_ISUM_MAX);
     st.chk_di_fit = fit_di_fit();
+    st.chk_returned = st.fit_returned;
     st.sec_hold_chk = 1;
   }
 
