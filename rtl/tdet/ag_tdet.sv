@@ -655,6 +655,50 @@ module ag_tdet
     end
   end
 
+  // RETURN
+  // The observer's change on a sample the fit takes is registered and judged
+  // a clock later, so the compares stay off the observer's path.
+  typedef logic signed [ISumW+2:0] back_t;
+
+  localparam int unsigned RelW = ISumW + 8;
+
+  logic  [ISumW-1:0] back_abs;
+  logic  [ RelW-9:0] back_rel;  // above 1/256
+  back_t             back_margin_q;  // plausibility margin of the fit's own trip
+  back_t             back_floor_q;  // its negative
+  logic              back_take_q;
+  back_t             back_diff_q;  // i_load less that of the valid sample before
+  back_t             back_gap;
+  logic              back_hit;
+  logic              returned_q;  // the running fit holds a return
+
+  assign back_abs = fit_cur_q[ISumW-1] ? ISumW'(-fit_cur_q) : ISumW'(fit_cur_q);
+  assign back_rel = (RelW - 8)'((RelW'(cfg_i.plaus_rel) * RelW'(back_abs)) >> 8);
+
+  always_ff @(posedge clk_i) begin
+    back_margin_q <= back_t'(cfg_i.plaus_abs) + back_t'({1'b0, back_rel});
+    back_floor_q  <= -(back_t'(cfg_i.plaus_abs) + back_t'({1'b0, back_rel}));
+    back_diff_q   <= back_t'(i_load) - back_t'(load_prev);
+  end
+
+  assign back_gap = back_diff_q + back_t'(fit_cur_q);
+  assign back_hit = (back_diff_q >= back_margin_q || back_diff_q <= back_floor_q) &&
+      back_gap <= back_margin_q && back_gap >= back_floor_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_take_q <= 1'b0;
+      returned_q  <= 1'b0;
+    end else begin
+      back_take_q <= fit_join && !fit_start;
+      if (fit_start) begin
+        returned_q <= 1'b0;
+      end else if (back_take_q && back_hit) begin
+        returned_q <= 1'b1;
+      end
+    end
+  end
+
   // OUTPUT
   tdet_t tdet_d;
   tdet_t tdet_q;
@@ -674,7 +718,7 @@ module ag_tdet
       tdet_d.i_load      = ok_s2_q ? i_load : '0;
       tdet_d.trip        = trip;
       tdet_d.chk         = chk;
-      tdet_d.di_cap      = chk ? di_cap : '0;
+      tdet_d.di_cap      = (chk && !(returned_q && plaus_fault)) ? di_cap : '0;
       tdet_d.plaus_fault = fault;
       tdet_d.second      = second;
       tdet_d.di_second   = second ? sat_current(wide_i_t'(i_load) - wide_i_t'(i_base_q)) : '0;
@@ -744,5 +788,7 @@ module ag_tdet
   `AG_ASSERT(FalseRearms_A, false_trip |=> armed_q)
   `AG_COVER(FalseTrip_C, false_trip)
   `AG_COVER(TripAfterFalse_C, fit_start && stale_q != '0)
+  `AG_COVER(Return_C, back_take_q && back_hit)
+  `AG_COVER(ReturnFault_C, chk && plaus_fault && returned_q)
 
 endmodule
