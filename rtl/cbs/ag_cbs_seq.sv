@@ -453,9 +453,14 @@ module ag_cbs_seq
   logic       fit_over;
   logic       fit_under;
   wide_load_t fit_base;  // fit_load - i_base
-  wide_load_t fit_mean;  // fit_load - load_mean
+  wide_load_t fit_pre;  // fit_load - pre_mean_q
+  wide_load_t fit_mean;  // fit_load - land_mean_q
   wide_load_t base_wide;
   wide_load_t mean_wide;
+  isum_val_t  pre_mean_q;  // load mean at the first sample of the trip's pair
+  wide_load_t pre_wide;
+  isum_val_t  land_mean_q;  // load mean, held at pre_mean_q when it lies past it
+  wide_load_t land_wide;
   logic       fit_short;  // fit on the far side of the load before the event
   logic       fit_ok;
   logic       land_on_base;
@@ -466,6 +471,32 @@ module ag_cbs_seq
   assign fit_load  = add_sat(i_base_q, tdet_i.di_cap);
   assign base_wide = wide_load_t'(i_base_q);
   assign mean_wide = wide_load_t'(load_mean);
+  assign pre_wide  = wide_load_t'(pre_mean_q);
+  assign land_wide = wide_load_t'(land_mean_q);
+
+  // A landing on the load before the event takes the mean of eight samples,
+  // which spreads less than the four of i_base. The trip beat itself is left
+  // out, so the value stays that of the pair's first sample.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_mean_q <= '0;
+    end else if (state_q == EvtIdle && sample_ok && !accept) begin
+      pre_mean_q <= load_mean;
+    end
+  end
+
+  // The observer's mean reads the end of a code offset as a load change and
+  // can fall past the load before the event. The mean moves only with usable
+  // beats, so it is held a clock ahead of the chk that reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_mean_q <= '0;
+    end else if (dir_up_q ? (load_mean < pre_mean_q) : (load_mean > pre_mean_q)) begin
+      land_mean_q <= pre_mean_q;
+    end else begin
+      land_mean_q <= load_mean;
+    end
+  end
 
   // The differences come from the unsaturated sum, and the overflow picks the
   // saturated fit's own, so the fit's adder runs beside the comparisons
@@ -477,29 +508,32 @@ module ag_cbs_seq
   always_comb begin
     if (fit_over) begin
       fit_base = LoadMax - base_wide;
-      fit_mean = LoadMax - mean_wide;
+      fit_pre  = LoadMax - pre_wide;
+      fit_mean = LoadMax - land_wide;
     end else if (fit_under) begin
       fit_base = LoadMin - base_wide;
-      fit_mean = LoadMin - mean_wide;
+      fit_pre  = LoadMin - pre_wide;
+      fit_mean = LoadMin - land_wide;
     end else begin
       fit_base = wide_load_t'(tdet_i.di_cap);
-      fit_mean = base_wide + wide_load_t'(tdet_i.di_cap) - mean_wide;
+      fit_pre  = base_wide + wide_load_t'(tdet_i.di_cap) - pre_wide;
+      fit_mean = base_wide + wide_load_t'(tdet_i.di_cap) - land_wide;
     end
   end
 
   always_comb begin
     if (dir_up_q) begin
       fit_short    = fit_base < -wide_load_t'(FitMargin);
-      land_on_base = fit_base < 0;
+      land_on_base = fit_pre < 0;
       land_on_mean = fit_mean > 0;
     end else begin
       fit_short    = fit_base > wide_load_t'(FitMargin);
-      land_on_base = fit_base > 0;
+      land_on_base = fit_pre > 0;
       land_on_mean = fit_mean < 0;
     end
   end
 
-  assign land_load = land_on_mean ? load_mean : land_on_base ? i_base_q : fit_load;
+  assign land_load = land_on_mean ? land_mean_q : land_on_base ? pre_mean_q : fit_load;
 
   assign fit_ok = !fit_short;
   assign land   = chk_bad && fit_ok;
