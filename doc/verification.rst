@@ -2250,9 +2250,10 @@ Forced false trip
 ``tob_fb_false_trip`` holds the load at 40 A and moves the voltage codes
 30 LSB low for 14 samples. The detector trips on the low threshold with the
 slope, the observer reads a step of about 50 A, and the capacitor fit sees
-none, so the check at W post-step samples must fall back with
-``FallbackPlausibility``. By then the override has added current, which the
-plausibility fallback must take off on the low sides before the handback.
+none, so the check must fall back with ``FallbackPlausibility``. The offset
+ends inside the fit, which the detector finds as a return, and the override
+lands on the pre-trip mean. By then the override has added current, and the
+landing must take it and its charge off before the handback.
 
 The bench takes the excess ``I_x`` of the summed inductor current over the
 load from the stage in every clock of the override, and bounds the output's
@@ -2459,7 +2460,7 @@ These tests provide the scenarios.
        ``tob_fb_not_settled``
    * - ``FallbackPlausibility``
      - ``tob_fb_plausibility``, ``cover2_plausibility`` and
-       ``tob_fb_false_trip`` (a known issue for its removal)
+       ``tob_fb_false_trip``
    * - ``FallbackSaturated`` and a re-solve after a cut interval
      - ``tob_dr02_cut``
    * - ``FallbackRadicand``
@@ -2489,15 +2490,11 @@ the runs.
    * - ``tob_cover_steps``
      - pass
    * - ``tob_fb_false_trip``
-     - fail. On the last run the trip raises no plausibility fault and the
-       event logs ``FallbackNone`` with ``di_est`` 2.9 A, since the re-solve
-       at ``chk`` takes the observed load. That re-solve takes the 90.6 A
-       added off again (1.8 A left), and the output moves 67.5 mV against a
-       bound of 95.5 mV. Two earlier runs on earlier states of the design did
-       fall back with ``FallbackPlausibility``, but left 11.7 A below and
-       34.5 A above the load at the handback, dropped the compensator's duty
-       to zero there, and overshot by 240 and 544 mV, the second into an OV
-       kill
+     - pass. The event logs ``FallbackPlausibility`` with ``di_cap`` of zero
+       after the return, the landing leaves -2.1 A over the period after the
+       override (limit 5 A), and the output moves 44.19 mV against a bound of
+       64.25 mV. Before the return rule the fit was rejected, the removal
+       handed back with the output 36 mV high, and the output moved 279 mV
    * - ``pest_reset_race``
      - pass on the last run, with three resets in the trip-beat clock held
        to the close. An earlier state of the design lost both resets that
@@ -2548,7 +2545,7 @@ marked as known issues in ``dv/tests/known_issues.list`` run but fail.
    * - False triggers (DR-08, DR-13)
      - ``make false-triggers``, and ``false_trig_short`` in CI (known issue)
    * - A forced false trip with the plausibility check failing (DR-18)
-     - ``tob_fb_false_trip`` (known issue)
+     - ``tob_fb_false_trip``
    * - Error step limit of the compensator and full-scale pairs (DR-20)
      - ``comp_step``, ``outlier_pair_linear``, ``outlier_pair_tob`` (known
        issues)
