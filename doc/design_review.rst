@@ -496,9 +496,7 @@ test or run that covers it.
      - While a ``chk`` is due, only a count that already holds two samples of
        the fit goes on. A second step that lands inside the fit still ends it
        or holds back the fault (R3-2).
-     - ``tob_fb_false_trip`` (now logged as Plausibility, still a known issue
-       for the added current left after the removal), ``tob_second_step``,
-       ``tob_suspect_second``
+     - ``tob_fb_false_trip``, ``tob_second_step``, ``tob_suspect_second``
    * - F-10
      - A trip inside an open event, on a 7 mV rise after a re-solve had added
        about 23 A, started a fit of its own. The sequencer ignores such a
@@ -600,3 +598,15 @@ test or run that covers it.
      - A false trip also needs both samples of the pair at least twice the
        band beyond the pre-trip level.
      - ``tob_handback_1ph``
+   * - F-20
+     - With the fit over 2 W samples, a 14-sample code offset ended inside the
+       fit. The fit read the return as a load fall of 42 A and was rejected,
+       so the removal handed back with the output 36 mV high, and the
+       compensator's restart swung it by 279 mV.
+     - serious
+     - The detector marks a fit whose samples show the observer jumping back
+       by the trip's own step, and a faulted check of such a fit gives
+       ``di_cap`` of zero. The landing aims at the load mean of the pair's
+       first sample and holds the observed mean there.
+     - ``tob_fb_false_trip``; ``handback_dead_comp_stale`` and
+       ``return_noise_small_trips`` (known weaknesses)
