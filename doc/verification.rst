@@ -2003,6 +2003,11 @@ alone.
        the checked sample must trip again, with the false trip's baselines.
        Rig steps of 20 to 120 A both ways from 60 A must never be taken for
        false trips
+   * - ``tdet_return``
+     - Bench-written code offsets of 60 and 120 LSB both ways on an unchanged
+       sum, held for 8 or 12 samples and then back at the level, so that the
+       return falls inside the fit. Each must trip once with no false trip,
+       and its one ``chk`` must carry ``plaus_fault`` with ``di_cap`` of zero
    * - ``tdet_estimates``
      - steps of 10% to 100% of the rated 200 A, centred on 100 A, both ways, on
        the stage at the programmed values and with ESR at a third and C_eff at

@@ -392,6 +392,8 @@ module tb_tdet;
   int trips_up = 0;
   int chks = 0;
   int plaus_faults = 0;
+  int last_chk_di_cap;
+  bit last_chk_fault;
   int second_held = 0;
   int seconds = 0;
   int low_rule_trips = 0;
@@ -518,6 +520,8 @@ module tb_tdet;
     end else if (e.chk) begin
       chks++;
       if (e.plaus_fault) plaus_faults++;
+      last_chk_di_cap = d_cap;
+      last_chk_fault  = tdet.plaus_fault;
       if (step_armed) begin
         step_chk = 1'b1;
         step_plaus |= e.plaus_fault[0];
@@ -1361,6 +1365,51 @@ module tb_tdet;
     end
   endtask
 
+  // RETURN INSIDE THE FIT
+  // A code offset held for a number of samples on an unchanged sum, then back
+  // at the level.
+  task automatic run_return();
+    int sizes[2] = '{60, 120};
+    int held[2] = '{8, 12};
+
+    vref = vcode_t'(2000);
+    vout_direct = '0;
+    isum_direct = '0;
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b1;
+    repeat (6) @(posedge clk);
+
+    foreach (sizes[i]) begin
+      foreach (held[j]) begin
+        for (int sign = 1; sign >= -1; sign -= 2) begin
+          int trips_before, false_before, chks_before;
+          trips_before = trips;
+          false_before = false_trips;
+          chks_before = chks;
+          for (int k = 0; k < 24; k++) direct_beat(quiet_code(k), 1'b1, 1050);
+          for (int k = 0; k < held[j]; k++) direct_beat(2000 - sign * sizes[i], 1'b1, 1050);
+          for (int k = 0; k < 40; k++) direct_beat(quiet_code(k + 3), 1'b1, 1050);
+          $display("return case: offset %0d LSB for %0d samples, %0d trips, %0d false trips, %0d chks, last di_cap %0d, plaus_fault %b",
+                   sign * sizes[i], held[j], trips - trips_before, false_trips - false_before,
+                   chks - chks_before, last_chk_di_cap, last_chk_fault);
+          if (trips - trips_before != 1 || false_trips != false_before || chks - chks_before != 1)
+            intent($sformatf("offset %0d LSB for %0d samples: %0d trips, %0d false trips, %0d chks",
+                             sign * sizes[i], held[j], trips - trips_before,
+                             false_trips - false_before, chks - chks_before));
+          else if (!last_chk_fault || last_chk_di_cap != 0)
+            intent($sformatf("offset %0d LSB for %0d samples: chk with plaus_fault %b and di_cap %0d, expected a fault with zero",
+                             sign * sizes[i], held[j], last_chk_fault, last_chk_di_cap));
+        end
+      end
+    end
+
+    repeat (SamplePeriod) @(posedge clk);
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tdet_steps";
@@ -1413,6 +1462,7 @@ module tb_tdet;
       "tdet_estimates": run_estimates();
       "tdet_event_rules": run_event_rules();
       "tdet_false_trip": run_false_trip();
+      "tdet_return": run_return();
       "tdet_plaus", "tdet_plaus_far", "tdet_plaus_small": run_plaus();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
