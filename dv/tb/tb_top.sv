@@ -509,6 +509,11 @@ module tb_top;
   `TB_TEST("cover2_shed_zero", test_cover2_shed_zero())
   `TB_TEST("cover2_reset_bus", test_cover2_reset_bus())
 
+  // Placed last, because each process takes its seed in declaration order and
+  // an earlier place would move the random draws of every test after it.
+  `TB_TEST("tdet_tob_plaus_far_up", test_tdet_tob_plaus(5000.0, TdetTobStep, 1'b1))
+  `TB_TEST("tdet_tob_plaus_twice", test_tdet_tob_plaus(2000.0, 80.0, 1'b1, 1'b1))
+
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
   // random start state and the reset check has one to watch.
