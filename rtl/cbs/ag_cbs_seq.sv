@@ -459,7 +459,9 @@ module ag_cbs_seq
   wide_load_t mean_wide;
   isum_val_t  pre_mean_q;  // load mean at the first sample of the trip's pair
   wide_load_t pre_wide;
+  wide_load_t pre_gap_q;  // i_base - pre_mean_q
   isum_val_t  land_mean_q;  // load mean, held at pre_mean_q when it lies past it
+  wide_load_t land_gap_q;  // i_base - land_mean_q
   wide_load_t land_wide;
   logic       fit_short;  // fit on the far side of the load before the event
   logic       fit_ok;
@@ -487,14 +489,22 @@ module ag_cbs_seq
 
   // The observer's mean reads the end of a code offset as a load change and
   // can fall past the load before the event. The mean moves only with usable
-  // beats, so it is held a clock ahead of the chk that reads it.
+  // beats, so it is held a clock ahead of the chk that reads it, together
+  // with its distance from i_base, which keeps i_base off the chk's path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pre_gap_q   <= '0;
       land_mean_q <= '0;
-    end else if (dir_up_q ? (load_mean < pre_mean_q) : (load_mean > pre_mean_q)) begin
-      land_mean_q <= pre_mean_q;
+      land_gap_q  <= '0;
     end else begin
-      land_mean_q <= load_mean;
+      pre_gap_q <= base_wide - pre_wide;
+      if (dir_up_q ? (load_mean < pre_mean_q) : (load_mean > pre_mean_q)) begin
+        land_mean_q <= pre_mean_q;
+        land_gap_q  <= base_wide - pre_wide;
+      end else begin
+        land_mean_q <= load_mean;
+        land_gap_q  <= base_wide - mean_wide;
+      end
     end
   end
 
@@ -516,8 +526,8 @@ module ag_cbs_seq
       fit_mean = LoadMin - land_wide;
     end else begin
       fit_base = wide_load_t'(tdet_i.di_cap);
-      fit_pre  = base_wide + wide_load_t'(tdet_i.di_cap) - pre_wide;
-      fit_mean = base_wide + wide_load_t'(tdet_i.di_cap) - land_wide;
+      fit_pre  = wide_load_t'(tdet_i.di_cap) + pre_gap_q;
+      fit_mean = wide_load_t'(tdet_i.di_cap) + land_gap_q;
     end
   end
 
