@@ -453,7 +453,7 @@ module ag_cbs_seq
   logic       fit_over;
   logic       fit_under;
   wide_load_t fit_base;  // fit_load - i_base
-  wide_load_t fit_pre;  // fit_load - pre_mean_q
+  wide_load_t fit_pre;  // fit_load - pre_mean_q, before saturation
   wide_load_t fit_mean;  // fit_load - land_mean_q
   wide_load_t base_wide;
   wide_load_t mean_wide;
@@ -518,18 +518,20 @@ module ag_cbs_seq
   always_comb begin
     if (fit_over) begin
       fit_base = LoadMax - base_wide;
-      fit_pre  = LoadMax - pre_wide;
       fit_mean = LoadMax - land_wide;
     end else if (fit_under) begin
       fit_base = LoadMin - base_wide;
-      fit_pre  = LoadMin - pre_wide;
       fit_mean = LoadMin - land_wide;
     end else begin
       fit_base = wide_load_t'(tdet_i.di_cap);
-      fit_pre  = wide_load_t'(tdet_i.di_cap) + pre_gap_q;
       fit_mean = wide_load_t'(tdet_i.di_cap) + land_gap_q;
     end
   end
+
+  // Only the sign of fit_pre is used. Where saturation would change it, the
+  // pre-trip mean sits at the limit and equals the saturated fit, so the
+  // landing's load is the same and fit_pre stays off the overflow's select.
+  assign fit_pre = wide_load_t'(tdet_i.di_cap) + pre_gap_q;
 
   always_comb begin
     if (dir_up_q) begin
