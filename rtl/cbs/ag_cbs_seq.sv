@@ -735,14 +735,16 @@ module ag_cbs_seq
   isum_val_t base_est;
   isum_val_t mean_est;
   isum_val_t work_est;
+  isum_val_t held_est;
   isum_val_t land_est;
   isum_val_t est_next;  // i_work_next - i_base, saturated, without a second step
 
   assign fit_est  = (base_wide == LoadMin) ? isum_val_t'(LoadMin) : isum_val_t'(fit_base);
-  assign base_est = add_sat(i_base_q, -i_base_q);
+  assign base_est = add_sat(pre_mean_q, -i_base_q);
   assign mean_est = add_sat(load_mean, -i_base_q);
   assign work_est = add_sat(i_work_q, -i_base_q);
-  assign land_est = land_on_mean ? mean_est : land_on_base ? base_est : fit_est;
+  assign held_est = add_sat(land_mean_q, -i_base_q);
+  assign land_est = land_on_mean ? held_est : land_on_base ? base_est : fit_est;
 
   always_comb begin
     if (land) begin
