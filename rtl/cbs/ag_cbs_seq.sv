@@ -190,10 +190,15 @@ module ag_cbs_seq
   isum_val_t land_load;
   isum_val_t est_next;
   isum_val_t i_work_next;
+  logic      pre_take;
 
   assign take_mean = (chk_ok || refresh) && !ref_hold;
+  assign pre_take  = state == EvtIdle && sample_ok && !accept;
 
   ag_cbs_seq_land u_land (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pre_take_i   (pre_take),
       .dir_up_i     (dir_up),
       .i_base_i     (i_base),
       .i_work_i     (i_work),

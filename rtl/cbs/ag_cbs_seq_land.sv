@@ -2,6 +2,9 @@
 module ag_cbs_seq_land
   import ag_pkg::*;
 (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      pre_take_i,     // usable beat while idle, before the trip
     input  logic      dir_up_i,
     input  isum_val_t i_base_i,       // load before the event
     input  isum_val_t i_work_i,       // working load of the event
@@ -40,9 +43,16 @@ module ag_cbs_seq_land
   logic       fit_over;
   logic       fit_under;
   wide_load_t fit_base;  // fit_load - i_base
-  wide_load_t fit_mean;  // fit_load - load_mean
+  wide_load_t fit_pre;  // fit_load - pre_mean_q, before saturation
+  wide_load_t fit_mean;  // fit_load - land_mean_q
   wide_load_t base_wide;
   wide_load_t mean_wide;
+  isum_val_t  pre_mean_q;  // load mean at the first sample of the trip's pair
+  wide_load_t pre_wide;
+  wide_load_t pre_gap_q;  // i_base - pre_mean_q
+  isum_val_t  land_mean_q;  // load mean, held at pre_mean_q when it lies past it
+  wide_load_t land_gap_q;  // i_base - land_mean_q
+  wide_load_t land_wide;
   logic       fit_short;  // fit on the far side of the load before the event
   logic       land_on_base;
   logic       land_on_mean;
@@ -50,6 +60,40 @@ module ag_cbs_seq_land
   assign fit_load  = sat_math#(ISumW)::add(i_base_i, di_cap_i);
   assign base_wide = wide_load_t'(i_base_i);
   assign mean_wide = wide_load_t'(load_mean_i);
+  assign pre_wide  = wide_load_t'(pre_mean_q);
+  assign land_wide = wide_load_t'(land_mean_q);
+
+  // A landing on the load before the event takes the mean of eight samples,
+  // which spreads less than the four of i_base. The trip beat itself is left
+  // out, so the value stays that of the pair's first sample.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_mean_q <= '0;
+    end else if (pre_take_i) begin
+      pre_mean_q <= load_mean_i;
+    end
+  end
+
+  // The observer's mean reads the end of a code offset as a load change and
+  // can fall past the load before the event. The mean moves only with usable
+  // beats, so it is held a clock ahead of the chk that reads it, together
+  // with its distance from i_base, which keeps i_base off the chk's path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_gap_q   <= '0;
+      land_mean_q <= '0;
+      land_gap_q  <= '0;
+    end else begin
+      pre_gap_q <= base_wide - pre_wide;
+      if (dir_up_i ? (load_mean_i < pre_mean_q) : (load_mean_i > pre_mean_q)) begin
+        land_mean_q <= pre_mean_q;
+        land_gap_q  <= base_wide - pre_wide;
+      end else begin
+        land_mean_q <= load_mean_i;
+        land_gap_q  <= base_wide - mean_wide;
+      end
+    end
+  end
 
   // The differences come from the unsaturated sum, and the overflow picks the
   // saturated fit's own, so the fit's adder runs beside the comparisons
@@ -61,29 +105,34 @@ module ag_cbs_seq_land
   always_comb begin
     if (fit_over) begin
       fit_base = LoadMax - base_wide;
-      fit_mean = LoadMax - mean_wide;
+      fit_mean = LoadMax - land_wide;
     end else if (fit_under) begin
       fit_base = LoadMin - base_wide;
-      fit_mean = LoadMin - mean_wide;
+      fit_mean = LoadMin - land_wide;
     end else begin
       fit_base = wide_load_t'(di_cap_i);
-      fit_mean = base_wide + wide_load_t'(di_cap_i) - mean_wide;
+      fit_mean = wide_load_t'(di_cap_i) + land_gap_q;
     end
   end
+
+  // Only the sign of fit_pre is used. Where saturation would change it, the
+  // pre-trip mean sits at the limit and equals the saturated fit, so the
+  // landing's load is the same and fit_pre stays off the overflow's select.
+  assign fit_pre = wide_load_t'(di_cap_i) + pre_gap_q;
 
   always_comb begin
     if (dir_up_i) begin
       fit_short    = fit_base < -wide_load_t'(FitMargin);
-      land_on_base = fit_base < 0;
+      land_on_base = fit_pre < 0;
       land_on_mean = fit_mean > 0;
     end else begin
       fit_short    = fit_base > wide_load_t'(FitMargin);
-      land_on_base = fit_base > 0;
+      land_on_base = fit_pre > 0;
       land_on_mean = fit_mean < 0;
     end
   end
 
-  assign land_load_o = land_on_mean ? load_mean_i : land_on_base ? i_base_i : fit_load;
+  assign land_load_o = land_on_mean ? land_mean_q : land_on_base ? pre_mean_q : fit_load;
 
   assign fit_ok_o = !fit_short;
   assign land_o = chk_bad_i && fit_ok_o;
@@ -98,15 +147,17 @@ module ag_cbs_seq_land
   isum_val_t base_est;
   isum_val_t mean_est;
   isum_val_t work_est;
+  isum_val_t held_est;
   isum_val_t land_est;
   logic      base_at_min;
 
   assign base_at_min = base_wide == LoadMin;
   assign fit_est = base_at_min ? isum_val_t'(LoadMin) : isum_val_t'(fit_base);
-  assign base_est = base_at_min ? isum_val_t'(LoadMin) : '0;
+  assign base_est = sat_math#(ISumW)::add(pre_mean_q, -i_base_i);
   assign mean_est = sat_math#(ISumW)::add(load_mean_i, -i_base_i);
   assign work_est = sat_math#(ISumW)::add(i_work_i, -i_base_i);
-  assign land_est = land_on_mean ? mean_est : land_on_base ? base_est : fit_est;
+  assign held_est = sat_math#(ISumW)::add(land_mean_q, -i_base_i);
+  assign land_est = land_on_mean ? held_est : land_on_base ? base_est : fit_est;
 
   always_comb begin
     if (land_o) begin
