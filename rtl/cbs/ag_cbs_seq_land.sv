@@ -42,9 +42,8 @@ module ag_cbs_seq_land
   wide_load_t fit_sum;  // not saturated
   logic       fit_over;
   logic       fit_under;
-  wide_load_t fit_base;  // fit_load - i_base
+  isum_val_t  fit_base;  // fit_load - i_base, in the estimate's width
   wide_load_t fit_pre;  // fit_load - pre_mean_q, before saturation
-  wide_load_t fit_mean;  // fit_load - land_mean_q
   wide_load_t base_wide;
   wide_load_t mean_wide;
   isum_val_t  pre_mean_q;  // load mean at the first sample of the trip's pair
@@ -104,14 +103,11 @@ module ag_cbs_seq_land
 
   always_comb begin
     if (fit_over) begin
-      fit_base = LoadMax - base_wide;
-      fit_mean = LoadMax - land_wide;
+      fit_base = isum_val_t'(LoadMax - base_wide);
     end else if (fit_under) begin
-      fit_base = LoadMin - base_wide;
-      fit_mean = LoadMin - land_wide;
+      fit_base = isum_val_t'(LoadMin - base_wide);
     end else begin
-      fit_base = wide_load_t'(di_cap_i);
-      fit_mean = wide_load_t'(di_cap_i) + land_gap_q;
+      fit_base = di_cap_i;
     end
   end
 
@@ -120,15 +116,49 @@ module ag_cbs_seq_land
   // landing's load is the same and fit_pre stays off the overflow's select.
   assign fit_pre = wide_load_t'(di_cap_i) + pre_gap_q;
 
+  // Each comparison is formed for the sum and for both saturated ends, and
+  // the overflow picks among the finished bits, so that the sum's carry
+  // chain and the comparisons' run side by side.
+  wide_load_t mean_sum;  // fit_load - land_mean_q, unsaturated
+  logic       short_max;
+  logic       short_min;
+  logic       short_sum;
+  logic       mean_max;
+  logic       mean_min;
+  logic       mean_sum_past;
+
+  assign mean_sum = wide_load_t'(di_cap_i) + land_gap_q;
+
   always_comb begin
     if (dir_up_i) begin
-      fit_short    = fit_base < -wide_load_t'(FitMargin);
-      land_on_base = fit_pre < 0;
-      land_on_mean = fit_mean > 0;
+      short_max     = LoadMax - base_wide < -wide_load_t'(FitMargin);
+      short_min     = LoadMin - base_wide < -wide_load_t'(FitMargin);
+      short_sum     = wide_load_t'(di_cap_i) < -wide_load_t'(FitMargin);
+      mean_max      = LoadMax - land_wide > 0;
+      mean_min      = LoadMin - land_wide > 0;
+      mean_sum_past = mean_sum > 0;
+      land_on_base  = fit_pre < 0;
     end else begin
-      fit_short    = fit_base > wide_load_t'(FitMargin);
-      land_on_base = fit_pre > 0;
-      land_on_mean = fit_mean < 0;
+      short_max     = LoadMax - base_wide > wide_load_t'(FitMargin);
+      short_min     = LoadMin - base_wide > wide_load_t'(FitMargin);
+      short_sum     = wide_load_t'(di_cap_i) > wide_load_t'(FitMargin);
+      mean_max      = LoadMax - land_wide < 0;
+      mean_min      = LoadMin - land_wide < 0;
+      mean_sum_past = mean_sum < 0;
+      land_on_base  = fit_pre > 0;
+    end
+  end
+
+  always_comb begin
+    if (fit_over) begin
+      fit_short    = short_max;
+      land_on_mean = mean_max;
+    end else if (fit_under) begin
+      fit_short    = short_min;
+      land_on_mean = mean_min;
+    end else begin
+      fit_short    = short_sum;
+      land_on_mean = mean_sum_past;
     end
   end
 
@@ -152,7 +182,7 @@ module ag_cbs_seq_land
   logic      base_at_min;
 
   assign base_at_min = base_wide == LoadMin;
-  assign fit_est = base_at_min ? isum_val_t'(LoadMin) : isum_val_t'(fit_base);
+  assign fit_est = base_at_min ? isum_val_t'(LoadMin) : fit_base;
   assign base_est = sat_math#(ISumW)::add(pre_mean_q, -i_base_i);
   assign mean_est = sat_math#(ISumW)::add(load_mean_i, -i_base_i);
   assign work_est = sat_math#(ISumW)::add(i_work_i, -i_base_i);
