@@ -1191,6 +1191,14 @@ Two tests reach cover points that no other test reaches:
   both ends of every converter, and gives the input voltage one outlier, one
   pair and a run of one code.
 
+``reset_cg`` needs a reset in each bus phase under load. The tests that reset
+a loaded regulator in bus traffic (``reset_traffic``, ``reset_under_load``,
+``random_traffic``, ``cover2_tob_random``) land in a bus phase that their
+random draws decide, and in the Verilator run of the final design none of them
+landed in the setup phase. ``cover2_reset_bus`` therefore waits at the pins for
+the setup or the access phase of a transfer and asserts reset there, with the
+block disabled, regulating at no load and regulating at 40 A.
+
 The input voltage's missing strobe (``sensor_cg``) is reached by holding the
 converter's strobe low at the block's port (``cover2_vin_missing``). A
 ``DPWM_DEAD`` commit while the block regulates moved the rise of the cycle in

@@ -186,9 +186,10 @@ endtask
 
 // RESET INSIDE A TRANSFER, AND MODES COMMITTED WHILE DISABLED
 // Reset lands in the setup or the access phase of a transfer, with the block
-// disabled and with it regulating at no load. The first access after the
-// release returns the ID, and the registers are back at their reset values,
-// a write cut by the reset included. While disabled, every mode is committed at once.
+// disabled, with it regulating at no load and with it regulating at 40 A. The
+// first access after the release returns the ID, and the registers are back at
+// their reset values, a write cut by the reset included. While disabled, every
+// mode is committed at once.
 task automatic c2_reset_in_transfer(input bit access, input bit write, input string where);
   int unsigned value;
   bit slverr;
@@ -249,6 +250,22 @@ task automatic test_cover2_reset_bus();
     tb_wait_us(5.0);
     c2_reset_in_transfer(access, 1'b0, $sformatf("cover2_reset_bus, regulating at no load, %s phase",
                                                  access ? "access" : "setup"));
+    tb_load_resistor(0.025);
+    tb_wait_us(20.0);
+    tb_load_resistor(0.0);
+  end
+
+  // under load
+  op.load_share = 0.2;
+  for (int access = 0; access < 2; access++) begin
+    tb_start(op, tb_soft_slew(op), pgood_clocks);
+    tb_wait_us(5.0);
+    c2_reset_in_transfer(access, 1'b1,
+                         $sformatf("cover2_reset_bus, regulating at %0.0f A, %s phase of a write",
+                                   tb_iload(), access ? "access" : "setup"));
+
+    // The current load would drive the output below zero with the gates off
+    tb_load(0.0, 0.0);
     tb_load_resistor(0.025);
     tb_wait_us(20.0);
     tb_load_resistor(0.0);
