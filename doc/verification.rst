@@ -1574,6 +1574,10 @@ oldest sample of each mean.
    * - ``tob_dr02_cut``
      - 160 A to 10 A with ``T_OFF_MAX`` at 200 ticks (DR-02)
      - ``FallbackSaturated``, low-side time after the cut, no OV, recovery
+   * - ``tob_dr02_hold_cut``
+     - 0 to 200 A at 12 V to 1.5 V and 0.5 MHz with ``T_HOLD_MAX`` at 600
+       ticks, under the hold of about 2,100 ticks that the step needs (DR-02)
+     - ``FallbackSaturated``, ``t_hold`` of at least 600, no fault, recovery
    * - ``tob_handback_1ph``, ``tob_handback_8ph``
      - one phase from 0 to 25 A and back, eight phases from 40 to 160 A and
        back, 12 V to 1.0 V at 1 MHz (DR-15)
@@ -2468,8 +2472,10 @@ These tests provide the scenarios.
    * - ``FallbackPlausibility``
      - ``tob_fb_plausibility``, ``cover2_plausibility`` and
        ``tob_fb_false_trip`` (a known issue for its removal)
-   * - ``FallbackSaturated`` and a re-solve after a cut interval
+   * - ``FallbackSaturated``
      - ``tob_dr02_cut``
+   * - A re-solve at the end of a cut hold (``CoverCutEnds``)
+     - ``tob_dr02_hold_cut`` (a known issue for its window excess)
    * - ``FallbackRadicand``
      - ``cover2_radicand`` (input voltage at the output level, a zero slope term)
    * - A second step
@@ -2478,6 +2484,11 @@ These tests provide the scenarios.
      - ``evcap_cap_transient``, ``evcap_cap_reset``, ``evcap_cap_limits``
    * - Log wrap past 16 entries
      - ``evcap_log_wrap``
+
+``CoverCutEnds`` counts the end of a cut hold only, so the cut ``t_off`` of
+``tob_dr02_cut`` does not reach it. ``tob_limited_12v_1v5`` reached it while
+its hold ran to ``T_HOLD_MAX``, and no longer does since a limited solution's
+hold starts no earlier than the takeover.
 
 Robustness results
 ~~~~~~~~~~~~~~~~~~
@@ -2552,7 +2563,7 @@ marked as known issues in ``dv/tests/known_issues.list`` run but fail.
    * - Current outliers during an override (R2-3)
      - ``tob_suspect_sum``
    * - Interval cut at its maximum (DR-02)
-     - ``cbs_solve_saturate``, ``tob_dr02_cut``
+     - ``cbs_solve_saturate``, ``tob_dr02_cut``, ``tob_dr02_hold_cut``
    * - False triggers (DR-08, DR-13)
      - ``make false-triggers``, and ``false_trig_short`` in CI (known issue)
    * - A forced false trip with the plausibility check failing (DR-18)

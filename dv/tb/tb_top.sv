@@ -455,6 +455,7 @@ module tb_top;
   `TB_TEST("tob_dr01_release_0v5", test_tob_dr01_release_0v5())
   `TB_TEST("tob_dr01_step_5v", test_tob_dr01_step_5v())
   `TB_TEST("tob_dr02_cut", test_tob_dr02_cut())
+  `TB_TEST("tob_dr02_hold_cut", test_tob_dr02_hold_cut())
   `TB_TEST("tob_handback_1ph", test_tob_handback(1, 0.0, 1.0))
   `TB_TEST("tob_handback_8ph", test_tob_handback(8, 0.2, 0.8))
   `TB_TEST("tob_limited_12v_1v5", test_tob_limited_12v_1v5())

@@ -264,3 +264,36 @@ task automatic test_tob_dr02_cut();
   tob_print_latency("tob_dr02_cut");
   tob_expect_recovered(1.0, "tob_dr02_cut");
 endtask
+
+// The current-limited step of tob_limited_12v_1v5 with T_HOLD_MAX at 600
+// ticks, well under its hold of about 2,100: logged as saturated, the cut hold
+// runs to its maximum and is re-solved at its end, no fault, and the output
+// recovers.
+task automatic test_tob_dr02_hold_cut();
+  localparam int THoldMax = 600;
+  tb_op_t op;
+  tob_step_t step;
+  int unsigned faults;
+  real vref_v;
+  tb_watchdog(2_000_000);
+  op = tb_op(8, 500, 12000, 1500, 0.0);
+  vref_v = op.vout_mv / 1000.0;
+  tob_start(op, TOB);
+  ag_reg_write(ag_reg("CBS_THOLD"), THoldMax);
+  ag_commit();
+  tob_load_slow(0.0, 40.0);
+  tob_step_begin(TobRatedAmps, 0.0, vref_v, step);
+  tob_step_end(vref_v, op.phases, 200.0, step);
+  $display("tob_dr02_hold_cut: %s", tob_step_text(step));
+  $display("tob_dr02_hold_cut: %s", tob_handback_text(step));
+  tob_check_logged(step, "cut hold", TbFallbackSaturated);
+  tb_check(step.entry.t_hold >= THoldMax,
+           $sformatf("t_hold %0d: the cut hold ended before its maximum of %0d", step.entry.t_hold,
+                     THoldMax));
+  ag_reg_read(ag_reg("FAULT_STATUS"), faults);
+  tb_check(faults[4:0] == 0 && faults[15:8] == 0,
+           $sformatf("FAULT_STATUS 0x%08h after a cut hold", faults));
+  tob_check_latency(step, "cut hold");
+  tob_print_latency("tob_dr02_hold_cut");
+  tob_expect_recovered(vref_v, "tob_dr02_hold_cut");
+endtask
