@@ -1063,8 +1063,8 @@ missed figure or bin may stand in ``dv/tests/known_issues.list`` under the name
 ``coverage``, but a run that could not be judged never passes. A known issue
 written as ``name@verilator`` holds for the Verilator runs only, so a test
 that fails there on its own random stream stays guarded in the simulator's
-test step. Two tests are listed that way (``tob_sequence``,
-``tob_latency``).
+test step. Four tests are listed that way (``tob_sequence``,
+``tob_latency``, ``tob_dr01_release_0v5``, ``first_step_up_50a``).
 ``build/coverage/report.txt`` holds the tool's summary, the figures per file and
 per unit, every missed point, the exclusions, the bins and the hit counts of the
 RTL's cover properties.
