@@ -513,6 +513,7 @@ module tb_top;
   // an earlier place would move the random draws of every test after it.
   `TB_TEST("tdet_tob_plaus_far_up", test_tdet_tob_plaus(5000.0, TdetTobStep, 1'b1))
   `TB_TEST("tdet_tob_plaus_twice", test_tdet_tob_plaus(2000.0, 80.0, 1'b1, 1'b1))
+  `TB_TEST("tob_dr02_hold_cut", test_tob_dr02_hold_cut())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
