@@ -15,6 +15,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 WRITE_LOCK = threading.Lock()
+VL_LEVELS = ROOT / "dv/scripts/verilator_levels.mk"
 
 
 def expand(text):
@@ -103,7 +104,7 @@ def source_digest(extra):
     paths = []
     for folder in ("rtl", "dv", "sw", "formal"):
         paths += sorted(path for path in (ROOT / folder).rglob("*")
-                        if path.suffix in (".sv", ".svh", ".v", ".f", ".c", ".h", ".vlt"))
+                        if path.suffix in (".sv", ".svh", ".v", ".f", ".c", ".h", ".vlt", ".mk"))
     for path in paths + [Path(name) for name in extra]:
         if path.is_file():
             digest.update(str(path).encode() + b"\0" + path.read_bytes())
@@ -127,9 +128,13 @@ def verilator_build(bench, top, filelist, c_files, build, lock_table, build_jobs
     # take most of the build and finish far apart
     cmd = ["verilator", "--binary", "--output-groups", "0", "--timing", "--assert", "-O2",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-           "--x-initial", "unique", "-CFLAGS", os.environ.get("AG_VL_CFLAGS", "-O1"),
-           "--Mdir", str(build / "obj"), "--top-module", top,
+           "--x-initial", "unique", "--Mdir", str(build / "obj"), "--top-module", top,
            "-f", str(filelist)] + [str(obj) for obj in objects] + ["-LDFLAGS", "-lm"]
+    # Optimization levels by file come from a makefile of ours. The C++
+    # flags come after them, so AG_VL_CFLAGS must hold no level.
+    cmd += ["-MAKEFLAGS", f"-f {VL_LEVELS}"]
+    if os.environ.get("AG_VL_CFLAGS"):
+        cmd += ["-CFLAGS", os.environ["AG_VL_CFLAGS"]]
     if os.environ.get("AG_COVERAGE"):
         cmd += ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/coverage.vlt")]
     # A binary is reused only when it was built with the same command from the
