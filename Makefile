@@ -32,10 +32,12 @@ lint-slang:
 	slang --top ag_ram_sp -Wextra -Wpedantic $(RAM_LIST)
 
 TEST_BUILD ?= $(BUILD)/tests
+# File for each test's verdict and seconds, which make mutants can take as its baseline
+TEST_RESULTS ?=
 
 test:
 	python3 $(AG_ROOT)/dv/scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --build $(TEST_BUILD) \
-	  $(if $(TEST),--test '$(TEST)') $(if $(SEED),--seed $(SEED))
+	  $(if $(TEST),--test '$(TEST)') $(if $(SEED),--seed $(SEED)) $(if $(TEST_RESULTS),--results $(TEST_RESULTS))
 
 # FALSE TRIGGERS
 # Steady state with converter impairments in shards of half a million voltage
@@ -267,7 +269,7 @@ BUILD_JOBS ?= $(shell nproc)
 
 coverage:
 	python3 $(AG_ROOT)/dv/scripts/coverage.py --jobs $(JOBS) --build-jobs $(BUILD_JOBS) \
-	  --build $(COVERAGE_BUILD)
+	  --build $(COVERAGE_BUILD) $(if $(TEST),--test '$(TEST)')
 
 # GATE-LEVEL SIMULATION
 # The synthesized netlist runs the black-box top-level tests of dv/gls/tests.list

@@ -41,28 +41,12 @@ def run_benches(options, build, tests, known):
     shutil.rmtree(run_build, ignore_errors=True)
     run_build.mkdir(parents=True)
 
-    # The top-level bench takes longest to build, so its first test leads, then
-    # the first test of every other bench, then the other benches' tests, and
-    # the top-level tests last, so that no job waits for a build while others
-    # could run
-    firsts = {}
-    for test in tests:
-        firsts.setdefault(test["bench"], test["name"])
-
-    def rank(test):
-        top = test["bench"] == TOP_BENCH
-        if firsts[test["bench"]] == test["name"]:
-            return (0, not top)
-        return (1, top)
-
-    order = sorted(tests, key=rank)
-
     # Script tests run their benches through the runner under the build folder,
     # so they find the benches that the first pass built and reuse them. They
     # run in a second pass because a runner of their own would otherwise build
     # the same bench at the same time.
     passes = ([], [])
-    for test in order:
+    for test in tests:
         args = list(test["args"])
         if test["bench"] == "python" and "--build" in args:
             args[args.index("--build") + 1] = str(build)
@@ -256,6 +240,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=run_tests.usable_cores())
     parser.add_argument("--build-jobs", type=int, default=run_tests.usable_cores())
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--test", help="run only the tests that this regular expression "
+                        "matches; the figures then miss the other tests")
     parser.add_argument("--report-only", action="store_true",
                         help="merge the databases of the last run without running the tests")
     options = parser.parse_args()
@@ -263,6 +249,10 @@ def main():
     build = Path(options.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     tests = run_tests.read_list(Path(options.list))
+    if options.test:
+        tests = [test for test in tests if re.fullmatch(options.test, test["name"])]
+        if not tests:
+            sys.exit(f"coverage: no test matches {options.test}")
     known = run_tests.read_known(Path(options.known), "verilator")
     failures = []
     started = time.time()

@@ -115,6 +115,117 @@ def usable_cores():
     return len(os.sched_getaffinity(0))
 
 
+class JobTokens:
+    """Job slots shared by every runner of a CI run, one byte each in a FIFO.
+
+    A runner takes a byte before it starts a test and puts it back after, so
+    the steps that run side by side never run more tests than there are
+    slots. Without AG_JOB_TOKENS every take and give is free.
+    """
+
+    def __init__(self):
+        path = os.environ.get("AG_JOB_TOKENS")
+        self.handle = os.open(path, os.O_RDWR) if path else None
+
+    def take(self):
+        if self.handle is None:
+            return b""
+        while True:
+            token = os.read(self.handle, 1)
+            if token:
+                return token
+
+    def give(self, token):
+        if self.handle is not None:
+            os.write(self.handle, token)
+
+
+def untokened_env(env=None):
+    """Environment of a child that runs inside a slot its parent holds."""
+    env = dict(os.environ if env is None else env)
+    env.pop("AG_JOB_TOKENS", None)
+    return env
+
+
+def read_durations(path):
+    """Seconds of each test in a recorded full run of the default simulator."""
+    durations = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) == 2:
+                durations[words[0]] = float(words[1])
+    return durations
+
+
+def record_durations(log, path):
+    """Table of the seconds that a full run printed for each test."""
+    seconds = {}
+    for line in Path(log).read_text().splitlines():
+        match = re.match(r"(PASS|FAIL|KNOWN)\s+(\S+)\s+([0-9.]+) s", line)
+        if match:
+            seconds[match.group(2)] = float(match.group(3))
+    if not seconds:
+        sys.exit(f"{log} holds no test result")
+    header = ("# Wall seconds of each test in a full run of the default simulator, which\n"
+              "# order the queue. Written by dv/scripts/run_tests.py --record-durations\n"
+              "# from the runner's printed results.\n")
+    path.write_text(header + "".join(f"{name:40} {seconds[name]:7.1f}\n"
+                                     for name in sorted(seconds)))
+    print(f"{len(seconds)} durations written to {path}")
+
+
+class Queue:
+    """Tests in the order they start.
+
+    The longest tests start first, so that none of them is left to run alone
+    at the end. Their seconds in the default simulator also rank them in
+    Verilator, which keeps nearly the same order. In Verilator a test whose
+    bench is still being built is passed over while another test can run, and
+    a bench that no job builds yet is claimed by the job that takes its first
+    test. One bench is built at a time, because each build compiles on every
+    core and several at once would need more memory than the machine has.
+    """
+
+    def __init__(self, tests, durations, sim, by_duration):
+        if by_duration:
+            # A test without a record may be long, so it goes first
+            tests = sorted(tests, key=lambda test: -durations.get(test["name"], float("inf")))
+        self.tests = list(tests)
+        self.verilator = sim == "verilator"
+        self.state = {}
+        self.condition = threading.Condition()
+
+    def take(self):
+        with self.condition:
+            while self.tests:
+                ready = [index for index, test in enumerate(self.tests)
+                         if not self.verilator or test["bench"] == "python"
+                         or self.state.get(test["bench"]) == "built"]
+                unbuilt = [index for index, test in enumerate(self.tests)
+                           if self.verilator and test["bench"] != "python"
+                           and test["bench"] not in self.state]
+                # A bench is built as soon as no other build runs, so that the
+                # builds do not pile up at the end
+                if unbuilt and "building" not in self.state.values():
+                    choice = unbuilt[0]
+                else:
+                    choice = ready[0] if ready else None
+                if choice is not None:
+                    test = self.tests.pop(choice)
+                    if self.verilator and test["bench"] != "python":
+                        self.state.setdefault(test["bench"], "building")
+                    self.condition.notify_all()
+                    return test
+                self.condition.wait()
+            return None
+
+    def built(self, bench):
+        with self.condition:
+            self.state[bench] = "built"
+            self.condition.notify_all()
+
+
 def verilator_build(bench, top, filelist, c_files, build, lock_table, build_jobs):
     """Build a bench once with Verilator; later tests reuse the binary."""
     binary = build / "obj" / f"V{top}"
@@ -164,7 +275,7 @@ def verilator_build(bench, top, filelist, c_files, build, lock_table, build_jobs
         return binary, proc.stdout[-2000:]
 
 
-def run_one(test, options, lock_table):
+def run_one(test, options, lock_table, queue):
     name = test["name"]
     bench = test["bench"]
     log_dir = options.build / "logs"
@@ -175,7 +286,7 @@ def run_one(test, options, lock_table):
         if bench == "python":
             cmd = [sys.executable] + [expand(word) for word in test["args"]]
             proc = subprocess.run(cmd, capture_output=True, text=True,
-                                  timeout=options.timeout, cwd=ROOT)
+                                  timeout=options.timeout, cwd=ROOT, env=untokened_env())
             output = proc.stdout + proc.stderr
             passed = proc.returncode == 0 and f"PASS {name}" in output
         else:
@@ -189,6 +300,7 @@ def run_one(test, options, lock_table):
             if options.sim == "verilator":
                 binary, text = verilator_build(bench, top, filelist, c_files,
                                                build, lock_table, options.build_jobs)
+                queue.built(bench)
                 if binary is None:
                     log.write_text(text)
                     return name, False, time.time() - start, "build failed"
@@ -252,9 +364,19 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="run no further test once one has failed")
+    parser.add_argument("--order", default="longest", choices=["longest", "list"],
+                        help="longest recorded test first, or the order of the list")
+    parser.add_argument("--durations", default=str(ROOT / "dv/tests/durations.tsv"))
+    parser.add_argument("--record-durations", metavar="LOG",
+                        help="write the durations file from the printed results of a full run")
+    parser.add_argument("--results",
+                        help="write each test's verdict, seed and seconds to this file")
     options = parser.parse_args()
     options.build = Path(options.build).resolve()
     os.environ["AG_ROOT"] = str(ROOT)
+    if options.record_durations:
+        record_durations(options.record_durations, Path(options.durations))
+        return
 
     tests = read_list(Path(options.list))
     if options.test:
@@ -263,36 +385,56 @@ def main():
         if not tests:
             sys.exit(f"no test matches {options.test}")
     known = read_known(Path(options.known), options.sim)
+    durations = read_durations(Path(options.durations))
+    queue = Queue(tests, durations, options.sim, options.order == "longest")
+    tokens = JobTokens()
     lock_table = {}
 
     results = []
     stop = threading.Event()
+    print_lock = threading.Lock()
 
-    def run_unless_stopped(test):
-        if stop.is_set():
-            return test["name"], None, 0.0, "not run after a failure"
-        outcome = run_one(test, options, lock_table)
-        if options.stop_on_fail and not outcome[1]:
-            stop.set()
-        return outcome
-
-    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for name, passed, seconds, reason in pool.map(run_unless_stopped, tests):
-            if passed is None:
-                continue
+    # A job waits for a slot only once it holds a test, so that no slot idles
+    # while its job waits for a build
+    def worker():
+        while not stop.is_set():
+            test = queue.take()
+            if test is None:
+                return
+            token = tokens.take()
+            try:
+                if stop.is_set():
+                    return
+                name, passed, seconds, reason = run_one(test, options, lock_table, queue)
+            finally:
+                tokens.give(token)
+                queue.built(test["bench"])
+            if options.stop_on_fail and not passed:
+                stop.set()
             tag = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
             note = "" if passed else f"  {reason}"
-            print(f"{tag:5} {name:36} {seconds:7.1f} s{note}", flush=True)
-            results.append((name, passed))
+            with print_lock:
+                print(f"{tag:5} {name:36} {seconds:7.1f} s{note}", flush=True)
+                results.append((name, passed, seconds))
 
-    failed = [n for n, p in results if not p and n not in known]
-    known_failed = [n for n, p in results if not p and n in known]
-    fixed = [n for n, p in results if p and n in known]
+    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for future in [pool.submit(worker) for _ in range(options.jobs)]:
+            future.result()
+
+    if options.results:
+        seeds = {test["name"]: options.seed or seed_of(test["args"]) for test in tests}
+        Path(options.results).write_text("".join(
+            f"{name}\t{'PASS' if passed else 'FAIL'}\t{seeds[name]}\t{seconds:.1f}\n"
+            for name, passed, seconds in results))
+
+    failed = [n for n, p, _ in results if not p and n not in known]
+    known_failed = [n for n, p, _ in results if not p and n in known]
+    fixed = [n for n, p, _ in results if p and n in known]
     for name in known_failed:
         print(f"known issue: {name}: {known[name]}")
     for name in fixed:
         print(f"note: {name} is listed as a known issue but passed")
-    passed = sum(1 for _, p in results if p)
+    passed = sum(1 for _, p, _ in results if p)
     print(f"{len(known_failed)} known failures listed in dv/tests/known_issues.list")
     print(f"{passed} passed, {len(failed)} failed")
     sys.exit(1 if failed else 0)
