@@ -12,6 +12,9 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv/scripts"))
+import run_tests  # noqa: E402
+
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS = ROOT / "dv/mutants/units.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "ci", "waiver"]
@@ -238,7 +241,8 @@ def prove_contract(row, work, config_template):
     proof.mkdir(parents=True, exist_ok=True)
     config = proof / f"{row['id']}.sby"
     config.write_text(config_template.read_text().format(root=ROOT, gate=work / row["file"]))
-    proc = subprocess.run(["sby", "-f", config.name], capture_output=True, text=True, cwd=proof)
+    proc = subprocess.run(["sby", "-f", config.name], capture_output=True, text=True, cwd=proof,
+                          env=run_tests.untokened_env())
     if proc.returncode == 0 and "DONE (PASS" in proc.stdout:
         return row, "proved", "equivalent by sby under the input contract"
     return row, "survived", "sby did not prove equivalence: " + proc.stdout[-300:]
@@ -258,7 +262,7 @@ def prove_row(row, work, jobs):
                                           gate=work / row["file"]))
     # A proof has hundreds of partitions, so it takes jobs of its own
     proc = subprocess.run(["eqy", "-j", str(jobs), "-f", config.name], capture_output=True,
-                          text=True, cwd=proof)
+                          text=True, cwd=proof, env=run_tests.untokened_env())
     if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
         return row, "proved", "equivalent by eqy"
     return row, "survived", "eqy did not prove equivalence: " + proc.stdout[-300:]
@@ -270,15 +274,15 @@ def run_row(row, options):
         return row, "line-gone", ""
     if row["waiver"].startswith("equivalent:"):
         return prove_row(row, work, options.jobs)
-    env = dict(os.environ, AG_ROOT=str(work))
-    build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                            "--top-module", "ag_top", "-f", str(work / "rtl/ag_top.f")],
+    # The row holds a job slot, so the runner inside it takes none
+    env = run_tests.untokened_env(dict(os.environ, AG_ROOT=str(work)))
+    build = subprocess.run(["slang", "--top", "ag_top", "-f", str(work / "rtl/ag_top.f")],
                            capture_output=True, text=True, env=env)
     if build.returncode != 0:
-        return row, "no-build", build.stderr[-400:]
+        return row, "no-build", (build.stdout + build.stderr)[-400:]
     proc = subprocess.run([sys.executable, str(work / "dv/scripts/run_tests.py"),
                            "--test", row["test"], "--jobs", "1", "--stop-on-fail",
-                           "--known", "/dev/null",
+                           "--order", "list", "--known", "/dev/null",
                            "--build", str(work / "build"), "--timeout", str(options.timeout)],
                           capture_output=True, text=True, env=env)
     output = proc.stdout + proc.stderr
@@ -291,6 +295,18 @@ def run_row(row, options):
         caught = re.findall(r"^FAIL\s+(\S+)", output, re.MULTILINE)
         return row, "killed", " ".join(caught)
     return row, "survived", output[-300:]
+
+
+def read_results(path):
+    """Verdict and seed of each test in a results file of the runner."""
+    results = {}
+    if not Path(path).exists():
+        return results
+    for line in Path(path).read_text().splitlines():
+        words = line.split("\t")
+        if len(words) >= 3:
+            results[words[0]] = (words[1], words[2])
+    return results
 
 
 def run(options):
@@ -316,9 +332,19 @@ def run(options):
         print("mutants: 0 killed or proved equivalent, 0 survived, 0 waived, 0 not judged")
         return 0
 
-    # Every test set must pass on the design as it is, or a kill means nothing
+    # Every test set must pass on the design as it is, or a kill means nothing.
+    # A set whose every test passed with its own seed in the results of a test
+    # run on the same tree is taken from there.
     failing = set()
+    listed = run_tests.read_list(ROOT / "dv/tests/tests.list")
+    earlier = read_results(options.baseline) if options.baseline else {}
     for pattern in sorted({r["test"] for r in rows}):
+        matched = [test for test in listed
+                   if test["name"] == pattern or re.fullmatch(pattern, test["name"])]
+        if matched and all(earlier.get(test["name"]) == ("PASS", run_tests.seed_of(test["args"]))
+                           for test in matched):
+            print(f"mutants: baseline of {pattern} passed in {options.baseline}")
+            continue
         proc = subprocess.run([sys.executable, str(ROOT / "dv/scripts/run_tests.py"),
                                "--test", pattern, "--jobs", str(options.jobs),
                                "--known", "/dev/null",
@@ -334,12 +360,28 @@ def run(options):
     for row in unjudged:
         print(f"{row['id']} {row['unit']:8} not judged {row['test']}")
     rows = [r for r in rows if r["test"] not in failing]
-    # Proofs take longest, so they start first
-    rows.sort(key=lambda r: not r["waiver"].startswith("equivalent:"))
+    # Proofs take longest, so they start first, and then the rows whose tests
+    # took longest in the recorded run
+    durations = run_tests.read_durations(ROOT / "dv/tests/durations.tsv")
+
+    def row_seconds(row):
+        return sum(durations.get(test["name"], 0.0) for test in listed
+                   if test["name"] == row["test"] or re.fullmatch(row["test"], test["name"]))
+
+    rows.sort(key=lambda r: (not r["waiver"].startswith("equivalent:"), -row_seconds(r)))
+
+    tokens = run_tests.JobTokens()
+
+    def run_in_slot(row):
+        token = tokens.take()
+        try:
+            return run_row(row, options)
+        finally:
+            tokens.give(token)
 
     killed = survived = waived = 0
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for row, verdict, detail in pool.map(lambda r: run_row(r, options), rows):
+        for row, verdict, detail in pool.map(run_in_slot, rows):
             if verdict in ("line-gone", "no-build"):
                 print(f"{row['id']} {verdict}: the row must leave the table")
                 survived += 1
@@ -379,6 +421,8 @@ def main():
     run_parser.add_argument("--all", action="store_true", help="also rows not yet in CI")
     run_parser.add_argument("--row", action="append", help="run only this row (repeatable)")
     run_parser.add_argument("--build", default=str(ROOT / "build/mutants"))
+    run_parser.add_argument("--baseline",
+                            help="results of a test run on this tree (make test TEST_RESULTS=)")
     options = parser.parse_args()
     if options.command == "draw":
         draw(options)
