@@ -268,12 +268,12 @@ def prove_row(row, work, jobs):
     return row, "survived", "eqy did not prove equivalence: " + proc.stdout[-300:]
 
 
-def run_row(row, options):
+def run_row(row, options, jobs):
     work = Path(options.build) / row["id"]
     if not apply_copy(row, work):
         return row, "line-gone", ""
     if row["waiver"].startswith("equivalent:"):
-        return prove_row(row, work, options.jobs)
+        return prove_row(row, work, jobs)
     # The row holds a job slot, so the runner inside it takes none
     env = run_tests.untokened_env(dict(os.environ, AG_ROOT=str(work)))
     build = subprocess.run(["slang", "--top", "ag_top", "-f", str(work / "rtl/ag_top.f")],
@@ -372,10 +372,13 @@ def run(options):
 
     tokens = run_tests.JobTokens()
 
+    # A proof runs eqy with one job for each slot it holds
     def run_in_slot(row):
         token = tokens.take()
+        if row["waiver"].startswith("equivalent:"):
+            token += tokens.take_free(options.jobs - 1)
         try:
-            return run_row(row, options)
+            return run_row(row, options, len(token) if token else options.jobs)
         finally:
             tokens.give(token)
 

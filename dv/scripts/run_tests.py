@@ -126,6 +126,7 @@ class JobTokens:
     def __init__(self):
         path = os.environ.get("AG_JOB_TOKENS")
         self.handle = os.open(path, os.O_RDWR) if path else None
+        self.spare = os.open(path, os.O_RDWR | os.O_NONBLOCK) if path else None
 
     def take(self):
         if self.handle is None:
@@ -135,8 +136,17 @@ class JobTokens:
             if token:
                 return token
 
+    def take_free(self, most):
+        """Up to most more slots, those that are free now."""
+        if self.spare is None or most <= 0:
+            return b""
+        try:
+            return os.read(self.spare, most)
+        except BlockingIOError:
+            return b""
+
     def give(self, token):
-        if self.handle is not None:
+        if self.handle is not None and token:
             os.write(self.handle, token)
 
 
