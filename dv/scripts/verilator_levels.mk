@@ -8,7 +8,7 @@ OPT_GLOBAL = -O1
 # The initial blocks of a bench, where Verilator inlines every task a test
 # calls, are most of the code of the top-level bench. They are compiled at -Og
 # with a precompiled header of their own, because GCC refuses a header built
-# at another level. At -O0 the unit tests ran about 40% slower.
+# at another level. At -O0 a unit test ran 15% more instructions.
 OPT_TESTS = -Og
 TEST_OBJS := $(patsubst %.cpp,%.o,$(filter-out %__Slow.cpp,$(shell grep -l -e '_eval_initial__TOP__Vtiming' $(VM_PREFIX)___024root__[0-9]*.cpp 2>/dev/null)))
 
