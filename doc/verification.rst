@@ -1043,10 +1043,9 @@ every registered test and holds lines and branches, each on its own, against
 - Known-issue tests count for coverage. They run with
   ``+verilator+error+limit+100000`` so that they go on past their first
   ``$error`` and still write their database.
-- The first test of ``tb_top`` runs first, because that bench takes longest to
-  build, then the first test of every other bench, their other tests, and the
-  other top-level tests last, so that jobs run unit tests while ``tb_top``
-  builds.
+- The runner starts the longest tests first, and a job passes over a test
+  whose bench is being built while another test can run, so that jobs run
+  unit tests while ``tb_top`` builds (see Queue order under CI).
 - Script tests (``comp_freq``) run in a second pass and reuse the benches that
   the first pass built. Run beside the bench tests, they would build a second
   ``tb_top`` with coverage at the same time.
@@ -1223,11 +1222,12 @@ and the new text, the tests that judge it, whether it runs in CI, and a waiver.
   build.
 - Before any mutant runs, every test set of the table must pass on the design
   as it is. The rows of a set that fails are not judged, which fails the
-  target.
+  target. A set whose every test passed with its listed seed in the results
+  of a test run on the same tree (``--baseline``) is not run again.
 - Each mutant is applied to a copy of ``rtl``, ``dv``, ``sw`` and ``tools`` in
-  a folder of its own. The copy must pass Verilator's lint of ``ag_top``, and
-  the row's tests then run in the simulator, with no known issues, up to the
-  first failure.
+  a folder of its own. The copy must pass slang's elaboration of ``ag_top``,
+  and the row's tests then run in the simulator, with no known issues, in the
+  order of the list up to the first failure.
 - A failing test kills the mutant, and so does the testbench's cycle watchdog.
   A build error or the runner's wall-clock time-out (600 s) is no kill.
 - A row whose waiver starts with ``equivalent:`` is proved equal to the
@@ -1288,7 +1288,9 @@ CI runs ``bash .ci/run`` on a fresh clone. The script installs the build tools
 from apt when they are missing and SciPy and NumPy with pip, works with an
 empty or unset HOME, and names every open tool that is not on the path. It
 ends with ``N passed, N failed``, in which every test of ``make test`` counts
-once and every other step once, and it exits non-zero on any failure.
+once and every other step once, and it exits non-zero on any failure. CI must
+finish within 30 minutes on 8 cores and within about 90 minutes on 2 cores,
+under a hard limit of two hours.
 
 .. list-table::
    :header-rows: 1
@@ -1298,139 +1300,287 @@ once and every other step once, and it exits non-zero on any failure.
      - Jobs
    * - lint
      - ``make lint-verilator``, ``make lint-slang``
-     - one
+     - one, before the others
    * - elab
      - ``make elab``
-     - one
+     - one, before the others
    * - formal
      - ``make formal``
-     - one proof at a time
+     - one slot, one proof at a time
    * - test
      - ``make test``
-     - the cores that coverage leaves
+     - one slot for each test
    * - mutants
      - ``make mutants``
-     - the cores that coverage leaves
+     - one slot for each row, after test, and the free slots for a proof
    * - coverage
      - ``make coverage``
-     - half of the cores, at least one, beside formal, test and mutants, and
-       every core for each Verilator build
+     - one slot for each test, and one for each Verilator build, which
+       compiles on every core
 
-Coverage starts in the background after elab, while formal, test and mutants
-run one after the other on the other cores, and its verdict is collected at
-the end. The job counts follow ``nproc``, so on 8 cores each side runs four
-tests at a time and on 2 cores one. ``AG_COVERAGE_JOBS`` in the environment
-sets another coverage share for a timing run, for example
-``AG_COVERAGE_JOBS=3 bash .ci/run``.
+Job slots
+~~~~~~~~~
+
+After elab, coverage starts in the background and formal, test and mutants
+run one after the other beside it. All of them draw on one pool of job slots,
+one for each core that ``nproc`` gives. The pool is a FIFO that holds one byte
+for each slot, and its path is in ``AG_JOB_TOKENS``.
+
+- The runner takes a slot before it starts a test and gives it back when the
+  test ends. Its thread count (``JOBS``) only caps how many slots it can hold,
+  so CI gives every step as many threads as there are cores.
+- A job waits for a slot only once it holds a test, so that no slot idles
+  while its job waits for a Verilator build.
+- A Verilator build holds one slot and runs its compiler on every core. The
+  other slots keep running tests beside it, so the build shares the cores
+  with them.
+- A mutant row holds one slot for its check and its tests. A proof row also
+  takes the slots that are free when it starts and runs eqy with one job for
+  each. The runner inside a row, and the one inside the script test
+  ``comp_freq``, take no slot of their own, because their parent holds one.
+- Once test and mutants end, coverage holds every slot.
+
+Without ``AG_JOB_TOKENS`` the runners run ``JOBS`` tests at a time as before,
+so a make target run by hand needs no pool.
+
+Queue order
+~~~~~~~~~~~
+
+The runner starts the longest tests first, so that none of them is left to
+run alone at the end. ``dv/tests/durations.tsv`` holds the wall seconds of
+each test in a full run of the default simulator. It is written by
+``run_tests.py --record-durations LOG`` from the printed results of such a
+run, and it is written again when the tests change much. A test that has no
+entry is taken as the longest. The same seconds order the Verilator runs of
+coverage, because they rank the tests nearly as Verilator does (a rank
+correlation of 0.93 over 229 tests of the two-core run below). In Verilator a
+test whose bench is being built is passed over while another test can run,
+and the first job to take a test of an unbuilt bench builds it. One bench
+builds at a time, as soon as no other build runs, because each build compiles
+on every core and several at once would need more memory than the machine
+has.
+
+Mutant rows with ``--stop-on-fail`` keep the order of the list, so that the
+test that catches a mutant is the same as before. The rows themselves start
+with the proofs and then the rows whose tests take longest.
+
+Mutants in CI
+~~~~~~~~~~~~~
+
+The test step writes each test's verdict and seed to a results file
+(``make test TEST_RESULTS=FILE``), and CI passes it to ``make mutants`` as the
+baseline (``MUTANT_ARGS="--baseline FILE"``). A test set whose every test
+passed there with the seed of the list needs no run of its own on the
+unmutated design. Any other set runs its baseline as before. A mutated copy
+is checked with slang's elaboration of ``ag_top`` before its tests run, in
+place of Verilator's lint, which takes about thirty times the CPU time. All 39
+mutated copies of the table pass it, as they passed Verilator's lint, so no
+verdict changes.
 
 Coverage build
 ~~~~~~~~~~~~~~
 
 The build of ``tb_top`` with coverage leads the coverage step, and its tests
-wait for it. Verilator writes about 145 MB of C++ for it in 184 files. About
-112 MB of that is the testbench's tests, because Verilator inlines every task
-into each test that calls it, and the RTL with its coverage counters is most
-of the rest. By default Verilator joins the files into one for each compile
-job, so with ``-j 4`` the bench compiles as four files of about 35 MB and
-three small ones, and each of the four compilers takes 1.3 to 1.6 GB. In the
-CI run with ``-j 0`` on 8 cores the build used 2,257 s of CPU time in about
-20 minutes, less than two cores on average.
+wait for it. Verilator writes about 200 MB of C++ for it in 212 files, and
+161 MB of that is in the 115 files that hold the initial blocks of the tests,
+into which Verilator inlines every task that a test calls. The code of the
+design and of the testbench's monitors is 30 MB, and the constructors and the
+coverage tables are 7 MB.
 
 - The runner passes ``--output-groups 0``, so that every file compiles alone
-  and the compile jobs stay busy to the end.
+  and the compile jobs stay busy to the end. Joined into one file for each
+  compile job, the bench took 1.3 to 1.6 GB in each compiler and finished far
+  apart.
 - The compile jobs are set from the cores that the process may use
   (``--build-jobs`` of the runner, ``BUILD_JOBS`` of ``make coverage``), not
   with ``-j 0``, which counts every core of the machine, also those that
   ``taskset`` leaves out. They are not part of the build recipe, so runners
   with other job counts share a binary.
-- The C++ optimization level stays at ``-O1`` and Verilator writes the same
-  code, so the coverage points are those of before.
+- ``dv/scripts/verilator_levels.mk`` is read after Verilator's own makefile
+  (``-MAKEFLAGS -f``) and sets the optimization level of each kind of file.
+  The design and the monitors, which run every clock, stay at ``-O1``. The
+  initial blocks of the tests are compiled at ``-Og`` and the code that runs
+  once at ``-O0``. The files of the initial blocks are found by the name of
+  their functions, and they get a precompiled header of their own, because
+  GCC refuses a header that was built at another level. The five small unit
+  benches that Verilator compiles as one file stay at ``-O1`` as a whole.
+- Verilator writes the same C++ as before, so the coverage points are those
+  of before. ``AG_VL_CFLAGS`` adds C++ flags for a trial, and it must hold no
+  optimization level, because it would come after those of the makefile.
 
 Timing
 ~~~~~~
 
-We timed the steps on a clone of the frozen design on the 8-core machine that
-other runs shared, so the times are upper bounds.
+Before this change CI gave coverage half of the cores for the whole run and
+the other steps the other half, and every Verilator file was compiled at
+``-O1``. On 8 cores a run took 2,308 s, and coverage set its length. On two
+cores (``taskset -c 6,7``, a fresh clone of commit 0a5942e, the other cores
+busy) lint and elab took 12 s, formal 288 s, test 3,146 s and mutants 1,845 s
+on one core, while coverage on the other core spent about 51 minutes on the
+build of ``tb_top`` and had run 247 of its runs after two hours.
+
+We measured the parts of the change on four cores (``taskset -c 4-7``) of the
+8-core machine while other runs loaded it to an average of 45 to 70, and a
+coverage run of the main branch built ``tb_top`` at the same time. The wall
+times say little at that load, so the figures are CPU times (user and
+system). Even these grow with the load, so only figures taken side by side
+are compared.
+
+The C++ files of ``tb_top`` were taken from that coverage build, which
+verilated the same sources, and single files were compiled at each level with
+the makefile's own rules. ``-O0``, ``-O1`` and ``-O2`` ran side by side, and
+``-Og`` ran later at a similar load.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Serial, one job per core
-     - Beside coverage, four jobs
-   * - lint
-     - as beside coverage
-     - 7 s and under 1 s
-   * - elab
-     - as beside coverage
-     - 1 s
+   * - File
+     - Size
+     - ``-O0``
+     - ``-Og``
+     - ``-O1``
+     - ``-O2``
+   * - test bodies (``root__58``)
+     - 1.39 MB
+     - 5.0 s
+     - 9.5 s
+     - 21.1 s
+     -
+   * - design and monitors (``root__115``)
+     - 1.77 MB
+     -
+     -
+     - 14.4 s
+     - 32.1 s
+   * - constructors and coverage tables (``root__3__Slow``)
+     - 2.88 MB
+     - 10.4 s
+     -
+     - over 370 s
+     -
+   * - precompiled header
+     -
+     - 12.1 s
+     - 9.9 s
+     - 12.1 s
+     - 12.1 s
+
+The once-only file at ``-O1`` had not finished after more than 370 s of CPU
+time, against 10.4 s at ``-O0``, and it was stopped. Scaled by size, the test
+bodies and the design of ``tb_top`` take about 2,700 s at ``-O1`` (161.6 MB of
+test bodies at 15.2 s/MB and 29.6 MB of design at 8.1 s/MB), without the
+once-only files. That is more than the 2,257 s that the whole build took
+before on a quieter machine, which shows how much the load inflates these
+figures. With the levels of the makefile the whole bench takes about 1,410 s
+(test bodies at 6.9 s/MB, the design at ``-O1``, the once-only code at
+3.6 s/MB and three headers), 52% of the figure at ``-O1`` that leaves the
+once-only files out, so the true share is lower. With ``-O2`` for the design
+the build would take about 1,700 s.
+
+On the ``tdet`` unit bench (``dv/unit/tdet``, 15 tests with coverage) every
+test kept its verdict and wrote the same coverage database, line for line, at
+every set of levels. ``tdet_false_trip`` fails at each, as listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Levels (tests, design)
+     - Build
+     - 15 runs
+     - ``tdet_steps``, instructions
+   * - ``-O1``, ``-O1`` (before)
+     - 142.9 s
+     - 33.3 s
+     - 4,676 M
+   * - ``-O0``, ``-O2``
+     - 96.0 s
+     - 46.9 s
+     - 5,352 M
+   * - ``-O0``, ``-O1``
+     - 243.4 s
+     - 44.6 s
+     - 5,364 M
+   * - ``-Og``, ``-O2``
+     - 251.7 s
+     - 27.2 s
+     - 4,699 M
+
+The last two builds ran at a higher load than the first two, and their CPU
+times are not comparable with them. The instruction counts, taken with
+callgrind, do not depend on the load. With the test bodies at ``-O0``,
+``tdet_steps`` ran 15% more instructions, and at ``-Og`` 0.5% more. ``-O2``
+for the design saved 0.2%, which does not pay for twice the compile time of
+the design's files. The makefile therefore compiles the test bodies at
+``-Og`` and the design at ``-O1``. That set was not built whole, and its runs
+are taken to cost as before.
+
+For the mutants, Verilator's lint of a mutated copy took 8.8 s and slang's
+elaboration 0.3 s. The 25 test sets of the 39 rows hold 75 tests, which took
+337 s in the two-core run and now come from the test step's results. The
+three proof rows (M06 and M34 by eqy, M31 by SymbiYosys) with the baseline of
+their 23 tests took 1,332 s of CPU time with two jobs, so the proofs are most
+of the step.
+
+Projection
+~~~~~~~~~~
+
+The projection adds up the CPU time of each part and spreads it over the job
+slots, because every step now draws on the same slots and no core idles while
+a test waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Before
+     - After
+     - Source
+   * - lint, elab
+     - 12 s
+     - 12 s
+     - two-core run
    * - formal
-     - 169 s
-     - 234 s
+     - 288 s
+     - 288 s
+     - two-core run
    * - test
-     - 460 s
-     - 1,591 s
+     - 3,146 s
+     - 3,146 s
+     - two-core run, one job
    * - mutants
-     - 296 s
-     - 725 s
-   * - coverage
-     - not run
-     - 3,974 s, the whole run 3,985 s
+     - 1,845 s
+     - 1,177 s
+     - two-core run, less 39 x 8.5 s of lint and 337 s of baseline
+   * - ``tb_top`` build with coverage
+     - 2,400 s
+     - 1,320 s
+     - 150 s of verilation and 52% of the compile
+   * - other builds with coverage
+     - 1,040 s
+     - 780 s
+     - coverage's 102 CPU minutes less ``tb_top`` and the runs, and a
+       quarter less after, an estimate from ``tdet``
+   * - coverage runs
+     - 2,500 s
+     - 2,500 s
+     - two-core run, one job
+   * - all
+     - 11,231 s
+     - 9,223 s
+     -
 
-The serial steps ran one at a time after the property files and benches of
-the protection and the event log had been brought up to date. They add up to
-934 s, with 227 tests passing, 17 known issues failing and the mutants giving
-the verdicts of Mutants. The run beside coverage had a load average of 20 to
-45 on the machine and still had the older property files, so its protection
-proof and two property tests failed early. The
-build of ``tb_top`` with coverage alone took 829 s and 38 minutes of CPU time
-at a load average of 3 to 15, and the top-level tests add about 2,000 s of
-simulation, so coverage at four jobs needs about 22 minutes on an idle machine.
-The whole shape then ran once on a fresh clone with an empty HOME
-(``bash .ci/run``), with nothing else on the machine: formal 259 s, test
-787 s, mutants 379 s and coverage 2,083 s, 35 minutes in all, with 233 steps
-and tests passing and none failing. That was over the half hour CI aims at,
-mostly because of the coverage build of ``tb_top``, and it is why the build and
-the share of the cores changed as described above.
-
-On two cores (``taskset -c 6,7``, a fresh clone of commit 0a5942e with an
-empty HOME, the other six cores busy with the sign-off runs), lint and elab
-took 12 s, formal 288 s, test 3,146 s with 245 passing and none failing, and
-mutants 1,845 s on one core. Coverage on the other core took about 51 minutes
-for the build of ``tb_top`` and had run 177 of its tests after 95 minutes, one
-of them failing on a property bench that drove a false trip on a ``chk`` beat,
-which the detector never does (the bench follows that rule since). CI on two
-cores thus needs more than its two-hour limit, so the share of the cores that
-coverage gets, or the order of the steps, must change before CI runs on such a
-machine.
-
-We measured the build of ``tb_top`` with coverage before and after the change
-on the same shared machine, one build at a time with four compile jobs, by
-``nice -n 5 /usr/bin/time -v verilator --binary ... -j 4`` with the runner's
-options for ``tb_top`` and ``AG_COVERAGE=1``, once without and once with
-``--output-groups 0``. The load average was 55 to 70 on 8 cores, so the wall
-times say little and the CPU times are somewhat high.
-
-- Verilation took 2 to 3 minutes of CPU time in both builds.
-- The grouped build was stopped after 30 minutes, with three of its four
-  large files still compiling at 4.3 minutes of CPU time each.
-- The ungrouped build compiles files of up to 3.7 MB (0.75 MB in the median),
-  and the largest took 527 MB in its compiler. After 42 minutes 75 of the
-  184 files, 90 of the 145 MB, had compiled in 1,481 s of CPU time, runtime
-  library included, which puts the whole compile near 2,400 s. The build was
-  stopped there, for lack of time at that load.
-- The change therefore shortens the wall time of the build on many cores and
-  cuts its memory, but not its CPU time.
-
-On 2 cores the whole run takes about half of its CPU time. At the same load
-``make test JOBS=2`` used 3,174 s of CPU time (227 passed, 0 failed), and the
-coverage build is about 2,600 s with its verilation. Compiling the files that
-hold only the testbench's tests at ``-O0`` would save about two thirds of
-their time (one such 3.7 MB file took 56 s at ``-O1`` and 18.5 s at ``-O0``),
-but those files then need a precompiled header of their own, and this was not
-done. The timing of the whole run on 8 cores (``bash .ci/run``) and on 2 cores
-(``taskset -c 0,1 bash .ci/run``, where ``nproc`` gives 2) is taken on an idle
-machine.
+On 2 cores the after column gives 9,223 / 2 = 4,612 s. Lint and elab, the
+longest coverage run left at the end (about 150 s), the script test
+``comp_freq``, which runs after the other coverage tests (about 60 s), and the
+merge of the databases (not measured, taken as 60 s) add about 280 s, so CI
+should take about 82 minutes there, against 94 minutes for the old CPU time
+even if it had been spread perfectly. On 8 cores 9,223 / 8 = 1,153 s and the
+same 280 s give about 24 minutes. The ``tb_top`` build does not set the
+length on 8 cores. It verilates for about 150 s and then compiles 1,170 s of
+CPU time with eight compilers beside seven test slots, so it ends after about
+420 s, and its runs then spread over every slot. The pip install before the
+steps is not counted, and the whole run on 8 cores and on 2 cores
+(``taskset -c 0,1``) has not been timed on an idle machine.
 
 Transient tests
 ---------------
