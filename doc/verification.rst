@@ -1475,7 +1475,13 @@ figures. With the levels of the makefile the whole bench takes about 1,410 s
 (test bodies at 6.9 s/MB, the design at ``-O1``, the once-only code at
 3.6 s/MB and three headers), 52% of the figure at ``-O1`` that leaves the
 once-only files out, so the true share is lower. With ``-O2`` for the design
-the build would take about 1,700 s.
+the build would take about 1,700 s. When the load had fallen to 10 to 27, the
+whole bench compiled with the makefile's levels on four cores in 1,318 s of
+CPU time and 866 s, a build at ``-O1`` running beside it for the first half.
+Four top-level tests (``steady_default``, ``tob_smoke``, ``load_step_linear``
+and ``fault_oc``) passed on that binary in 19.9 s of CPU time together, where
+the ``-O1`` binary of the two-core run took 18.6 s of wall time. The ``-O1``
+build beside it was stopped unfinished, so no closer comparison was made.
 
 On the ``tdet`` unit bench (``dv/unit/tdet``, 15 tests with coverage) every
 test kept its verdict and wrote the same coverage database, line for line, at
@@ -1504,15 +1510,19 @@ every set of levels. ``tdet_false_trip`` fails at each, as listed.
      - 251.7 s
      - 27.2 s
      - 4,699 M
+   * - ``-Og``, ``-O1`` (the makefile)
+     - 74.5 s
+     - 32.2 s
+     - 4,711 M
 
-The last two builds ran at a higher load than the first two, and their CPU
-times are not comparable with them. The instruction counts, taken with
+The third and fourth builds ran at a higher load than the first two, and the
+last at a load of 10 to 20, so their CPU times are not comparable. The instruction counts, taken with
 callgrind, do not depend on the load. With the test bodies at ``-O0``,
 ``tdet_steps`` ran 15% more instructions, and at ``-Og`` 0.5% more. ``-O2``
 for the design saved 0.2%, which does not pay for twice the compile time of
 the design's files. The makefile therefore compiles the test bodies at
-``-Og`` and the design at ``-O1``. That set was not built whole, and its runs
-are taken to cost as before.
+``-Og`` and the design at ``-O1``, which ran 0.8% more instructions than
+before, and the runs are taken to cost as before.
 
 For the mutants, Verilator's lint of a mutated copy took 8.8 s and slang's
 elaboration 0.3 s. The 25 test sets of the 39 rows hold 75 tests, which took
@@ -1553,8 +1563,8 @@ a test waits.
      - two-core run, less 39 x 8.5 s of lint and 337 s of baseline
    * - ``tb_top`` build with coverage
      - 2,400 s
-     - 1,320 s
-     - 150 s of verilation and 52% of the compile
+     - 1,470 s
+     - 150 s of verilation and the measured compile
    * - other builds with coverage
      - 1,040 s
      - 780 s
@@ -1566,19 +1576,19 @@ a test waits.
      - two-core run, one job
    * - all
      - 11,231 s
-     - 9,223 s
+     - 9,373 s
      -
 
-On 2 cores the after column gives 9,223 / 2 = 4,612 s. Lint and elab, the
+On 2 cores the after column gives 9,373 / 2 = 4,687 s. Lint and elab, the
 longest coverage run left at the end (about 150 s), the script test
 ``comp_freq``, which runs after the other coverage tests (about 60 s), and the
 merge of the databases (not measured, taken as 60 s) add about 280 s, so CI
-should take about 82 minutes there, against 94 minutes for the old CPU time
-even if it had been spread perfectly. On 8 cores 9,223 / 8 = 1,153 s and the
+should take about 83 minutes there, against 94 minutes for the old CPU time
+even if it had been spread perfectly. On 8 cores 9,373 / 8 = 1,172 s and the
 same 280 s give about 24 minutes. The ``tb_top`` build does not set the
-length on 8 cores. It verilates for about 150 s and then compiles 1,170 s of
+length on 8 cores. It verilates for about 150 s and then compiles 1,318 s of
 CPU time with eight compilers beside seven test slots, so it ends after about
-420 s, and its runs then spread over every slot. The pip install before the
+460 s, and its runs then spread over every slot. The pip install before the
 steps is not counted, and the whole run on 8 cores and on 2 cores
 (``taskset -c 0,1``) has not been timed on an idle machine.
 
