@@ -1516,13 +1516,13 @@ every set of levels. ``tdet_false_trip`` fails at each, as listed.
      - 4,711 M
 
 The third and fourth builds ran at a higher load than the first two, and the
-last at a load of 10 to 20, so their CPU times are not comparable. The instruction counts, taken with
-callgrind, do not depend on the load. With the test bodies at ``-O0``,
-``tdet_steps`` ran 15% more instructions, and at ``-Og`` 0.5% more. ``-O2``
-for the design saved 0.2%, which does not pay for twice the compile time of
-the design's files. The makefile therefore compiles the test bodies at
-``-Og`` and the design at ``-O1``, which ran 0.8% more instructions than
-before, and the runs are taken to cost as before.
+last at a load of 10 to 20, so their CPU times are not comparable. The
+instruction counts, taken with callgrind, do not depend on the load. With the
+test bodies at ``-O0``, ``tdet_steps`` ran 15% more instructions, and at
+``-Og`` 0.5% more. ``-O2`` for the design saved 0.2%, which does not pay for
+twice the compile time of the design's files. The makefile therefore
+compiles the test bodies at ``-Og`` and the design at ``-O1``, which ran 0.8%
+more instructions than before, and the runs are taken to cost as before.
 
 For the mutants, Verilator's lint of a mutated copy took 8.8 s and slang's
 elaboration 0.3 s. The 25 test sets of the 39 rows hold 75 tests, which took
