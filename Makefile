@@ -32,7 +32,7 @@ lint-slang:
 	slang --top ag_ram_sp -Wextra -Wpedantic $(RAM_LIST)
 
 TEST_BUILD ?= $(BUILD)/tests
-# File for each test's verdict and seconds, which make mutants can take as its baseline
+# File for each test's verdict, seed and seconds, which make mutants can take as its baseline
 TEST_RESULTS ?=
 
 test:
