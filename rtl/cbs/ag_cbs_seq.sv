@@ -188,6 +188,8 @@ module ag_cbs_seq
   logic      fit_ok;
   logic      land;
   isum_val_t land_load;
+  logic      land_fit;
+  isum_val_t land_fixed;
   isum_val_t est_next;
   isum_val_t i_work_next;
   logic      pre_take;
@@ -212,6 +214,8 @@ module ag_cbs_seq
       .fit_ok_o     (fit_ok),
       .land_o       (land),
       .land_load_o  (land_load),
+      .land_fit_o   (land_fit),
+      .land_fixed_o (land_fixed),
       .est_next_o   (est_next),
       .i_work_next_o(i_work_next)
   );
@@ -222,6 +226,7 @@ module ag_cbs_seq
   logic      excess_clear;
   logic      rebase;
   isum_val_t excess_load;
+  logic      excess_fit;
   override_t removal;
 
   // Counted from each trip and from each fresh solve after a second step. The
@@ -249,6 +254,8 @@ module ag_cbs_seq
       .oc_cut_i      (oc_cut_i),
       .land_i        (land),
       .land_load_i   (land_load),
+      .land_fit_i    (land_fit),
+      .land_fixed_i  (land_fixed),
       .false_beat_i  (false_beat),
       .dir_up_i      (dir_up),
       .i_base_i      (i_base),
@@ -257,6 +264,7 @@ module ag_cbs_seq
       .rebase_o      (rebase),
       .ref_hold_o    (ref_hold),
       .excess_load_o (excess_load),
+      .excess_fit_o  (excess_fit),
       .excess_o      (excess),
       .removal_o     (removal)
   );
@@ -274,6 +282,9 @@ module ag_cbs_seq
       .isum_i          (tdet_i.isum),
       .age_i           (now_i - tdet_i.ts),
       .load_i          (excess_load),
+      .fit_i           (excess_fit),
+      .base_i          (i_base),
+      .fit_step_i      (tdet_i.di_cap),
       .ticks_o         (excess_ticks)
   );
 

@@ -14,6 +14,9 @@ module ag_cbs_seq_excess
     input isum_val_t isum_i,  // its summed current
     input ts_t age_i,  // clocks since its strobe
     input isum_val_t load_i,  // observed load mean before this beat
+    input logic fit_i,  // the load is the fit, base_i + fit_step_i, instead
+    input isum_val_t base_i,
+    input isum_val_t fit_step_i,
     output tick_t ticks_o  // low-side ticks after a step up, high-side after a release
 );
 
@@ -168,6 +171,8 @@ module ag_cbs_seq_excess
   // and the clocks since that sample's strobe are counted at the present rate.
   // The products are registered before they are saturated.
   over_t                       over_diff;
+  over_t                       over_load;
+  over_t                       over_fit;
   over_t                       over_a_q;
   short_age_t                  age_a_q;
   logic                        beat_a_q;
@@ -181,7 +186,12 @@ module ag_cbs_seq_excess
   excess_t                     above_d;
   inv_part_t                   inv_removing;
 
-  assign over_diff = dir_up_i ? over_t'(isum_i) - over_t'(load_i) : over_t'(load_i) - over_t'(isum_i);
+  // The fit is known to lie inside the load's range here, so its difference
+  // comes out exact from the wrapped three-term sum.
+  assign over_load = dir_up_i ? over_t'(isum_i) - over_t'(load_i) : over_t'(load_i) - over_t'(isum_i);
+  assign over_fit = dir_up_i ? over_t'(isum_i) - over_t'(base_i) - over_t'(fit_step_i)
+      : over_t'(base_i) + over_t'(fit_step_i) - over_t'(isum_i);
+  assign over_diff = fit_i ? over_fit : over_load;
   assign inv_removing = dir_up_i ? inv_m2_q : inv_m1_q;
 
   // A rebase drops the beats still in the pipe, which were taken against the

@@ -18,6 +18,8 @@ module ag_cbs_seq_land
     output logic      fit_ok_o,
     output logic      land_o,
     output isum_val_t land_load_o,
+    output logic      land_fit_o,     // the landing takes the fit unsaturated
+    output isum_val_t land_fixed_o,   // the landing's load otherwise
     output isum_val_t est_next_o,     // i_work_next - i_base, saturated, without a second step
     output isum_val_t i_work_next_o
 );
@@ -163,6 +165,12 @@ module ag_cbs_seq_land
   end
 
   assign land_load_o = land_on_mean ? land_mean_q : land_on_base ? pre_mean_q : fit_load;
+
+  // The removal count takes an unsaturated fit from its two terms, so that
+  // the fit's adder does not run ahead of the count's subtraction.
+  assign land_fit_o = !land_on_mean && !land_on_base && !fit_over && !fit_under;
+  assign land_fixed_o = land_on_mean ? land_mean_q : land_on_base ? pre_mean_q
+      : fit_over ? isum_val_t'(LoadMax) : isum_val_t'(LoadMin);
 
   assign fit_ok_o = !fit_short;
   assign land_o = chk_bad_i && fit_ok_o;

@@ -11,6 +11,8 @@ module ag_cbs_seq_removal
     input  phase_mask_t oc_cut_i,
     input  logic        land_i,
     input  isum_val_t   land_load_i,
+    input  logic        land_fit_i,
+    input  isum_val_t   land_fixed_i,
     input  logic        false_beat_i,
     input  logic        dir_up_i,
     input  isum_val_t   i_base_i,        // load before the event
@@ -19,6 +21,7 @@ module ag_cbs_seq_removal
     output logic        rebase_o,
     output logic        ref_hold_o,
     output isum_val_t   excess_load_o,
+    output logic        excess_fit_o,    // the count takes the fit, not excess_load_o
     output logic        excess_o,        // the override has added current
     output override_t   removal_o
 );
@@ -52,7 +55,9 @@ module ag_cbs_seq_removal
   assign rebase = (state_i == EvtSolve || state_i == EvtRun) && !interrupt_i && !timeout_i
       && oc_cut_i == '0 && (land_i || false_beat_i);
   assign ref_now = land_i ? land_load_i : i_base_i;
-  assign excess_load_o = rebase ? ref_now : ref_hold_q ? ref_q : observed_load;
+  assign excess_load_o = rebase ? (land_i ? land_fixed_i : i_base_i)
+      : ref_hold_q ? ref_q : observed_load;
+  assign excess_fit_o = rebase && land_i && land_fit_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
