@@ -183,16 +183,17 @@ module ag_cbs_seq
   // WORKING LOAD AND LANDING
   // The working load follows the load mean on a chk or refresh, unless a
   // fault or a false trip has discredited the observed load.
-  logic      take_mean;
-  logic      ref_hold;
-  logic      fit_ok;
-  logic      land;
-  isum_val_t land_load;
-  logic      land_fit;
-  isum_val_t land_fixed;
-  isum_val_t est_next;
-  isum_val_t i_work_next;
-  logic      pre_take;
+  logic         take_mean;
+  logic         ref_hold;
+  logic         fit_ok;
+  logic         land;
+  isum_val_t    land_load;
+  excess_pick_e land_pick;
+  isum_val_t    land_mean;
+  isum_val_t    pre_mean;
+  isum_val_t    est_next;
+  isum_val_t    i_work_next;
+  logic         pre_take;
 
   assign take_mean = (chk_ok || refresh) && !ref_hold;
   assign pre_take  = state == EvtIdle && sample_ok && !accept;
@@ -214,25 +215,26 @@ module ag_cbs_seq
       .fit_ok_o     (fit_ok),
       .land_o       (land),
       .land_load_o  (land_load),
-      .land_fit_o   (land_fit),
-      .land_fixed_o (land_fixed),
+      .land_pick_o  (land_pick),
+      .land_mean_o  (land_mean),
+      .pre_mean_o   (pre_mean),
       .est_next_o   (est_next),
       .i_work_next_o(i_work_next)
   );
 
   // ADDED CURRENT AND REMOVAL
-  tick_t     excess_ticks;
-  logic      excess;
-  logic      excess_clear;
-  logic      rebase;
-  isum_val_t excess_load;
-  logic      excess_fit;
-  override_t removal;
+  tick_t        excess_ticks;
+  logic         excess;
+  logic         excess_clear;
+  logic         rebase;
+  excess_pick_e excess_pick;
+  isum_val_t    excess_ref;
+  override_t    removal;
 
   // Counted from each trip and from each fresh solve after a second step. The
   // override is idle when a fresh solve opens, so the clear may come a clock
   // late there, which keeps the next state out of this path.
-  logic      reopen_q;
+  logic         reopen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,8 +256,7 @@ module ag_cbs_seq
       .oc_cut_i      (oc_cut_i),
       .land_i        (land),
       .land_load_i   (land_load),
-      .land_fit_i    (land_fit),
-      .land_fixed_i  (land_fixed),
+      .land_pick_i   (land_pick),
       .false_beat_i  (false_beat),
       .dir_up_i      (dir_up),
       .i_base_i      (i_base),
@@ -263,8 +264,8 @@ module ag_cbs_seq
       .excess_ticks_i(excess_ticks),
       .rebase_o      (rebase),
       .ref_hold_o    (ref_hold),
-      .excess_load_o (excess_load),
-      .excess_fit_o  (excess_fit),
+      .excess_pick_o (excess_pick),
+      .ref_o         (excess_ref),
       .excess_o      (excess),
       .removal_o     (removal)
   );
@@ -281,9 +282,12 @@ module ag_cbs_seq
       .sample_i        (sample_ok),
       .isum_i          (tdet_i.isum),
       .age_i           (now_i - tdet_i.ts),
-      .load_i          (excess_load),
-      .fit_i           (excess_fit),
+      .pick_i          (excess_pick),
+      .mean_i          (load_mean),
       .base_i          (i_base),
+      .ref_i           (excess_ref),
+      .land_mean_i     (land_mean),
+      .pre_mean_i      (pre_mean),
       .fit_step_i      (tdet_i.di_cap),
       .ticks_o         (excess_ticks)
   );

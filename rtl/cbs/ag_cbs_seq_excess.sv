@@ -13,10 +13,13 @@ module ag_cbs_seq_excess
     input logic sample_i,  // usable detector beat
     input isum_val_t isum_i,  // its summed current
     input ts_t age_i,  // clocks since its strobe
-    input isum_val_t load_i,  // observed load mean before this beat
-    input logic fit_i,  // the load is the fit, base_i + fit_step_i, instead
+    input excess_pick_e pick_i,  // load the surplus is taken against
+    input isum_val_t mean_i,  // observed load mean before this beat
     input isum_val_t base_i,
-    input isum_val_t fit_step_i,
+    input isum_val_t ref_i,
+    input isum_val_t land_mean_i,
+    input isum_val_t pre_mean_i,
+    input isum_val_t fit_step_i,  // fit's step from base_i
     output tick_t ticks_o  // low-side ticks after a step up, high-side after a release
 );
 
@@ -170,28 +173,52 @@ module ag_cbs_seq_excess
   // the observed load is surplus. Each usable beat gives it from its own sum,
   // and the clocks since that sample's strobe are counted at the present rate.
   // The products are registered before they are saturated.
-  over_t                       over_diff;
-  over_t                       over_load;
-  over_t                       over_fit;
-  over_t                       over_a_q;
-  short_age_t                  age_a_q;
-  logic                        beat_a_q;
-  logic signed [OverProdW-1:0] over_b_q;
-  logic signed [   DriftW-1:0] drift_b_q;
-  logic                        beat_b_q;
-  excess_t                     over_c_q;
-  excess_t                     drift_c_q;
-  logic                        beat_c_q;
-  excess_t                     above_q;
-  excess_t                     above_d;
-  inv_part_t                   inv_removing;
+  over_t                        over_mean_a_q;
+  over_t                        over_base_a_q;
+  over_t                        over_ref_a_q;
+  over_t                        over_land_a_q;
+  over_t                        over_pre_a_q;
+  over_t                        over_max_a_q;
+  over_t                        over_min_a_q;
+  over_t                        over_fit_a_q;
+  excess_pick_e                 pick_a_q;
+  over_t                        over_a;
+  short_age_t                   age_a_q;
+  logic                         beat_a_q;
+  logic signed  [OverProdW-1:0] over_b_q;
+  logic signed  [   DriftW-1:0] drift_b_q;
+  logic                         beat_b_q;
+  excess_t                      over_c_q;
+  excess_t                      drift_c_q;
+  logic                         beat_c_q;
+  excess_t                      above_q;
+  excess_t                      above_d;
+  inv_part_t                    inv_removing;
 
-  // The fit is known to lie inside the load's range here, so its difference
-  // comes out exact from the wrapped three-term sum.
-  assign over_load = dir_up_i ? over_t'(isum_i) - over_t'(load_i) : over_t'(load_i) - over_t'(isum_i);
-  assign over_fit = dir_up_i ? over_t'(isum_i) - over_t'(base_i) - over_t'(fit_step_i)
-      : over_t'(base_i) + over_t'(fit_step_i) - over_t'(isum_i);
-  assign over_diff = fit_i ? over_fit : over_load;
+  // The sum is taken against every load the count can pick, and the pick
+  // joins the registered differences a clock later, ahead of the product.
+  // The pick follows the landing's comparisons, and a subtraction after
+  // them would not meet the clock. An unsaturated fit lies inside the load's
+  // range, so its difference comes out exact from the wrapped three-term sum.
+  function automatic over_t surplus(input logic up, input isum_val_t sum, input isum_val_t load);
+    return up ? over_t'(sum) - over_t'(load) : over_t'(load) - over_t'(sum);
+  endfunction
+
+  localparam isum_val_t LoadMax = isum_val_t'({1'b0, {(ISumW - 1) {1'b1}}});
+  localparam isum_val_t LoadMin = isum_val_t'({1'b1, {(ISumW - 1) {1'b0}}});
+
+  always_comb begin
+    case (pick_a_q)
+      ExcessAtBase:     over_a = over_base_a_q;
+      ExcessAtRef:      over_a = over_ref_a_q;
+      ExcessAtLandMean: over_a = over_land_a_q;
+      ExcessAtPre:      over_a = over_pre_a_q;
+      ExcessAtMax:      over_a = over_max_a_q;
+      ExcessAtMin:      over_a = over_min_a_q;
+      ExcessAtFit:      over_a = over_fit_a_q;
+      default:          over_a = over_mean_a_q;
+    endcase
+  end
   assign inv_removing = dir_up_i ? inv_m2_q : inv_m1_q;
 
   // A rebase drops the beats still in the pipe, which were taken against the
@@ -220,33 +247,50 @@ module ag_cbs_seq_excess
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q    <= '0;
-      added_q   <= '0;
-      over_a_q  <= '0;
-      age_a_q   <= '0;
-      beat_a_q  <= 1'b0;
-      over_b_q  <= '0;
-      drift_b_q <= '0;
-      beat_b_q  <= 1'b0;
-      over_c_q  <= '0;
-      drift_c_q <= '0;
-      beat_c_q  <= 1'b0;
-      above_q   <= ExcessMax;
-      smaller_q <= '0;
-      ticks_q   <= '0;
+      step_q        <= '0;
+      added_q       <= '0;
+      over_mean_a_q <= '0;
+      over_base_a_q <= '0;
+      over_ref_a_q  <= '0;
+      over_land_a_q <= '0;
+      over_pre_a_q  <= '0;
+      over_max_a_q  <= '0;
+      over_min_a_q  <= '0;
+      over_fit_a_q  <= '0;
+      pick_a_q      <= ExcessAtMean;
+      age_a_q       <= '0;
+      beat_a_q      <= 1'b0;
+      over_b_q      <= '0;
+      drift_b_q     <= '0;
+      beat_b_q      <= 1'b0;
+      over_c_q      <= '0;
+      drift_c_q     <= '0;
+      beat_c_q      <= 1'b0;
+      above_q       <= ExcessMax;
+      smaller_q     <= '0;
+      ticks_q       <= '0;
     end else begin
-      step_q    <= step;
-      added_q   <= added_d;
-      over_a_q  <= over_diff;
-      age_a_q   <= ((age_i > ts_t'(AgeMax)) ? AgeMax : short_age_t'(age_i)) + AgeLead;
-      beat_a_q  <= sample_i && !clear_i;
-      over_b_q  <= OverProdW'(over_a_q) * $signed({1'b0, inv_removing});
+      step_q <= step;
+      added_q <= added_d;
+      over_mean_a_q <= surplus(dir_up_i, isum_i, mean_i);
+      over_base_a_q <= surplus(dir_up_i, isum_i, base_i);
+      over_ref_a_q <= surplus(dir_up_i, isum_i, ref_i);
+      over_land_a_q <= surplus(dir_up_i, isum_i, land_mean_i);
+      over_pre_a_q <= surplus(dir_up_i, isum_i, pre_mean_i);
+      over_max_a_q <= surplus(dir_up_i, isum_i, LoadMax);
+      over_min_a_q <= surplus(dir_up_i, isum_i, LoadMin);
+      over_fit_a_q  <= dir_up_i ? over_t'(isum_i) - over_t'(base_i) - over_t'(fit_step_i)
+          : over_t'(base_i) + over_t'(fit_step_i) - over_t'(isum_i);
+      pick_a_q <= pick_i;
+      age_a_q <= ((age_i > ts_t'(AgeMax)) ? AgeMax : short_age_t'(age_i)) + AgeLead;
+      beat_a_q <= sample_i && !clear_i;
+      over_b_q <= OverProdW'(over_a) * $signed({1'b0, inv_removing});
       drift_b_q <= DriftW'(step_q) * $signed({1'b0, age_a_q});
-      beat_b_q  <= beat_a_q && !clear_i && !rebase_i;
-      over_c_q  <= excess_sat(DriftW'(over_b_q));
+      beat_b_q <= beat_a_q && !clear_i && !rebase_i;
+      over_c_q <= excess_sat(DriftW'(over_b_q));
       drift_c_q <= excess_sat(drift_b_q);
-      beat_c_q  <= beat_b_q && !clear_i && !rebase_i;
-      above_q   <= above_d;
+      beat_c_q <= beat_b_q && !clear_i && !rebase_i;
+      above_q <= above_d;
       smaller_q <= (above_q < added_q) ? above_q : added_q;
       if (clear_i || whole <= 0) begin
         ticks_q <= '0;

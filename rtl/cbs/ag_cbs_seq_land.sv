@@ -2,26 +2,27 @@
 module ag_cbs_seq_land
   import ag_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      pre_take_i,     // usable beat while idle, before the trip
-    input  logic      dir_up_i,
-    input  isum_val_t i_base_i,       // load before the event
-    input  isum_val_t i_work_i,       // working load of the event
-    input  isum_val_t load_mean_i,    // observed load mean
-    input  isum_val_t di_cap_i,       // capacitor fit of the step, with chk
-    input  logic      chk_bad_i,
-    input  logic      take_mean_i,    // the working load follows the load mean
-    input  logic      second_beat_i,
-    input  isum_val_t trip_base_i,    // the detector's base load, with a second step
-    input  isum_val_t di_second_i,
-    output logic      fit_ok_o,
-    output logic      land_o,
-    output isum_val_t land_load_o,
-    output logic      land_fit_o,     // the landing takes the fit unsaturated
-    output isum_val_t land_fixed_o,   // the landing's load otherwise
-    output isum_val_t est_next_o,     // i_work_next - i_base, saturated, without a second step
-    output isum_val_t i_work_next_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         pre_take_i,     // usable beat while idle, before the trip
+    input  logic         dir_up_i,
+    input  isum_val_t    i_base_i,       // load before the event
+    input  isum_val_t    i_work_i,       // working load of the event
+    input  isum_val_t    load_mean_i,    // observed load mean
+    input  isum_val_t    di_cap_i,       // capacitor fit of the step, with chk
+    input  logic         chk_bad_i,
+    input  logic         take_mean_i,    // the working load follows the load mean
+    input  logic         second_beat_i,
+    input  isum_val_t    trip_base_i,    // the detector's base load, with a second step
+    input  isum_val_t    di_second_i,
+    output logic         fit_ok_o,
+    output logic         land_o,
+    output isum_val_t    land_load_o,
+    output excess_pick_e land_pick_o,
+    output isum_val_t    land_mean_o,
+    output isum_val_t    pre_mean_o,
+    output isum_val_t    est_next_o,     // i_work_next - i_base, saturated, without a second step
+    output isum_val_t    i_work_next_o
 );
 
   `include "ag_assert.svh"
@@ -166,11 +167,24 @@ module ag_cbs_seq_land
 
   assign land_load_o = land_on_mean ? land_mean_q : land_on_base ? pre_mean_q : fit_load;
 
-  // The removal count takes an unsaturated fit from its two terms, so that
-  // the fit's adder does not run ahead of the count's subtraction.
-  assign land_fit_o = !land_on_mean && !land_on_base && !fit_over && !fit_under;
-  assign land_fixed_o = land_on_mean ? land_mean_q : land_on_base ? pre_mean_q
-      : fit_over ? isum_val_t'(LoadMax) : isum_val_t'(LoadMin);
+  // The removal count takes the landing's load by name, and an unsaturated
+  // fit from its two terms, so that no adder runs ahead of its subtraction.
+  always_comb begin
+    if (land_on_mean) begin
+      land_pick_o = ExcessAtLandMean;
+    end else if (land_on_base) begin
+      land_pick_o = ExcessAtPre;
+    end else if (fit_over) begin
+      land_pick_o = ExcessAtMax;
+    end else if (fit_under) begin
+      land_pick_o = ExcessAtMin;
+    end else begin
+      land_pick_o = ExcessAtFit;
+    end
+  end
+
+  assign land_mean_o = land_mean_q;
+  assign pre_mean_o = pre_mean_q;
 
   assign fit_ok_o = !fit_short;
   assign land_o = chk_bad_i && fit_ok_o;

@@ -2,28 +2,27 @@
 module ag_cbs_seq_removal
   import ag_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  evt_state_e  state_i,
-    input  logic        clear_i,         // a trip or a fresh solve after a second step
-    input  logic        interrupt_i,
-    input  logic        timeout_i,
-    input  phase_mask_t oc_cut_i,
-    input  logic        land_i,
-    input  isum_val_t   land_load_i,
-    input  logic        land_fit_i,
-    input  isum_val_t   land_fixed_i,
-    input  logic        false_beat_i,
-    input  logic        dir_up_i,
-    input  isum_val_t   i_base_i,        // load before the event
-    input  isum_val_t   load_mean_i,
-    input  tick_t       excess_ticks_i,
-    output logic        rebase_o,
-    output logic        ref_hold_o,
-    output isum_val_t   excess_load_o,
-    output logic        excess_fit_o,    // the count takes the fit, not excess_load_o
-    output logic        excess_o,        // the override has added current
-    output override_t   removal_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  evt_state_e   state_i,
+    input  logic         clear_i,         // a trip or a fresh solve after a second step
+    input  logic         interrupt_i,
+    input  logic         timeout_i,
+    input  phase_mask_t  oc_cut_i,
+    input  logic         land_i,
+    input  isum_val_t    land_load_i,
+    input  excess_pick_e land_pick_i,
+    input  logic         false_beat_i,
+    input  logic         dir_up_i,
+    input  isum_val_t    i_base_i,        // load before the event
+    input  isum_val_t    load_mean_i,
+    input  tick_t        excess_ticks_i,
+    output logic         rebase_o,
+    output logic         ref_hold_o,
+    output excess_pick_e excess_pick_o,
+    output isum_val_t    ref_o,
+    output logic         excess_o,        // the override has added current
+    output override_t    removal_o
 );
 
   `include "ag_assert.svh"
@@ -39,7 +38,6 @@ module ag_cbs_seq_removal
   logic       ref_hold_q;
   isum_val_t  ref_q;
   logic       mean_behind;
-  isum_val_t  observed_load;
   wide_load_t base_wide;
   wide_load_t mean_wide;
 
@@ -50,14 +48,23 @@ module ag_cbs_seq_removal
   // instance where a code offset ends, and its mean can then fall behind the
   // load before the event. The removal never goes past that load.
   assign mean_behind = dir_up_i ? (mean_wide < base_wide) : (mean_wide > base_wide);
-  assign observed_load = mean_behind ? i_base_i : load_mean_i;
 
   assign rebase = (state_i == EvtSolve || state_i == EvtRun) && !interrupt_i && !timeout_i
       && oc_cut_i == '0 && (land_i || false_beat_i);
   assign ref_now = land_i ? land_load_i : i_base_i;
-  assign excess_load_o = rebase ? (land_i ? land_fixed_i : i_base_i)
-      : ref_hold_q ? ref_q : observed_load;
-  assign excess_fit_o = rebase && land_i && land_fit_i;
+  always_comb begin
+    if (rebase) begin
+      excess_pick_o = land_i ? land_pick_i : ExcessAtBase;
+    end else if (ref_hold_q) begin
+      excess_pick_o = ExcessAtRef;
+    end else if (mean_behind) begin
+      excess_pick_o = ExcessAtBase;
+    end else begin
+      excess_pick_o = ExcessAtMean;
+    end
+  end
+
+  assign ref_o = ref_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -482,6 +482,18 @@ package ag_pkg;
     EvtRemove   = 3'd6   // removing the current of an override that fell back
   } evt_state_e;
 
+  // Load that the removal count takes a beat's surplus against
+  typedef enum logic [2:0] {
+    ExcessAtMean,      // observed load mean
+    ExcessAtBase,      // load before the event
+    ExcessAtRef,       // load held since a rebase
+    ExcessAtLandMean,  // held load mean of a landing
+    ExcessAtPre,       // pre-trip load mean of a landing
+    ExcessAtMax,       // fit saturated high
+    ExcessAtMin,       // fit saturated low
+    ExcessAtFit        // fit, from its two terms
+  } excess_pick_e;
+
   // EVENT RECORD
   // Handed from the event sequencer to the event log once per event, at close.
   typedef struct packed {
