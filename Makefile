@@ -206,7 +206,8 @@ pnr:
 	  --sta $(PNR_DIR)/sta_summary.txt --equivalence $(PNR_EQUIV_DIR) \
 	  --checks "$(EQUIV_CHECKS) ag_top" --output $(PNR_DIR)/report.txt
 
-# The routed equivalence alone, on the netlist of the last make pnr
+# The routed equivalence alone, on the netlist of the last make pnr. EQUIV_CHECKS
+# and EQUIV_TOP=no narrow it to some checks, as for make equiv.
 pnr-equiv: export AG_SYNTH_FILE_LIST = $(RTL_LIST)
 pnr-equiv: export AG_SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIB)
 pnr-equiv: export AG_SYNTH_TECH_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef
@@ -221,7 +222,7 @@ pnr-equiv: export AG_EQUIV_BUDGET = $(EQUIV_BUDGET)
 pnr-equiv:
 	@mkdir -p $(PNR_EQUIV_DIR)
 	@failed=""; \
-	for check in $(EQUIV_CHECKS) ag_top; do \
+	for check in $(EQUIV_CHECKS) $(if $(filter yes,$(EQUIV_TOP)),ag_top); do \
 	  boxes=""; sdc=$(AG_ROOT)/syn/ag_unit.sdc; parameters=""; \
 	  for spec in $(EQUIV_PARTS); do \
 	    if [ "$${spec%%:*}" = "$$check" ]; then boxes=$$(echo $${spec#*:} | tr , ' '); fi; \
@@ -234,7 +235,7 @@ pnr-equiv:
 	    $(AG_EQUIV_UNIT_CMD) $$check $(PNR_EQUIV_DIR)/$$check || failed="$$failed $$check"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr-equiv: not proved:$$failed"; exit 1; fi; \
-	echo "pnr-equiv: proved: $(EQUIV_CHECKS) ag_top"
+	echo "pnr-equiv: proved: $(strip $(EQUIV_CHECKS) $(if $(filter yes,$(EQUIV_TOP)),ag_top))"
 
 # FORMAL PROOFS
 # Every job runs to the end. sby exits non-zero on a failed, undecided or
