@@ -67,11 +67,12 @@ proc net_reaches_reader {module_net from} {
 }
 
 # NETS TO PORTS THAT NOTHING READS
-# Repair moves the loads of a net to a new driver and leaves behind a branch
-# that ends only at ports of kept modules that leave it unread, so that branch
-# floats in the routed netlist (bit 3 of slope_up into u_tdet and u_ref_seq).
-# Every net with such a branch is left as it stands. Reset nets are not, since
-# their trees are built in placement.
+# Setup repair in the clock tree step moves the cell loads of a net to a new
+# driver and leaves behind the branch that ends only at ports of kept modules
+# that leave it unread, so that branch floats in the routed netlist (bit 3 of
+# slope_up into u_tdet and u_ref_seq, and nine more). Every net with such a
+# branch is left as it stands. Reset nets are not, since their trees are built
+# in placement.
 set dead_branches [dict create]
 foreach module_inst [[ord::get_db_block] getModInsts] {
   foreach module_iterm [$module_inst getModITerms] {
