@@ -36,6 +36,11 @@ export MACRO_PLACE_HALO = 2 2
 
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
+
+# Hold is repaired to 10 ps, in the kit's time unit, because the capture
+# buffer's write data reached the SRAM macros 1.1 ps short of hold at the fast
+# corner after routing when it was repaired to zero.
+export HOLD_SLACK_MARGIN = 10
 export PRE_FLOORPLAN_TCL = $(AG_ROOT)/syn/floorplan_pre.tcl
 
 # FINISHING
