@@ -1419,186 +1419,69 @@ coverage tables are 7 MB.
 Timing
 ~~~~~~
 
-Before this change CI gave coverage half of the cores for the whole run and
-the other steps the other half, and every Verilator file was compiled at
-``-O1``. On 8 cores a run took 2,308 s, and coverage set its length. On two
-cores (``taskset -c 6,7``, a fresh clone of commit 0a5942e, the other cores
-busy) lint and elab took 12 s, formal 288 s, test 3,146 s and mutants 1,845 s
-on one core, while coverage on the other core spent about 51 minutes on the
-build of ``tb_top`` and had run 247 of its runs after two hours.
+Before the job slots and the per-file levels, CI gave coverage half of the
+cores for the whole run and compiled every Verilator file at ``-O1``. It took
+2,308 s on 8 cores, and on 2 cores it had not finished after two hours,
+because coverage spent about 51 minutes on the build of ``tb_top`` alone.
 
-We measured the parts of the change on four cores (``taskset -c 4-7``) of the
-8-core machine while other runs loaded it to an average of 45 to 70, and a
-coverage run of the main branch built ``tb_top`` at the same time. The wall
-times say little at that load, so the figures are CPU times (user and
-system). Even these grow with the load, so only figures taken side by side
-are compared.
-
-The C++ files of ``tb_top`` were taken from that coverage build, which
-verilated the same sources, and single files were compiled at each level with
-the makefile's own rules. ``-O0``, ``-O1`` and ``-O2`` ran side by side, and
-``-Og`` ran later at a similar load.
-
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Size
-     - ``-O0``
-     - ``-Og``
-     - ``-O1``
-     - ``-O2``
-   * - test bodies (``root__58``)
-     - 1.39 MB
-     - 5.0 s
-     - 9.5 s
-     - 21.1 s
-     -
-   * - design and monitors (``root__115``)
-     - 1.77 MB
-     -
-     -
-     - 14.4 s
-     - 32.1 s
-   * - constructors and coverage tables (``root__3__Slow``)
-     - 2.88 MB
-     - 10.4 s
-     -
-     - over 370 s
-     -
-   * - precompiled header
-     -
-     - 12.1 s
-     - 9.9 s
-     - 12.1 s
-     - 12.1 s
-
-The once-only file at ``-O1`` had not finished after more than 370 s of CPU
-time, against 10.4 s at ``-O0``, and it was stopped. Scaled by size, the test
-bodies and the design of ``tb_top`` take about 2,700 s at ``-O1`` (161.6 MB of
-test bodies at 15.2 s/MB and 29.6 MB of design at 8.1 s/MB), without the
-once-only files. That is more than the 2,257 s that the whole build took
-before on a quieter machine, which shows how much the load inflates these
-figures. With the levels of the makefile the whole bench takes about 1,410 s
-(test bodies at 6.9 s/MB, the design at ``-O1``, the once-only code at
-3.6 s/MB and three headers), 52% of the figure at ``-O1`` that leaves the
-once-only files out, so the true share is lower. With ``-O2`` for the design
-the build would take about 1,700 s. When the load had fallen to 10 to 27, the
-whole bench compiled with the makefile's levels on four cores in 1,318 s of
-CPU time and 866 s, a build at ``-O1`` running beside it for the first half.
-Four top-level tests (``steady_default``, ``tob_smoke``, ``load_step_linear``
-and ``fault_oc``) passed on that binary in 19.9 s of CPU time together, where
-the ``-O1`` binary of the two-core run took 18.6 s of wall time. The ``-O1``
-build beside it was stopped unfinished, so no closer comparison was made.
-
-On the ``tdet`` unit bench (``dv/unit/tdet``, 15 tests with coverage) every
-test kept its verdict and wrote the same coverage database, line for line, at
-every set of levels. ``tdet_false_trip`` fails at each, as listed.
+We chose the levels on the ``tdet`` unit bench, where every set of levels
+gave the same verdicts and the same coverage database, line for line. The
+instruction counts of ``tdet_steps``, taken with callgrind, do not depend on
+the machine's load.
 
 .. list-table::
    :header-rows: 1
 
    * - Levels (tests, design)
-     - Build
-     - 15 runs
      - ``tdet_steps``, instructions
    * - ``-O1``, ``-O1`` (before)
-     - 142.9 s
-     - 33.3 s
      - 4,676 M
-   * - ``-O0``, ``-O2``
-     - 96.0 s
-     - 46.9 s
-     - 5,352 M
    * - ``-O0``, ``-O1``
-     - 243.4 s
-     - 44.6 s
      - 5,364 M
    * - ``-Og``, ``-O2``
-     - 251.7 s
-     - 27.2 s
      - 4,699 M
    * - ``-Og``, ``-O1`` (the makefile)
-     - 74.5 s
-     - 32.2 s
      - 4,711 M
 
-The third and fourth builds ran at a higher load than the first two, and the
-last at a load of 10 to 20, so their CPU times are not comparable. The
-instruction counts, taken with callgrind, do not depend on the load. With the
-test bodies at ``-O0``, ``tdet_steps`` ran 15% more instructions, and at
-``-Og`` 0.5% more. ``-O2`` for the design saved 0.2%, which does not pay for
-twice the compile time of the design's files. The makefile therefore
-compiles the test bodies at ``-Og`` and the design at ``-O1``, which ran 0.8%
-more instructions than before, and the runs are taken to cost as before.
+The test bodies run 15% more instructions at ``-O0`` and 0.8% more at
+``-Og``, and ``-O2`` for the design saves 0.2% for twice its compile time.
+The once-only file of ``tb_top`` (constructors and coverage tables, 2.9 MB)
+compiles in 10 s at ``-O0`` and had not finished after 370 s at ``-O1``.
 
-For the mutants, Verilator's lint of a mutated copy took 8.8 s and slang's
-elaboration 0.3 s. The 25 test sets of the 39 rows hold 75 tests, which took
-337 s in the two-core run and now come from the test step's results. The
-three proof rows (M06 and M34 by eqy, M31 by SymbiYosys) with the baseline of
-their 23 tests took 1,332 s of CPU time with two jobs, so the proofs are most
-of the step.
-
-Projection
-~~~~~~~~~~
-
-The projection adds up the CPU time of each part and spreads it over the job
-slots, because every step now draws on the same slots and no core idles while
-a test waits.
+CI was timed on fresh clones of commit fe2ef98 with an empty HOME, first on
+all 8 cores with nothing else running, and then on 2 cores (``taskset -c
+6,7``, so that ``nproc`` gives 2) while the sign-off runs used the other six.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
-     - Before
-     - After
-     - Source
-   * - lint, elab
-     - 12 s
-     - 12 s
-     - two-core run
+   * - Step
+     - 8 cores
+     - 2 cores
+   * - lint and elab
+     - 10 s
+     - 11 s
    * - formal
-     - 288 s
-     - 288 s
-     - two-core run
-   * - test
-     - 3,146 s
-     - 3,146 s
-     - two-core run, one job
+     - 218 s
+     - 224 s
+   * - test (250 passed, none failed)
+     - 524 s
+     - 3,765 s
    * - mutants
-     - 1,845 s
-     - 1,177 s
-     - two-core run, less 39 x 8.5 s of lint and 337 s of baseline
-   * - ``tb_top`` build with coverage
-     - 2,400 s
-     - 1,470 s
-     - 150 s of verilation and the measured compile
-   * - other builds with coverage
-     - 1,040 s
-     - 780 s
-     - coverage's 102 CPU minutes less ``tb_top`` and the runs, and a
-       quarter less after, an estimate from ``tdet``
-   * - coverage runs
-     - 2,500 s
-     - 2,500 s
-     - two-core run, one job
-   * - all
-     - 11,231 s
-     - 9,373 s
-     -
+     - 629 s
+     - not ended after 75 minutes
+   * - coverage, from elab to its verdict
+     - 1,371 s
+     - not ended after 75 minutes
+   * - whole run
+     - 1,384 s (23.1 min)
+     - not timed to its end
 
-On 2 cores the after column gives 9,373 / 2 = 4,687 s. Lint and elab, the
-longest coverage run left at the end (about 150 s), the script test
-``comp_freq``, which runs after the other coverage tests (about 60 s), and the
-merge of the databases (not measured, taken as 60 s) add about 280 s, so CI
-should take about 83 minutes there, against 94 minutes for the old CPU time
-even if it had been spread perfectly. On 8 cores 9,373 / 8 = 1,172 s and the
-same 280 s give about 24 minutes. The ``tb_top`` build does not set the
-length on 8 cores. It verilates for about 150 s and then compiles 1,318 s of
-CPU time with eight compilers beside seven test slots, so it ends after about
-460 s, and its runs then spread over every slot. The pip install before the
-steps is not counted, and the whole run on 8 cores and on 2 cores
-(``taskset -c 0,1``) has not been timed on an idle machine.
+Coverage runs beside the other steps from the start, so its time covers
+theirs, and the whole run ends with coverage. Its 262 runs took 1,318 s of
+wall time on 8 cores. On 2 cores the test step alone took 63 minutes beside
+coverage's build and runs, so CI is not expected to end within its 90 minutes
+there.
 
 Transient tests
 ---------------
