@@ -204,8 +204,11 @@ module ag_cbs_seq_excess
     return up ? over_t'(sum) - over_t'(load) : over_t'(load) - over_t'(sum);
   endfunction
 
-  localparam isum_val_t LoadMax = isum_val_t'({1'b0, {(ISumW - 1) {1'b1}}});
-  localparam isum_val_t LoadMin = isum_val_t'({1'b1, {(ISumW - 1) {1'b0}}});
+  function automatic over_t fit_surplus(input logic up, input isum_val_t sum, input isum_val_t base,
+                                        input isum_val_t fit_step);
+    return up ? over_t'(sum) - over_t'(base) - over_t'(fit_step)
+        : over_t'(base) + over_t'(fit_step) - over_t'(sum);
+  endfunction
 
   always_comb begin
     case (pick_a_q)
@@ -270,28 +273,27 @@ module ag_cbs_seq_excess
       smaller_q     <= '0;
       ticks_q       <= '0;
     end else begin
-      step_q <= step;
-      added_q <= added_d;
+      step_q        <= step;
+      added_q       <= added_d;
       over_mean_a_q <= surplus(dir_up_i, isum_i, mean_i);
       over_base_a_q <= surplus(dir_up_i, isum_i, base_i);
-      over_ref_a_q <= surplus(dir_up_i, isum_i, ref_i);
+      over_ref_a_q  <= surplus(dir_up_i, isum_i, ref_i);
       over_land_a_q <= surplus(dir_up_i, isum_i, land_mean_i);
-      over_pre_a_q <= surplus(dir_up_i, isum_i, pre_mean_i);
-      over_max_a_q <= surplus(dir_up_i, isum_i, LoadMax);
-      over_min_a_q <= surplus(dir_up_i, isum_i, LoadMin);
-      over_fit_a_q  <= dir_up_i ? over_t'(isum_i) - over_t'(base_i) - over_t'(fit_step_i)
-          : over_t'(base_i) + over_t'(fit_step_i) - over_t'(isum_i);
-      pick_a_q <= pick_i;
-      age_a_q <= ((age_i > ts_t'(AgeMax)) ? AgeMax : short_age_t'(age_i)) + AgeLead;
-      beat_a_q <= sample_i && !clear_i;
-      over_b_q <= OverProdW'(over_a) * $signed({1'b0, inv_removing});
-      drift_b_q <= DriftW'(step_q) * $signed({1'b0, age_a_q});
-      beat_b_q <= beat_a_q && !clear_i && !rebase_i;
-      over_c_q <= excess_sat(DriftW'(over_b_q));
-      drift_c_q <= excess_sat(drift_b_q);
-      beat_c_q <= beat_b_q && !clear_i && !rebase_i;
-      above_q <= above_d;
-      smaller_q <= (above_q < added_q) ? above_q : added_q;
+      over_pre_a_q  <= surplus(dir_up_i, isum_i, pre_mean_i);
+      over_max_a_q  <= surplus(dir_up_i, isum_i, ISumMax);
+      over_min_a_q  <= surplus(dir_up_i, isum_i, ISumMin);
+      over_fit_a_q  <= fit_surplus(dir_up_i, isum_i, base_i, fit_step_i);
+      pick_a_q      <= pick_i;
+      age_a_q       <= ((age_i > ts_t'(AgeMax)) ? AgeMax : short_age_t'(age_i)) + AgeLead;
+      beat_a_q      <= sample_i && !clear_i;
+      over_b_q      <= OverProdW'(over_a) * $signed({1'b0, inv_removing});
+      drift_b_q     <= DriftW'(step_q) * $signed({1'b0, age_a_q});
+      beat_b_q      <= beat_a_q && !clear_i && !rebase_i;
+      over_c_q      <= excess_sat(DriftW'(over_b_q));
+      drift_c_q     <= excess_sat(drift_b_q);
+      beat_c_q      <= beat_b_q && !clear_i && !rebase_i;
+      above_q       <= above_d;
+      smaller_q     <= (above_q < added_q) ? above_q : added_q;
       if (clear_i || whole <= 0) begin
         ticks_q <= '0;
       end else if (whole[WholeW-1:TickW] != '0) begin

@@ -38,8 +38,8 @@ module ag_cbs_seq_land
 
   typedef logic signed [ISumW+1:0] wide_load_t;
 
-  localparam wide_load_t LoadMax = wide_load_t'({1'b0, {(ISumW - 1) {1'b1}}});
-  localparam wide_load_t LoadMin = wide_load_t'(isum_val_t'({1'b1, {(ISumW - 1) {1'b0}}}));
+  localparam wide_load_t LoadMax = wide_load_t'(ISumMax);
+  localparam wide_load_t LoadMin = wide_load_t'(ISumMin);
 
   isum_val_t  fit_load;
   wide_load_t fit_sum;  // not saturated

@@ -69,9 +69,9 @@ module ag_cbs_seq_trip
     if (pair_sum[ISumW] == pair_sum[ISumW-1]) begin
       i_trip_o = trip_sum[DerateFracW+:ISumW];
     end else if (pair_sum[ISumW]) begin
-      i_trip_o = {1'b1, {(ISumW - 1) {1'b0}}};
+      i_trip_o = ISumMin;
     end else begin
-      i_trip_o = {1'b0, {(ISumW - 1) {1'b1}}};
+      i_trip_o = ISumMax;
     end
   end
 

@@ -82,6 +82,10 @@ package ag_pkg;
   typedef logic [VinCodeW-1:0] vincode_t;
   typedef logic signed [IValW-1:0] ival_t;
   typedef logic signed [ISumW-1:0] isum_val_t;
+
+  localparam isum_val_t ISumMax = {1'b0, {(ISumW - 1) {1'b1}}};
+  localparam isum_val_t ISumMin = {1'b1, {(ISumW - 1) {1'b0}}};
+
   typedef logic [TsW-1:0] ts_t;
   typedef logic [PeriodW-1:0] period_t;
   typedef logic [OnTimeW-1:0] ontime_t;
