@@ -301,6 +301,8 @@ module ag_newton_sqrt #(
   assign mant_root = (3 * MantThirdW)'(mant_q[StRoot-2]);
 
   // Part 2 i + j is the third i of the mantissa times the half j of y2.
+  // The truncated product falls just under 1.0 for some m just above 1.0.
+  // Such a result is raised to 1.0, which is nearer the root.
   always_comb begin
     prod_root = '0;
     for (int i = 0; i < 3; i++) begin
@@ -321,7 +323,7 @@ module ag_newton_sqrt #(
     if (valid_q[StRoot]) begin
       if (zero_q[StRoot-1]) begin
         root_q <= '0;
-      end else if (exact_q[StRoot-1]) begin
+      end else if (exact_q[StRoot-1] || !prod_root[ProdRW-3]) begin
         root_q <= (FracW + 1)'(1) << FracW;
       end else begin
         root_q <= prod_root[ProdRW-3-:FracW+1];
@@ -337,5 +339,6 @@ module ag_newton_sqrt #(
   // ASSERTIONS
   `AG_ASSERT_KNOWN(ValidKnown_A, valid_o)
   `AG_ASSERT(ResultKnown_A, valid_o |-> !$isunknown({root_o, shift_o, zero_o}))
+  `AG_ASSERT(RootRange_A, valid_o && !zero_o |-> root_o[FracW])
 
 endmodule

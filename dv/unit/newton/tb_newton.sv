@@ -165,6 +165,9 @@ module tb_newton;
       fail($sformatf("root of %0h: shift %0d zero %b", x, shift, zero));
       return;
     end
+    if (result < (64'(1) << FracW) || result >= (64'(2) << FracW)) begin
+      fail($sformatf("root of %0h: %0h outside [1, 2)", x, result));
+    end
     err = real'(result) - exact * (2.0 ** FracW);
     if (err < worst_root_low) worst_root_low = err;
     if (err > worst_root_high) worst_root_high = err;
@@ -211,12 +214,36 @@ module tb_newton;
   int    count;
   int    gap;
 
+  // Just above and below the even powers of two, where m is close to 1 or 4
+  task automatic send_range_edges();
+    logic [WideW-1:0] value;
+    for (int k = 1; k < WideW / 2; k++) begin
+      for (int j = 1; j <= 8; j++) begin
+        for (int below = 0; below < 2; below++) begin
+          @(negedge clk);
+          value = below ? (WideW'(1) << (2 * k)) - WideW'(j) : (WideW'(1) << (2 * k)) + WideW'(j);
+          in_valid = 1'b1;
+          x_wide = value;
+          x_narrow = NarrowW'(value);
+          recip_inputs.push_back(x_wide);
+          narrow_inputs.push_back(x_narrow);
+          root_inputs.push_back(x_wide);
+          recip_cycles.push_back(cycle);
+          narrow_cycles.push_back(cycle);
+          root_cycles.push_back(cycle);
+        end
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "newton";
-    if (test_name != "newton") $fatal(1, "unknown test %s", test_name);
+    if (test_name != "newton" && test_name != "newton_root_range") begin
+      $fatal(1, "unknown test %s", test_name);
+    end
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    count = 60_000;
+    count = (test_name == "newton") ? 60_000 : 0;
     worst_recip_low  = 0.0;
     worst_recip_high = -100.0;
     worst_root_low   = 0.0;
@@ -246,6 +273,7 @@ module tb_newton;
         root_cycles.push_back(cycle);
       end
     end
+    if (test_name == "newton_root_range") send_range_edges();
     @(negedge clk);
     in_valid = 1'b0;
     repeat (20) @(negedge clk);
@@ -253,7 +281,10 @@ module tb_newton;
     if (recip_inputs.size() != 0 || root_inputs.size() != 0 || narrow_inputs.size() != 0) begin
       fail("results missing");
     end
-    if (checked_recip < count / 2 || checked_root < count / 2) fail("too few results");
+    if (checked_recip < count / 2 || checked_root < count / 2 ||
+        (test_name == "newton_root_range" && checked_root != 240)) begin
+      fail("too few results");
+    end
     $display("reciprocal error %f .. %f LSB over %0d + %0d, root error %f .. %f LSB over %0d",
              worst_recip_low, worst_recip_high, checked_recip, checked_narrow, worst_root_low,
              worst_root_high, checked_root);
