@@ -259,6 +259,7 @@ module ag_regs
       .cap_sw_trigger_o (cap_sw_trigger_o),
       .cap_status_i     (cap_status_i),
       .cap_rd_addr_o    (cap_rd_addr_o),
+      .cap_rd_req_i     (cap_rd_req_o),
       .cap_rd_in_range_o(cap_in_range),
       .cap_read_done_i  (cap_read_done),
       .cap_rd_data_i    (cap_rd_data_i)

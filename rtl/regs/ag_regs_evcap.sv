@@ -31,6 +31,7 @@ module ag_regs_evcap
     output logic                       cap_sw_trigger_o,
     input  cap_status_t                cap_status_i,
     output logic        [CapAddrW-1:0] cap_rd_addr_o,
+    input  logic                       cap_rd_req_i,       // the RAM is read in this clock
     output logic                       cap_rd_in_range_o,  // the entry read is one held
     input  logic                       cap_read_done_i,    // a CAP_DATA_LO read completes
     input  logic        [CapWidth-1:0] cap_rd_data_i
@@ -219,6 +220,9 @@ module ag_regs_evcap
   // CAPTURE READ-OUT
   // The RAM address is formed every clock, so it is ready in the access
   // cycle that carries the request. A CAP_DATA_HI read moves to the next entry.
+  // The in-range flag is kept through the RAM read, so that both words are
+  // judged against the COUNT of the setup clock, as the address is. An arm in
+  // that clock clears COUNT before the data returns.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_index_q    <= '0;
@@ -231,8 +235,10 @@ module ag_regs_evcap
       end else if (read_cap_high) begin
         cap_index_q <= cap_index_q + 1'b1;
       end
-      cap_rd_addr_q  <= cap_status_i.start + cap_index_q;
-      cap_in_range_q <= CapCountW'(cap_index_q) < cap_status_i.count;
+      cap_rd_addr_q <= cap_status_i.start + cap_index_q;
+      if (!cap_rd_req_i) begin
+        cap_in_range_q <= CapCountW'(cap_index_q) < cap_status_i.count;
+      end
       if (cap_read_done_i) begin
         cap_high_q <= cap_in_range_q ? cap_rd_data_i[CapWidth-1:RegW] : '0;
       end
