@@ -183,6 +183,7 @@ module ag_pm_set
   clock_count_t                 period_q;
   logic         [DrainAgeW-1:0] drain_age_q;  // clocks since the drain started, saturating
   logic                         wrap_soon_q;
+  logic                         held_q;  // an event was open in this lead
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,6 +191,7 @@ module ag_pm_set
       period_q     <= '0;
       wrap_soon_q  <= 1'b0;
       drain_age_q  <= '0;
+      held_q       <= 1'b0;
     end else begin
       if (wrap_i) begin
         since_wrap_q <= clock_count_t'(1);
@@ -198,6 +200,7 @@ module ag_pm_set
         since_wrap_q <= since_wrap_q + 1'b1;
       end
       wrap_soon_q <= !wrap_i && since_wrap_q + clock_count_t'(WrapLead) >= period_q;
+      held_q      <= hold_i || (held_q && wrap_soon_q);
 
       if (!drain_q) begin
         drain_age_q <= '0;
@@ -238,8 +241,8 @@ module ag_pm_set
   assign counted_wrap = wrap_i && !hold_i;
   assign decide = !hold_i && (wrap_i || commit_q);
   assign drain_start = !hold_i && handover_q && rotation_q && !drain_q && done_i;
-  assign drain_end    = drain_q && drain_age_q == DrainAgeFull && wrap_soon_q && !fast_now
-      && !(decide && wanted > stay);
+  assign drain_end    = drain_q && drain_age_q == DrainAgeFull && wrap_soon_q && !hold_i && !held_q
+      && !fast_now && !(decide && wanted > stay);
   assign above = isum_val_t'(load_mean_i) > add_thresh_i;
   assign below = isum_val_t'(load_mean_i) < shed_thresh_i;
   assign add_reached = above && add_count_q >= add_count_top;
@@ -375,8 +378,9 @@ module ag_pm_set
       end
 
       // The leaving phase of a rotation drops out a few clocks ahead of the
-      // wrap, before its next carrier start. An event does not hold this back,
-      // because the other phases already have their new slots.
+      // wrap, before its next carrier start. An open event holds it back, and
+      // so does one that closes inside the lead, so that a late drop cannot
+      // cut a pulse that has started at the wrap.
       if (drain_end) begin
         handover_d = 1'b0;
         rotation_d = 1'b0;

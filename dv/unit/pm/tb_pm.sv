@@ -605,6 +605,73 @@ module tb_pm;
     check(active == '1 && n_slots == 8, "raising commit not applied at once");
   endtask
 
+  // Rotations at four phases with an event opened during each drain and
+  // closed at a different point of the period each time. The window must not
+  // change while the event is open, and the leaving phase must drop out 3
+  // clocks ahead of the first wrap after the close, or ahead of the next one
+  // when the close falls within 4 clocks of that wrap.
+  task automatic test_rotate_hold();
+    localparam int Trials = 24;
+    localparam int Lead = 3;
+    localparam int LeadWindow = 5;  // a close this many clocks ahead of a wrap still drops there
+    localparam int CloseAhead[12] = '{1, 2, 3, 4, 5, 6, 7, 9, 40, 100, 160, Period};
+    phase_mask_t held;
+    phase_mask_t leaving;
+    int opened;
+    int closed_at;
+    int close_to_wrap;
+    int wraps_before_drop;
+    int drops_checked;
+    cfg_core.phases = 4'd4;
+    cfg.rotate_cycles = 16'd8;
+    cfg.handover_cycles = 8'd16;
+    do_commit();
+    load = 300.0;
+    run = 1'b1;
+    drops_checked = 0;
+    for (int trial = 0; trial < Trials; trial++) begin
+      @(negedge clk);
+      while (!dut.u_set.drain_q) @(negedge clk);
+      repeat ((trial * 3) % 13) @(negedge clk);
+      check(dut.u_set.drain_q, $sformatf("trial %0d: drain over before the event", trial));
+
+      // event, with the window checked from its second clock on
+      event_open = 1'b1;
+      @(negedge clk);
+      held    = active;
+      leaving = dut.leaving;
+      opened  = 1;
+      while (opened < (1 + trial % 3) * Period || Period - master != CloseAhead[trial%12]) begin
+        @(negedge clk);
+        opened++;
+        check(active == held, $sformatf("trial %0d: window 0x%02h became 0x%02h in event clock %0d",
+                                        trial, held, active, opened));
+      end
+
+      // close, then the drop
+      event_open = 1'b0;
+      closed_at = clocks;
+      close_to_wrap = Period - master;
+      wraps_before_drop = 0;
+      while ($countones(active) != 4) begin
+        @(negedge clk);
+        if (wrap) wraps_before_drop++;
+      end
+      check(active == (held & ~leaving) && $countones(held) == 5, $sformatf(
+            "trial %0d: rotation ended with 0x%02h from 0x%02h, leaving 0x%02h", trial, active,
+            held, leaving));
+      check(master == Period - Lead, $sformatf("trial %0d: drop %0d clocks ahead of the wrap", trial,
+                                               Period - master));
+      check(wraps_before_drop == (close_to_wrap >= LeadWindow ? 0 : 1),
+            $sformatf("trial %0d: close %0d clocks ahead of a wrap, drop after %0d more wraps",
+                      trial, close_to_wrap, wraps_before_drop));
+      drops_checked++;
+      $display("trial %0d: event of %0d clocks, close %0d clocks ahead of a wrap, drop %0d later",
+               trial, opened, close_to_wrap, clocks - closed_at);
+    end
+    check(drops_checked == Trials, "not every trial ended in a drop");
+  endtask
+
   // A commit from 8 to 6 phases at about 19 A each, with a ripple of plus or
   // minus 40 LSB and the dead-time step in the current model. Both leaving
   // phases must cross the step and end in the zero band, not on the timeout.
@@ -699,6 +766,7 @@ module tb_pm;
       "pm_reset_run": test_reset_run();
       "pm_balance":   test_balance();
       "pm_rotate":    test_rotate();
+      "pm_rotate_hold": test_rotate_hold();
       "pm_shed_add":  test_shed_add();
       "pm_commit_hold": test_commit_hold();
       "pm_handover_dead": test_handover_dead();
