@@ -66,6 +66,7 @@ static struct {
   /* capacitor fit */
   int fit_on;
   int fit_n;
+  int fit_w; /* W of the trip that started the fit */
   int fit_trip_ts;
   int fit_i_base;
   int fit_di_cur;
@@ -197,7 +198,6 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   if (st.count < TDET_WIN_MAX) st.count++;
 
   int w = window_size(cfg.window);
-  int fit_w = window_size(cfg.fit_window);
   int win_ok = st.count >= w && ts_diff(st.ts[0], st.ts[w - 1]) <= 16 * w;
   i128 num = 0, den = 1;
   int slope = 0;
@@ -265,7 +265,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
      Between the fit's last sample and chk only a count that holds two samples
      of the fit goes on. */
   int second = 0;
-  int fit_take = st.fit_on && in->isum_ok && ts_diff(in->ts, st.fit_trip_ts) <= 32 * w;
+  int fit_take = st.fit_on && in->isum_ok && ts_diff(in->ts, st.fit_trip_ts) <= 32 * st.fit_w;
   if (false_trip) {
     st.sec_hold_fault = 1;
     st.sec_hold_start = 0;
@@ -395,7 +395,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   i64 tau_esr = (i64)floor_div((i128)terms.c_gain * terms.esr_gain, 1 << 20);
   if (second || fit_trip) st.fit_on = 0;
   if (st.fit_on && in->isum_ok) {
-    if (ts_diff(in->ts, st.fit_trip_ts) > 32 * w) {
+    if (ts_diff(in->ts, st.fit_trip_ts) > 32 * st.fit_w) {
       st.fit_on = 0;
       st.sec_hold_start = 0;
       st.sec_hold_split = 0;
@@ -429,7 +429,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
         st.sec_hold_start = 0;
         if (abs(fit_di_fit() - st.fit_di_cur) > doubt_step) st.sec_hold_split = 1;
       }
-      if (st.fit_n == fit_w && st.sec_run == 0) {
+      if (st.fit_n == st.fit_w && st.sec_run == 0) {
         int di_half = sat((i64)st.i_load - st.fit_i_base, TDET_ISUM_MAX);
         if (abs(di_half - st.fit_di_cur) > doubt_step) st.sec_hold_split = 1;
       }
@@ -437,19 +437,20 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   }
 
   /* The fit starts on the first valid sample after the trip sample and takes
-     2 W samples. */
+     2 W samples, with the W of its trip. */
   if (fit_trip) {
     st.fit_on = 1;
     st.fit_n = 0;
+    st.fit_w = window_size(cfg.fit_window);
     st.fit_sum = 0;
     st.fit_trip_ts = st.prev_ts;
     st.fit_i_base = st.i_base;
     st.fit_di_cur = st.di_cur;
     st.fit_returned = 0;
   }
-  if (st.fit_on && st.fit_n >= 2 * fit_w) {
+  if (st.fit_on && st.fit_n == 2 * st.fit_w) {
     i128 fit_num, fit_den;
-    fit_sums(st.fit_t, st.fit_z, 2 * fit_w, &fit_num, &fit_den);
+    fit_sums(st.fit_t, st.fit_z, 2 * st.fit_w, &fit_num, &fit_den);
     int quotient = sat(floor_div(-2 * fit_num + 256 * fit_den, 512 * fit_den), TDET_QUOT_MAX);
     st.fit_on = 0;
     st.chk_pending = 1;

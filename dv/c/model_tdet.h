@@ -17,7 +17,7 @@ typedef struct {
   int plaus_abs;  /* current LSB */
   int second_step;
   int second_count;
-  int fit_window; /* W of the fit's closing step, one clock behind window */
+  int fit_window; /* W that a trip gives its fit, one clock behind window */
   int false_band; /* TDET_FALSE.BAND, 0 is off */
 } model_tdet_cfg_t;
 

@@ -5,7 +5,7 @@ module ag_tdet_capfit
     input  logic               clk_i,
     input  logic               rst_ni,
     input  plant_terms_t       terms_i,
-    input  win_t               size_i,        // W, already limited to 4..8
+    input  win_t               size_i,        // W, already limited to 4..8, taken at start_i
     input  logic         [7:0] plaus_rel_i,
     input  isum_val_t          plaus_abs_i,
     input  logic               valid_i,       // valid sample, in the detector's last stage
@@ -73,15 +73,29 @@ module ag_tdet_capfit
   localparam isum_val_t LoadMax = {1'b0, {(ISumW - 1) {1'b1}}};
   localparam isum_val_t LoadMin = {1'b1, {(ISumW - 1) {1'b0}}};
 
+  // FIT WINDOW
+  // A fit keeps the W of the trip that starts it. A W written during the fit
+  // applies from the next fit, so the count, the end rule and the sums all
+  // see the same 2 W samples.
+  win_t   fit_w_q;
+  fit_n_t fit_n;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_w_q <= win_t'(WinMax);
+    end else if (start_i) begin
+      fit_w_q <= size_i;
+    end
+  end
+
+  assign fit_n = {fit_w_q, 1'b0};
+
   // LOCAL PLANT TERMS
   // A local copy takes the wide fanout of the terms off the multipliers. The
   // terms change a few times a millisecond, and one clock of delay is harmless.
   logic   [  CGainW-1:0] c_gain_q;
   logic   [EsrGainW-1:0] esr_gain_q;
   fit_n_t                size_q;
-  fit_n_t                fit_n;
-
-  assign fit_n = {size_i, 1'b0};
 
   always_ff @(posedge clk_i) begin
     c_gain_q   <= terms_i.c_gain;
@@ -131,7 +145,7 @@ module ag_tdet_capfit
   // discards with the rest of that fit.
   assign enter    = valid_i && isum_ok_i && collect_q;
   assign fresh    = (count_q == '0);
-  assign too_late = (ts_i - trip_ts_i) > ts_t'({size_i, 5'b00000});
+  assign too_late = (ts_i - trip_ts_i) > ts_t'({fit_w_q, 5'b00000});
   assign take     = enter && !too_late;
   assign closes   = take && (count_q + 1'b1 == fit_n);
 
@@ -188,7 +202,7 @@ module ag_tdet_capfit
   logic                    half_q;
   logic                    at_half;
 
-  assign at_half = take && (count_q + 1'b1 == fit_n_t'(size_i));
+  assign at_half = take && (count_q + 1'b1 == fit_n_t'(fit_w_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -652,7 +666,7 @@ module ag_tdet_capfit
   // ASSERTIONS
   `AG_ASSERT(ResultReady_A, chk_o |-> ready_q)
   `AG_ASSERT_NEVER(TwoFits_A, fire_q && (stage_i_q || stage_j_q))
-  `AG_ASSERT_NEVER(CountRange_A, count_q > fit_n_t'(2 * WinMax))
+  `AG_ASSERT_NEVER(CountRange_A, count_q > fit_n)
   `AG_ASSERT_NEVER(SizeRange_A,
                    fire_g_q && (size_q < fit_n_t'(2 * WinMin) || size_q > fit_n_t'(2 * WinMax)))
   // Offsets inside a fit are differences modulo 2^16 below 32 W less a sample,

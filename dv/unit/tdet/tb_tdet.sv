@@ -781,6 +781,44 @@ module tb_tdet;
     end
   endtask
 
+  // W written 30 to 110 clocks after a trip, while the capacitor fit runs,
+  // lowered to or below the samples already taken or raised. Each fit keeps
+  // the W of its trip and ends in a chk with an estimate near the step.
+  task automatic run_window_change();
+    localparam int Cases = 10;
+    int from_w[Cases] = '{8, 8, 8, 8, 8, 8, 8, 8, 4, 5};
+    int to_w[Cases] = '{4, 4, 4, 5, 5, 6, 6, 4, 8, 7};
+    int after[Cases] = '{30, 75, 100, 50, 95, 70, 110, 90, 46, 69};
+    for (int i = 0; i < Cases; i++) begin
+      real from_a, to_a, error_a;
+      int waited;
+      string label;
+      from_a = (i % 2 == 0) ? 30.0 : 80.0;
+      to_a = (i % 2 == 0) ? 80.0 : 30.0;
+      label = $sformatf("W %0d to %0d %0d clocks after the trip", from_w[i], to_w[i], after[i]);
+      set_window(from_w[i]);
+      settle(from_a);
+      step_begin();
+      tr_load(to_a, 30.0);
+      waited = 0;
+      while (!step_tripped && waited < 40 * SamplePeriod) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (after[i]) @(posedge clk);
+      #1;
+      set_window(to_w[i]);
+      wait_samples(2 * WinMax + 8);
+      step_end(label, from_a, to_a, 1'b1);
+      error_a = step_di_cap * 0.09375 - (to_a - from_a);
+      if (!step_chk) intent($sformatf("%s: no chk", label));
+      else if (error_a > 15.0 || error_a < -15.0)
+        intent($sformatf("%s: di_cap %0.1f A for a %0.0f A step", label, step_di_cap * 0.09375,
+                         to_a - from_a));
+    end
+    set_window(tm_reset("TDET_RELEASE.WINDOW"));
+  endtask
+
   // Random settings, with steps around the thresholds
   task automatic run_thresholds();
     for (int i = 0; i < 24; i++) begin
@@ -1453,6 +1491,7 @@ module tb_tdet;
       "tdet_steps": run_steps();
       "tdet_ramps": run_ramps();
       "tdet_windows": run_windows();
+      "tdet_window_change": run_window_change();
       "tdet_thresholds": run_thresholds();
       "tdet_outliers": run_outliers();
       "tdet_stuck_missing": run_stuck_missing();
