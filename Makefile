@@ -23,8 +23,14 @@ lint: lint-verilator lint-slang
 # The RAM wrapper alone, with the macro model behind it
 RAM_LIST := -f $(AG_ROOT)/rtl/common/common.f -f $(AG_ROOT)/rtl/common/macro_models.f
 
+# The waivers of SYNCASYNCNET name the two reset nets that the assertions read
+# in "disable iff". The second run checks that rule alone without the
+# assertions and without waivers, so that a reset used in logic both ways is
+# still reported.
 lint-verilator:
 	verilator --lint-only -Wall --top-module ag_top $(AG_ROOT)/rtl/lint/verilator.vlt -f $(RTL_LIST)
+	verilator --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wwarn-SYNCASYNCNET \
+	  --top-module ag_top -f $(RTL_LIST)
 	verilator --lint-only -Wall --top-module ag_ram_sp $(AG_ROOT)/rtl/lint/verilator.vlt $(RAM_LIST)
 
 lint-slang:
