@@ -259,7 +259,7 @@ from registered part products of the operand halves and added up in the next clo
 and the last two square root products cut the mantissa into thirds. The square root
 runs the inverse square root iteration and multiplies by the mantissa at the end. A
 power of two gives an exact reciprocal of 1.0, and a power of four an exact root of
-1.0.
+1.0. A root that the last product leaves under 1.0 is raised to 1.0.
 
 .. list-table::
    :header-rows: 1
