@@ -291,6 +291,9 @@ above, ::
 
 where the rounded quotient saturates to 16 bits and ``di_cap`` to 15 bits. A
 later sample with ``t - trip_ts`` above 32 W ends the fit without ``chk``.
+Every W of a fit, in 2 W, in 32 W and at its W-th sample (Plausibility), is the
+W in force at the trip sample that starts it, so a W written during a fit
+applies from the next fit.
 
 The fit takes 2 W samples because the voltage noise sets the spread of
 ``di_cap``. With 2 LSB rms of noise and samples 8 clocks apart, W samples give
