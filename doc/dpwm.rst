@@ -227,7 +227,10 @@ such a pulse to ``min_on``, and while the valley current is negative the
 high-side body diode adds ``dead_lh`` to it, so the mean duty could not go
 below about ``(min_on + dead_lh) / P``. A 0.5 V output from 12 V at 1 MHz
 needs less than that. The modulator therefore skips short pulses and carries
-their on-time forward.
+their on-time forward. ``min_on`` (the minimum on-time of ``DPWM_MINTIME``) is
+to stay below the natural on-time D P at every operating point. Above it
+pulses are skipped in steady state, and neither the 1% regulation nor the
+current sharing is specified.
 
 Each phase keeps a skip count ``S`` in ticks. At its carrier start, with the
 compensated ``K`` above:

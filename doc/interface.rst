@@ -138,8 +138,8 @@ The following rules settle the cases that the formula leaves open:
   products are formed, so software must never write the bank in use.
 - When ``DUTY_MIN`` is above ``DUTY_MAX`` the output is ``DUTY_MAX``, because
   the upper limit is applied last.
-- A change of ``RATE`` discards the partial average and starts a fresh one.
-  ``RATE`` values above 4 act as 4.
+- ``RATE`` values above 4 act as 4. A change of the rate in force discards
+  the partial average and starts a fresh one, so a change from 5 to 6 does not.
 - A preset also discards the partial average and cancels an update that has
   not yet been issued. It sets the duty output directly without an update
   pulse, since the phase manager reads the duty level.

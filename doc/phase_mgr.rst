@@ -405,7 +405,9 @@ next carrier start, so that it ends on a whole cycle and the staying phases
 close the gap in the same clock. The unit takes the master period as the count
 between the last two wraps. The drop waits for a later wrap when the drain
 started less than 15 clocks before this one, which keeps the new slots ahead
-of the DPWM's capture. An open event does not hold the drop back. If the
+of the DPWM's capture. While an event is open the drop waits. It then comes 3
+clocks ahead of the first wrap after the close, or ahead of the next wrap when
+the close comes 4 clocks or fewer before the first. If the
 period changes during the drain the leaving phase can still start a pulse at
 the wrap, and it is then cut 1 clock later, as it was before.
 

@@ -120,15 +120,16 @@ Power good waits for the output because the linear loop lags a soft-start
 ramp by the slew over its velocity gain. With the slower compensator designs
 at 0.5 MHz this lag is 170 to 220 mV at 20 mV/us, and the UV check, which is
 armed by power good, would otherwise trip as soon as the ramp ends. The
-sequencer sums valid beats in groups of 16 from the clock after the
-reference reaches the target, and a group whose average a (floor of the sum
-over 16) satisfies
+sequencer sums valid beats in groups of 16 from clock B + 3 + N, the clock in
+which ``vref_o`` first shows the target, and a group whose average a (floor of
+the sum over 16) satisfies
 
     |a - target| <= (target >> 5) + 8
 
 raises power good. Otherwise the next group is tried. The window is 3.1% of
 the target plus 4 mV, 35 mV at 1.0 V. A ``go_i`` while the sequencer waits
-changes the target and takes the soft start back to its ramp.
+changes the target and takes the soft start back to its ramp. The reference
+takes no step in the clock of ``go_i`` or in the clock after it.
 
 The averaging has no timeout, neither for the pre-bias nor for power good.
 If no valid voltage sample arrives, the sequencer waits in soft start and the

@@ -81,14 +81,16 @@ a discharged output at a cold start is valid. A phase current sample leaves as
 
 Each channel expects its strobes at least 8 clocks apart, and every timeout must
 be 8 clocks or more. Both follow from the engine schedule below, and the first is
-asserted in simulation.
+asserted in simulation. The summed current and the current balance are
+specified for phase currents strobed at least twice in every switching period.
 
 Timing
 ------
 
 We count clocks from the strobe clock s, the clock in which ``*_stb_i`` is high.
-The sample's timestamp ``ts`` is the value of ``now_o`` in clock s, and ``now_o``
-is a free-running 16-bit count of clocks that starts at 0 out of reset.
+The sample's timestamp ``ts`` is the value of ``now_o`` in clock s. ``now_o`` is
+0 in the first clock after the internal reset ends (interface, Reset) and counts
+up by one every clock, modulo 2^16.
 
 .. list-table::
    :header-rows: 1
