@@ -704,7 +704,8 @@ carrier position at an edge (``q_j`` within a tick of 0 or ``D T``) or an
 excess within a tick's slope of the threshold can flip a phase's test, so a
 check there compares with both outcomes.
 
-A phase may pass its window by at most 1.0 A during an event. This covers the
+A phase may pass its window by at most 1.0 A from the takeover to the
+handback. This covers the
 rounding of the ramp ends to ticks and the solver's accuracy, about four ticks
 of one phase's high-side slope at 12 V in, 1.5 V out and 120 nH.
 
@@ -1396,7 +1397,11 @@ still hands back at once during the wait.
 
 Whatever ended the event, at most 5 A of the current the override added may
 remain after its removal or landing, taken over the switching period that
-follows it.
+follows it. The bound needs ``slope_up`` above zero, which any ``CBS_HEADROOM``
+above zero ensures, because a trip with ``Vin - Vo`` below the headroom falls
+back before an override runs. With ``CBS_HEADROOM`` 0 and a Vin reading at or
+below Vo the count ``E`` stays zero, and the override is aborted with the
+provisional's current still on.
 
 During the removal ``freeze_o`` stays high, results, ``chk`` and ``false_trip``
 are ignored and a ``second`` only updates ``i_work`` and the ``second`` bit. A
@@ -1820,8 +1825,10 @@ and the settle timeout bounds the event as a whole.
 Targets
 -------
 
-The requirements score the transient path on the default plant. We measure the
-targets as follows.
+The requirements score the transient path on the default plant. We score it
+with the OV threshold at 1.5 times the output (``PROT_OVUV`` OV code 3000 at
+1.0 V), because at the reset code of 2400 (1.2 V) the ideal response to a
+release of about 160 A or more passes OV. We measure the targets as follows.
 
 - Steps are applied within one tick (an abrupt load step), from the steady state
   at the starting current.
