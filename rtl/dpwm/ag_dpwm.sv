@@ -16,6 +16,7 @@ module ag_dpwm
     input  logic                        low_disable_i,
     input  ival_t       [NumPhases-1:0] iph_avg_i,
     input  duty_t                       duty_ff_i,
+    input  slope_t                      slope_up_i,
     input  slope_t                      slope_down_i,
     output phase_mask_t                 pwmh_o,
     output phase_mask_t                 pwml_o,
@@ -87,6 +88,7 @@ module ag_dpwm
       .dead_lh_i    (cfg_i.dead_lh),
       .period_i     (period),
       .duty_ff_i    (duty_ff_i),
+      .slope_up_i   (slope_up_i),
       .slope_down_i (slope_down_i),
       .iph_avg_i    (iph_avg_i),
       .comp_o       (dead_comp)

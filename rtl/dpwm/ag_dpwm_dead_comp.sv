@@ -9,6 +9,7 @@ module ag_dpwm_dead_comp
     input  logic    [    DeadW-1:0]          dead_lh_i,
     input  period_t                          period_i,
     input  duty_t                            duty_ff_i,
+    input  slope_t                           slope_up_i,
     input  slope_t                           slope_down_i,
     input  ival_t   [NumPhases-1:0]          iph_avg_i,
     output logic    [NumPhases-1:0][DeadW:0] comp_o
@@ -18,16 +19,87 @@ module ag_dpwm_dead_comp
 
   localparam int unsigned OnProductW = DutyW + PeriodW;
   localparam int unsigned RippleW = SlopeW + PeriodW;
-  localparam int unsigned CompareW = IValW + 1;
+
+  // Reciprocal of the up slope in ticks per current LSB, Q6.11
+  localparam int unsigned TableW = 5;
+  localparam int unsigned EntryW = 10;  // Q0.9
+  localparam int unsigned RecipFracW = 11;
+  localparam int unsigned RecipW = 17;
+  localparam int unsigned RecipShift = SlopeFracW + RecipFracW - (EntryW - 1);
+  localparam int unsigned WideW = EntryW + RecipShift;
+  localparam int unsigned ExpW = $clog2(SlopeW);
+  localparam int unsigned HalfProdW = IValW - 1 + RecipW;
+  localparam int unsigned AmpsProdW = IValW + RecipW;
+  localparam int unsigned EdgeW = AmpsProdW + 2;
 
   typedef logic [RippleW-1:0] ripple_t;
-  typedef logic signed [CompareW-1:0] compare_t;
+  typedef logic [RecipW-1:0] recip_t;
+  typedef logic [EntryW-1:0] entry_t;
+  typedef logic [WideW-1:0] wide_t;
+  typedef logic [ExpW-1:0] exp_t;
+  typedef logic signed [AmpsProdW-1:0] amps_prod_t;
+  typedef logic signed [EdgeW-1:0] edge_t;
 
   localparam ripple_t HalfMax = ripple_t'((1 << (IValW - 1)) - 1);
+  localparam recip_t RecipMax = '1;
+  localparam edge_t RoundHalf = edge_t'(1 << (RecipFracW - 1));
 
   // The guard holds a dead time of 0 for one cycle
   function automatic logic [DeadW:0] at_least_one(input logic [DeadW-1:0] ticks);
     return (ticks == '0) ? (DeadW + 1)'(1) : {1'b0, ticks};
+  endfunction
+
+  // 1/m on [1, 2) at the middle of each 1/32, Q0.9
+  function automatic entry_t recip_entry(input logic [TableW-1:0] index);
+    case (index)
+      5'd0:    return 10'd504;
+      5'd1:    return 10'd489;
+      5'd2:    return 10'd475;
+      5'd3:    return 10'd462;
+      5'd4:    return 10'd449;
+      5'd5:    return 10'd437;
+      5'd6:    return 10'd426;
+      5'd7:    return 10'd415;
+      5'd8:    return 10'd405;
+      5'd9:    return 10'd395;
+      5'd10:   return 10'd386;
+      5'd11:   return 10'd377;
+      5'd12:   return 10'd368;
+      5'd13:   return 10'd360;
+      5'd14:   return 10'd352;
+      5'd15:   return 10'd345;
+      5'd16:   return 10'd338;
+      5'd17:   return 10'd331;
+      5'd18:   return 10'd324;
+      5'd19:   return 10'd318;
+      5'd20:   return 10'd312;
+      5'd21:   return 10'd306;
+      5'd22:   return 10'd301;
+      5'd23:   return 10'd295;
+      5'd24:   return 10'd290;
+      5'd25:   return 10'd285;
+      5'd26:   return 10'd280;
+      5'd27:   return 10'd275;
+      5'd28:   return 10'd271;
+      5'd29:   return 10'd266;
+      5'd30:   return 10'd262;
+      default: return 10'd258;
+    endcase
+  endfunction
+
+  // Ticks of one dead time that see a negative current
+  function automatic logic [DeadW:0] edge_ticks(input edge_t scaled, input logic [DeadW-1:0] dead);
+    edge_t           whole;
+    logic  [DeadW:0] limit;
+    whole = scaled >>> RecipFracW;
+    limit = at_least_one(dead);
+    if (scaled < 0) begin
+      return '0;
+    end else if (whole > edge_t'(limit)) begin
+      return limit;
+    end else begin
+      return (DeadW + 1)'(whole);
+    end
   endfunction
 
   // HALF RIPPLE
@@ -68,30 +140,99 @@ module ag_dpwm_dead_comp
     end
   end
 
-  // EDGES PER PHASE
-  // Valley below zero: the low-to-high dead time goes to the high side.
-  // Peak below zero: the high-to-low one too.
-  logic     [NumPhases-1:0][DeadW:0] comp_q;
-  compare_t                          half_wide;
+  // TICKS PER CURRENT LSB
+  // A negative current rises through the high side's diode at about the up
+  // slope, so 1 / slope_up converts the current below zero into dead-time
+  // ticks. The slope is normalized and its reciprocal read from a table.
+  slope_t              slope_up_q;
+  exp_t                up_exp;
+  logic   [TableW-1:0] up_index;
+  exp_t                up_exp_q;
+  entry_t              up_entry_q;
+  logic                up_zero_q;
+  wide_t               recip_wide;
+  recip_t              recip_q;
 
-  assign half_wide = compare_t'(half_q);
+  always_comb begin
+    up_exp = '0;
+    for (int i = 0; i < SlopeW; i++) begin
+      if (slope_up_q[i]) begin
+        up_exp = exp_t'(i);
+      end
+    end
+  end
+
+  assign up_index = TableW'((slope_up_q << (SlopeW - 1 - int'(up_exp))) >> (SlopeW - 1 - TableW));
+
+  always_comb begin
+    if (int'(up_exp_q) <= RecipShift) begin
+      recip_wide = wide_t'(up_entry_q) << (RecipShift - int'(up_exp_q));
+    end else begin
+      recip_wide = wide_t'(up_entry_q) >> (int'(up_exp_q) - RecipShift);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      comp_q <= '0;
+      slope_up_q <= '0;
+      up_exp_q   <= '0;
+      up_entry_q <= '0;
+      up_zero_q  <= 1'b1;
+      recip_q    <= '0;
+    end else begin
+      slope_up_q <= slope_up_i;
+      up_exp_q   <= up_exp;
+      up_entry_q <= recip_entry(up_index);
+      up_zero_q  <= (slope_up_q == '0);
+      recip_q    <= (up_zero_q || recip_wide > wide_t'(RecipMax)) ? RecipMax : recip_t'(recip_wide);
+    end
+  end
+
+  // HALF RIPPLE IN TICKS
+  logic  [HalfProdW-1:0] half_ticks_q;
+  edge_t                 valley_base_q;
+  edge_t                 peak_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_ticks_q  <= '0;
+      valley_base_q <= '0;
+      peak_base_q   <= '0;
+    end else begin
+      half_ticks_q  <= HalfProdW'(half_q) * HalfProdW'(recip_q);
+      valley_base_q <= edge_t'(half_ticks_q) + RoundHalf;
+      peak_base_q   <= RoundHalf - edge_t'(half_ticks_q);
+    end
+  end
+
+  // EDGES PER PHASE
+  // The valley lies h below the phase current and the peak h above it. Each
+  // edge takes the ticks in which its current is still below zero, rounded,
+  // up to its whole dead time.
+  ival_t      [NumPhases-1:0]          amps_q;
+  amps_prod_t [NumPhases-1:0]          amps_ticks_q;
+  edge_t      [NumPhases-1:0]          valley_q;
+  edge_t      [NumPhases-1:0]          peak_q;
+  logic       [NumPhases-1:0][DeadW:0] comp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amps_q       <= '0;
+      amps_ticks_q <= '0;
+      valley_q     <= '0;
+      peak_q       <= '0;
+      comp_q       <= '0;
     end else begin
       for (int p = 0; p < NumPhases; p++) begin
-        compare_t amps;
-        logic     valley_negative;
-        logic     peak_negative;
-        amps            = compare_t'(iph_avg_i[p]);
-        valley_negative = enable_i && amps < half_wide;
-        peak_negative   = enable_i && amps + half_wide < 0;
-        comp_q[p] <= (valley_negative ? at_least_one(
-            dead_lh_i
-        ) : '0) + (peak_negative ? at_least_one(
-            dead_hl_i
-        ) : '0);
+        logic [DeadW:0] valley_ticks;
+        logic [DeadW:0] peak_ticks;
+        valley_ticks = edge_ticks(valley_q[p], dead_lh_i);
+        peak_ticks   = edge_ticks(peak_q[p], dead_hl_i);
+        amps_q[p]       <= iph_avg_i[p];
+        amps_ticks_q[p] <= amps_prod_t'(amps_q[p]) * amps_prod_t'({1'b0, recip_q});
+        valley_q[p]     <= valley_base_q - edge_t'(amps_ticks_q[p]);
+        peak_q[p]       <= peak_base_q - edge_t'(amps_ticks_q[p]);
+        comp_q[p]       <= enable_i ? valley_ticks + peak_ticks : '0;
       end
     end
   end
@@ -102,5 +243,6 @@ module ag_dpwm_dead_comp
   `AG_ASSERT_KNOWN(CompKnown, comp_q)
   `AG_ASSERT_NEVER(CompPastBothEdges, comp_q[0] > (DeadW + 1)'(2 * ((1 << DeadW) - 1)))
   `AG_COVER(CoverValleyNegative, comp_q[0] != '0)
+  `AG_COVER(CoverValleyPart, comp_q[0] != '0 && comp_q[0] < at_least_one(dead_lh_i))
 
 endmodule

@@ -487,6 +487,7 @@ module ag_top
     .low_disable_i   (low_disable),
     .iph_avg_i       (iph_avg),
     .duty_ff_i       (terms.duty_ff),
+    .slope_up_i      (terms.slope_up),
     .slope_down_i    (terms.slope_down),
     .pwmh_o          (pwmh_o),
     .pwml_o          (pwml_o),

@@ -35,6 +35,7 @@ module tb_dpwm;
   logic                        low_disable;
   ival_t       [NumPhases-1:0] iph_avg;
   duty_t                       duty_ff;
+  slope_t                      slope_up;
   slope_t                      slope_down;
 
   // DEVICE UNDER TEST
@@ -63,6 +64,7 @@ module tb_dpwm;
       .low_disable_i  (low_disable),
       .iph_avg_i      (iph_avg),
       .duty_ff_i      (duty_ff),
+      .slope_up_i     (slope_up),
       .slope_down_i   (slope_down),
       .pwmh_o         (dut_pwmh),
       .pwml_o         (dut_pwml),
@@ -102,6 +104,7 @@ module tb_dpwm;
       .low_disable_i  (low_disable),
       .iph_avg_i      (iph_avg),
       .duty_ff_i      (duty_ff),
+      .slope_up_i     (slope_up),
       .slope_down_i   (slope_down),
       .pwmh_o         (model_pwmh),
       .pwml_o         (model_pwml),
@@ -403,6 +406,7 @@ module tb_dpwm;
     // a test asks for it.
     cfg.dt_comp_en = 1'b1;
     duty_ff        = duty_t'(16'h1555);
+    slope_up       = slope_t'(18'h0_2EEF);
     slope_down     = slope_t'(18'h0_0445);
     for (int p = 0; p < NumPhases; p++) iph_avg[p] = ival_t'(200);
     run           = 1'b1;
@@ -473,6 +477,7 @@ module tb_dpwm;
       "dpwm_period":     test_period();
       "dpwm_dither":     test_dither();
       "dpwm_dead":       test_dead();
+      "dpwm_dead_comp":  test_dead_comp();
       "dpwm_random":     test_random();
       "dpwm_guard_fuzz": test_guard_fuzz();
       "dpwm_override":   test_override();

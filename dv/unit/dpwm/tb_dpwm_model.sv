@@ -16,6 +16,7 @@ module tb_dpwm_model
     input  logic                        low_disable_i,
     input  ival_t       [NumPhases-1:0] iph_avg_i,
     input  duty_t                       duty_ff_i,
+    input  slope_t                      slope_up_i,
     input  slope_t                      slope_down_i,
     output phase_mask_t                 pwmh_o,
     output phase_mask_t                 pwml_o,
@@ -65,6 +66,18 @@ module tb_dpwm_model
   int ripple_off;
   int ripple_slope;
   int half_ripple;
+  int up_slope;
+  int up_exp;
+  int up_entry;
+  bit up_zero;
+  int recip;  // ticks per current LSB, Q6.11
+  longint half_ticks;
+  longint valley_base;
+  longint peak_base;
+  int amps[NumPhases];
+  longint amps_ticks[NumPhases];
+  longint valley[NumPhases];
+  longint peak[NumPhases];
   int dead_comp[NumPhases];
 
   // OVERRIDE STATE
@@ -101,14 +114,37 @@ module tb_dpwm_model
     return ticks == 0 ? 1 : ticks;
   endfunction
 
-  // dead time handed to the high side at this phase current
-  function automatic int dead_of(int amps, int half);
-    int ticks;
-    ticks = 0;
-    if (!cfg_i.dt_comp_en) return 0;
-    if (amps < half) ticks += at_least_one(int'(cfg_i.dead_lh));
-    if (amps + half < 0) ticks += at_least_one(int'(cfg_i.dead_hl));
-    return ticks;
+  // leading one of the up slope
+  function automatic int leading_one(int value);
+    int index;
+    index = 0;
+    for (int i = 0; i < SlopeW; i++) if (value & (1 << i)) index = i;
+    return index;
+  endfunction
+
+  // 1/m at the middle of each 1/32 of [1, 2), Q0.9
+  function automatic int recip_entry(int value);
+    int  index;
+    real low;
+    if (leading_one(value) < 5) index = (value << (5 - leading_one(value))) & 31;
+    else index = (value >> (leading_one(value) - 5)) & 31;
+    low = 1.0 + real'(index) / 32.0;
+    return int'($floor(1024.0 / (2.0 * low + 1.0 / 32.0) + 0.5));
+  endfunction
+
+  function automatic int recip_of(int entry, int exponent, bit zero);
+    longint wide;
+    if (zero) return (1 << 17) - 1;
+    wide = exponent <= 14 ? longint'(entry) << (14 - exponent) : longint'(entry) >> (exponent - 14);
+    return wide > (1 << 17) - 1 ? (1 << 17) - 1 : int'(wide);
+  endfunction
+
+  // ticks of one dead time that see a negative current
+  function automatic int edge_ticks(longint scaled, int dead);
+    longint whole;
+    if (scaled < 0) return 0;
+    whole = scaled / 2048;
+    return whole > at_least_one(dead) ? at_least_one(dead) : int'(whole);
   endfunction
 
   function automatic int clamp_period(int value);
@@ -150,6 +186,14 @@ module tb_dpwm_model
       ripple_off      <= 0;
       ripple_slope    <= 0;
       half_ripple     <= 0;
+      up_slope        <= 0;
+      up_exp          <= 0;
+      up_entry        <= 0;
+      up_zero         <= 1;
+      recip           <= 0;
+      half_ticks      <= 0;
+      valley_base     <= 0;
+      peak_base       <= 0;
       for (int p = 0; p < NumPhases; p++) begin
         offset[p]          <= 0;
         captured_offset[p] <= 0;
@@ -163,6 +207,10 @@ module tb_dpwm_model
         armed[p]           <= 0;
         started[p]         <= 0;
         dead_comp[p]       <= 0;
+        amps[p]            <= 0;
+        amps_ticks[p]      <= 0;
+        valley[p]          <= 0;
+        peak[p]            <= 0;
       end
     end else begin
       // half ripple of the down slope over the off-time, and the edges per phase
@@ -173,7 +221,22 @@ module tb_dpwm_model
       ripple_slope  <= int'(slope_down_i);
       half_ripple   <= (longint'(ripple_slope) * ripple_off / 8192 > 1023) ? 1023
                        : int'(longint'(ripple_slope) * ripple_off / 8192);
-      for (int p = 0; p < NumPhases; p++) dead_comp[p] <= dead_of(int'(iph_avg_i[p]), half_ripple);
+      up_slope      <= int'(slope_up_i);
+      up_exp        <= leading_one(up_slope);
+      up_entry      <= recip_entry(up_slope);
+      up_zero       <= up_slope == 0;
+      recip         <= recip_of(up_entry, up_exp, up_zero);
+      half_ticks    <= longint'(half_ripple) * recip;
+      valley_base   <= half_ticks + 1024;
+      peak_base     <= 1024 - half_ticks;
+      for (int p = 0; p < NumPhases; p++) begin
+        amps[p]       <= int'(iph_avg_i[p]);
+        amps_ticks[p] <= longint'(amps[p]) * recip;
+        valley[p]     <= valley_base - amps_ticks[p];
+        peak[p]       <= peak_base - amps_ticks[p];
+        dead_comp[p]  <= cfg_i.dt_comp_en ? edge_ticks(valley[p], int'(cfg_i.dead_lh))
+                                            + edge_ticks(peak[p], int'(cfg_i.dead_hl)) : 0;
+      end
 
       // master count and capture
       if (master == period - 1) begin

@@ -226,6 +226,79 @@
     end
   endtask
 
+  // DEAD-TIME COMPENSATION AGAINST THE PHASE CURRENT
+  // Every phase carries the same current, stepped one LSB at a time through the
+  // valley's and then the peak's zero. The compensation is read from the width
+  // of each high-side pulse and held against the ticks in which a current
+  // rising at the up slope stays below zero.
+  function automatic int ideal_edge(real below_zero, real up_slope, int dead);
+    int ticks;
+    if (below_zero <= 0.0) return 0;
+    ticks = int'($floor(below_zero / up_slope + 0.5));
+    return ticks > at_least_one(dead) ? at_least_one(dead) : ticks;
+  endfunction
+
+  task automatic comp_sweep(int up_code, int dead_hl, int dead_lh);
+    int  full_ticks;
+    int  half;
+    int  previous[NumPhases];
+    real up_slope;
+
+    cfg.dead_hl = DeadW'(dead_hl);
+    cfg.dead_lh = DeadW'(dead_lh);
+    slope_up    = slope_t'(up_code);
+    up_slope    = real'(up_code) / 4096.0;
+    full_ticks  = plain_ticks('h4000, 333);
+    half        = int'(slope_down) * (333 - int'(duty_ff) * 333 / 65536) / 8192;
+    for (int p = 0; p < NumPhases; p++) previous[p] = -1;
+
+    for (int amps = half + 4; amps >= -half - int'(up_slope * dead_hl) - 8; amps--) begin
+      for (int p = 0; p < NumPhases; p++) iph_avg[p] = ival_t'(amps);
+      step(333 + 10);
+      clear_logs();
+      step(2 * 333 + 10);
+
+      for (int p = 0; p < NumPhases; p++) begin
+        int expected;
+        int seen;
+        int width;
+        expected = ideal_edge(real'(half - amps), up_slope, dead_lh)
+                 + ideal_edge(real'(-half - amps), up_slope, dead_hl);
+        seen = -1;
+        for (int j = 0; j < high_rise_log[p].size(); j++) begin
+          for (int k = 0; k < high_fall_log[p].size(); k++) begin
+            if (seen < 0 && high_fall_log[p][k] > high_rise_log[p][j]) begin
+              width = high_fall_log[p][k] - high_rise_log[p][j];
+              seen  = full_ticks - at_least_one(dead_lh) - width;
+            end
+          end
+        end
+        if (seen < 0) begin
+          fail($sformatf("phase %0d at %0d LSB: no pulse measured", p, amps));
+          continue;
+        end
+        if (seen > expected + 1 || seen < expected - 1) begin
+          fail($sformatf("phase %0d at %0d LSB: %0d ticks compensated, %0d expected", p, amps,
+                         seen, expected));
+        end
+        if (previous[p] >= 0 && seen - previous[p] > int'($ceil(1.0 / up_slope)) + 1) begin
+          fail($sformatf("phase %0d at %0d LSB: compensation steps from %0d to %0d ticks", p,
+                         amps, previous[p], seen));
+        end
+        previous[p] = seen;
+      end
+    end
+  endtask
+
+  task automatic test_dead_comp();
+    watchdog_limit = 900000;
+    cfg.dither_en = 1'b0;
+    for (int p = 0; p < NumPhases; p++) duty[p] = duty_t'('h4000);
+    comp_sweep('h2EEF, 8, 12);
+    comp_sweep('h0A00, 4, 4);
+    comp_sweep('h2EEF, 0, 0);
+  endtask
+
   // RANDOM AND CORRUPTED INPUTS
   int kill_left;
   int cut_left [NumPhases];
@@ -284,6 +357,7 @@
     if (random_range(0, 9999) < 10) begin
       cfg.dt_comp_en = chance(80);
       duty_ff        = duty_t'(random_range(0, 'hFFFF));
+      slope_up       = slope_t'(chance(10) ? random_range(0, 'h3FFFF) : random_range(0, 'h8000));
       slope_down     = slope_t'(chance(10) ? random_range(0, 'h3FFFF) : random_range(0, 'h1000));
     end
   endtask

@@ -34,6 +34,7 @@ module tb_props;
   logic                        low_disable;
   ival_t       [NumPhases-1:0] iph_avg;
   duty_t                       duty_ff;
+  slope_t                      slope_up;
   slope_t                      slope_down;
   phase_mask_t                 pwmh;
   phase_mask_t                 pwml;
@@ -59,6 +60,7 @@ module tb_props;
       .low_disable_i  (low_disable),
       .iph_avg_i      (iph_avg),
       .duty_ff_i      (duty_ff),
+      .slope_up_i     (slope_up),
       .slope_down_i   (slope_down),
       .pwmh_o         (pwmh),
       .pwml_o         (pwml),
@@ -138,6 +140,7 @@ module tb_props;
     oc_cut = '0;
     low_disable = 1'b0;
     duty_ff = duty_t'(16'h1555);
+    slope_up = slope_t'($urandom);
     slope_down = slope_t'($urandom);
     for (int p = 0; p < NumPhases; p++) begin
       slot[p] = phase_idx_t'(p);
@@ -206,6 +209,7 @@ module tb_props;
         if (chance(20)) iph_avg[p] = ival_t'($urandom);
       end
       if (chance(5)) duty_ff = duty_t'($urandom);
+      if (chance(5)) slope_up = slope_t'($urandom);
       if (chance(5)) slope_down = slope_t'($urandom);
 
       override_cmd = '0;
