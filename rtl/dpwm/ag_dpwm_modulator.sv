@@ -63,6 +63,10 @@ module ag_dpwm_modulator
   assign dither_acc_d = dither_en_i ? dither_sum[OnTimeFracW-1:0] : '0;
 
   // DEAD-TIME COMPENSATION
+  carrier_t full_ticks;
+
+  assign full_ticks = carrier_t'(on_time_q[OnTimeW-1:OnTimeFracW]) + carrier_t'(dither_carry);
+
   function automatic carrier_t less_comp(input carrier_t ticks, input carrier_t comp);
     return (ticks > comp) ? ticks - comp : '0;
   endfunction
@@ -71,29 +75,33 @@ module ag_dpwm_modulator
   // An on-time below the minimum on-time is not started but carried into the
   // next carrier start, because the guard would stretch it to the minimum and
   // put a floor under the mean duty at light load. The carry is only added to
-  // another short on-time, so a pulse at or above the minimum is never changed.
-  carrier_t full_ticks;
-  carrier_t base_ticks;
+  // another short on-time, so a pulse at or above the minimum is never skipped.
+  // Skipping looks at the on-time before the dead-time compensation, because a
+  // skipped cycle has no dead time. Skipping on the compensated value would
+  // take that dead time from a phase with a negative current every cycle and
+  // hold it below zero. The pulse that starts is compensated down to min_on.
   carrier_t sum_ticks;
+  carrier_t start_ticks;
+  carrier_t less_ticks;
   carrier_t skip_ticks_q;
   carrier_t skip_ticks_d;
-  logic     base_short;
+  logic     full_short;
   logic     sum_short;
 
-  assign full_ticks   = carrier_t'(on_time_q[OnTimeW-1:OnTimeFracW]) + carrier_t'(dither_carry);
-  assign base_ticks   = less_comp(full_ticks, carrier_t'(dead_comp_i));
-  assign sum_ticks    = base_ticks + skip_ticks_q;
-  assign base_short   = base_ticks < carrier_t'(min_on_i);
+  assign sum_ticks    = full_ticks + skip_ticks_q;
+  assign full_short   = full_ticks < carrier_t'(min_on_i);
   assign sum_short    = sum_ticks < carrier_t'(min_on_i);
-  assign skip_ticks_d = (base_short && sum_short) ? sum_ticks : '0;
+  assign start_ticks  = full_short ? sum_ticks : full_ticks;
+  assign less_ticks   = less_comp(start_ticks, carrier_t'(dead_comp_i));
+  assign skip_ticks_d = (full_short && sum_short) ? sum_ticks : '0;
 
   always_comb begin
-    if (!base_short) begin
-      on_ticks_d = base_ticks;
-    end else if (sum_short) begin
+    if (full_short && sum_short) begin
       on_ticks_d = '0;
+    end else if (less_ticks < carrier_t'(min_on_i)) begin
+      on_ticks_d = carrier_t'(min_on_i);
     end else begin
-      on_ticks_d = sum_ticks;
+      on_ticks_d = less_ticks;
     end
   end
 

@@ -329,14 +329,14 @@ module tb_dpwm_model
             next_ticks = on_time[p] / 16;
             accumulator[p] <= 0;
           end
-          next_ticks = less_comp(next_ticks, dead_comp[p]);
           skipped[p] <= 0;
+          if (next_ticks < int'(cfg_i.min_on)) next_ticks += skipped[p];
           if (next_ticks < int'(cfg_i.min_on)) begin
-            next_ticks += skipped[p];
-            if (next_ticks < int'(cfg_i.min_on)) begin
-              skipped[p] <= next_ticks;
-              next_ticks = 0;
-            end
+            skipped[p] <= next_ticks;
+            next_ticks = 0;
+          end else begin
+            next_ticks = less_comp(next_ticks, dead_comp[p]);
+            if (next_ticks < int'(cfg_i.min_on)) next_ticks = int'(cfg_i.min_on);
           end
         end else if (!(run_i && active_i[p])) begin
           skipped[p] <= 0;

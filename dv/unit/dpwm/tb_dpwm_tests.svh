@@ -290,6 +290,37 @@
     end
   endtask
 
+  // A compensated pulse against the minimum on-time. Pulses are counted and
+  // measured over eight periods of phase 0.
+  task automatic comp_skip(int on_ticks, int amps, int expect_pulses, int expect_width);
+    int widths[$];
+    for (int p = 0; p < NumPhases; p++) begin
+      duty[p]    = duty_t'((on_ticks * 65536 + 65535) / 333);
+      iph_avg[p] = ival_t'(amps);
+    end
+    step(3 * 333);
+    clear_logs();
+    step(8 * 333);
+    for (int j = 0; j < high_rise_log[0].size(); j++) begin
+      for (int k = 0; k < high_fall_log[0].size(); k++) begin
+        if (high_fall_log[0][k] > high_rise_log[0][j]) begin
+          widths.push_back(high_fall_log[0][k] - high_rise_log[0][j]);
+          break;
+        end
+      end
+    end
+    if (widths.size() < expect_pulses - 1 || widths.size() > expect_pulses + 1) begin
+      fail($sformatf("on-time %0d at %0d LSB: %0d pulses in 8 periods, %0d expected", on_ticks,
+                     amps, widths.size(), expect_pulses));
+    end
+    foreach (widths[j]) begin
+      if (widths[j] != expect_width) begin
+        fail($sformatf("on-time %0d at %0d LSB: pulse of %0d ticks, %0d expected", on_ticks, amps,
+                       widths[j], expect_width));
+      end
+    end
+  endtask
+
   task automatic test_dead_comp();
     watchdog_limit = 900000;
     cfg.dither_en = 1'b0;
@@ -297,6 +328,17 @@
     comp_sweep('h2EEF, 8, 12);
     comp_sweep('h0A00, 4, 4);
     comp_sweep('h2EEF, 0, 0);
+
+    // Both edges fully compensated: 8 ticks. An on-time above the minimum is
+    // started every cycle, and a short one is carried whole and compensated
+    // once, in the pulse that starts. The guard holds every pulse at min_on.
+    cfg.dead_hl = 4;
+    cfg.dead_lh = 4;
+    cfg.min_on  = 30;
+    comp_skip(34, -100, 8, 30);
+    comp_skip(20, -100, 4, 30);
+    comp_skip(20, 200, 4, 40 - 4);
+    comp_skip(24, -100, 4, 48 - 8 - 4);
   endtask
 
   // RANDOM AND CORRUPTED INPUTS
