@@ -61,6 +61,10 @@ Ports
    * - ``duty_ff_i``
      - in
      - Vo / Vin, Q0.16, from the plant terms.
+   * - ``slope_up_i``
+     - in
+     - Per-phase up slope (Vin - Vo) / L, current LSB per tick, Q6.12, from the
+       plant terms.
    * - ``slope_down_i``
      - in
      - Per-phase down slope Vo / L, current LSB per tick, Q6.12, from the plant
@@ -187,37 +191,57 @@ Dead-time compensation
 In each dead time the switch node follows the sign of the phase current. A
 positive current holds it low through the low side's body diode, so at positive
 currents the high side's pulse is ``dead_lh`` shorter than its on-time. A
-negative valley current holds the node high through the high side's diode in
-the low-to-high dead time, and a negative peak current does the same in the
-high-to-low dead time. Without compensation the mean duty at the node therefore
-steps by ``dead_lh / P`` where the valley current crosses zero (1.2% near
-30 A of total load on the default plant) and by ``dead_hl / P`` more where the
-peak crosses zero. We take from each phase's on-time the dead times that its
-current hands to the high side, so the node sees ``K - dead_lh`` ticks at
-every current and the compensator's duty moves with the load by the conduction
-drop alone.
+negative current holds the node high through the high side's diode, and the
+current rises toward zero at about the up slope ``(Vin - Vo) / L``. Once it
+reaches zero it stays there for the rest of the dead time. A valley current
+below zero therefore hands the high side only the ticks before it reaches zero,
+up to the whole ``dead_lh`` for a valley deeper than the up slope times
+``dead_lh``, and a negative peak does the same in the high-to-low dead time.
+We take those ticks from each phase's on-time, so the node sees about
+``K - dead_lh`` ticks at every current and the compensator's duty moves with
+the load by the conduction drop alone.
+
+The compensation must follow the current continuously. A step of a whole dead
+time at a threshold of the phase's own current moves a phase that crosses it by
+``dead_lh / P`` of duty away from the others, faster than the balance loop
+pulls it back, and the phases split.
 
 The prediction uses the phase's current ``A`` from the phase manager (its cycle
-average, or during an override its latest sample) and half the ripple of the
-plant terms::
+average, or during an override its latest sample), half the ripple ``h`` and
+the reciprocal ``r`` of the up slope, in ticks per current LSB::
 
     on  = floor(duty_ff * P / 2^16)
     h   = min(floor(slope_down * (P - on) / 2^13), 1023)
-    C   = (A < h ? max(dead_lh, 1) : 0) + (A + h < 0 ? max(dead_hl, 1) : 0)
+    r   = min(floor(E[m] * 2^(14 - e)), 2^17 - 1)
+    C   = lim((h - A) * r + 2^10, dead_lh) + lim(2^10 - (h + A) * r, dead_hl)
 
-``P`` is the period in force. The half ripple ``h`` comes out of registered
-stages: ``on`` and a copy of ``P`` from ``P`` of cycle n and ``duty_ff`` of
-cycle n - 1, ``P - on`` one cycle later with the down slope of cycle n + 1,
-and ``h`` one cycle after that, so ``h`` in cycle n + 3 is formed from ``P``
-of cycle n, ``duty_ff`` of cycle n - 1 and the slope of cycle n + 1. ``C`` is registered from
-``A``, ``h``, the dead times and ``dt_comp_en`` of the cycle before. With
-``dt_comp_en`` low, ``C`` is 0. The dead times count at least one tick, as the
-guard holds them.
+    lim(x, d) = 0 when x < 0, otherwise min(floor(x / 2^11), max(d, 1))
 
-At its carrier start a phase latches ``max(K - C, 0)`` in place of ``K``, with
-the ``C`` of that cycle, and pulse skipping below acts on that value. Every
-phase uses its own current, so phases that leave an override with different
-offsets are compensated each by its own sign.
+``P`` is the period in force. For ``r`` the up slope is written as
+``(1 + m / 32) * 2^e`` with ``e`` the position of its leading one and ``m`` the
+five bits below it (zeros fill in below bit 0), and
+``E[m] = round(2^10 / (2 + (2m + 1) / 32))`` is ``1 / (1 + m / 32)`` at the
+middle of its 1/32 step in units of 2^-9. An up slope of 0 gives
+``r = 2^17 - 1``. Each edge therefore takes ``(h - A) / slope_up`` or
+``-(h + A) / slope_up`` ticks, rounded half up, with the table's error of
+0.8% at most, and nothing at a current above zero.
+
+The terms come out of registered stages:
+
+- ``h`` in cycle n + 3 is formed from ``P`` of cycle n, ``duty_ff`` of cycle
+  n - 1 and ``slope_down`` of cycle n + 1,
+- ``r`` in cycle n is formed from ``slope_up`` of cycle n - 3,
+- ``C`` in cycle n + 4 is formed from ``A`` of cycle n, ``r`` of cycles n and
+  n + 1 (the products ``h r`` and ``A r``), ``h`` of cycle n, and the dead
+  times and ``dt_comp_en`` of cycle n + 3.
+
+With ``dt_comp_en`` low, ``C`` is 0. The dead times count at least one tick, as
+the guard holds them.
+
+At its carrier start a phase takes ``C`` of that cycle from the pulse it
+starts, as given under Pulse skipping. Every phase uses its own current, so
+phases that leave an override with different offsets are compensated each by
+its own sign.
 
 Pulse skipping
 ~~~~~~~~~~~~~~
@@ -229,21 +253,29 @@ below about ``(min_on + dead_lh) / P``. A 0.5 V output from 12 V at 1 MHz
 needs less than that. The modulator therefore skips short pulses and carries
 their on-time forward.
 
-Each phase keeps a skip count ``S`` in ticks. At its carrier start, with the
-compensated ``K`` above:
+Skipping acts on the on-time before the compensation, because a skipped cycle
+has no dead time. Each phase keeps a skip count ``S`` in ticks. At its carrier
+start, with ``K`` from On-time above and ``C`` from Dead-time compensation:
 
-- if ``K >= min_on``, the latched on-time is ``K``,
-- otherwise, with ``Q = K + S``, the latched on-time is ``Q`` when
-  ``Q >= min_on`` and 0 when ``Q < min_on``.
+- if ``K >= min_on``, the phase starts ``G = K``,
+- otherwise, with ``Q = K + S``, it starts ``G = Q`` when ``Q >= min_on``, and
+  nothing when ``Q < min_on``.
 
-``S`` becomes ``Q`` when the on-time latched 0 with ``Q < min_on``, and 0 at
-every other carrier start. It is also cleared in every cycle without a carrier
-start in which the phase is not enabled, and by reset. A pulse at or above
-``min_on`` is therefore never changed, a skipped cycle asks for the low side
-throughout, and a string of short on-times is delivered as fewer pulses of
-``min_on`` to ``2 * min_on - 2`` ticks with the same sum to within
-``min_on - 1`` ticks. With a ``min_on`` of 0 or 1 nothing is skipped.
-``min_on`` is sampled at the carrier start like ``dither_en``.
+A phase that starts latches ``max(G - C, min_on, 0)``, and one that starts
+nothing latches 0. ``S`` becomes ``Q`` when nothing is started, and 0 at every
+other carrier start. It is also cleared in every cycle without a carrier start
+in which the phase is not enabled, and by reset.
+
+A pulse with ``K >= min_on`` is therefore never skipped, and a skipped cycle
+asks for the low side throughout. Its whole on-time is carried, and the
+compensation is taken once, from the pulse that starts, down to ``min_on``,
+which the guard would hold anyway. Skipping on the compensated on-time would
+instead take the dead times of every skipped cycle from a phase whose current
+is negative and hold it below zero. A string of short on-times is delivered as
+fewer pulses of ``min_on`` to ``2 * min_on - 2`` ticks, before the
+compensation, with the same sum to within ``min_on - 1`` ticks. With a
+``min_on`` of 0 or 1 nothing is skipped. ``min_on`` is sampled at the carrier
+start like ``dither_en``.
 
 Requests
 ~~~~~~~~
@@ -501,8 +533,8 @@ its own feature from the pins. A standalone guard is driven with random
 requests, kills, cuts, low disables and timing fields that change while it runs,
 and is compared with a model of the guard rules alone.
 
-Outside ``dpwm_random`` every phase current is 200 LSB (18.75 A) against a
-half ripple of about 40 LSB, so no edge is compensated and the pulse widths
+Outside ``dpwm_random`` and ``dpwm_dead_comp`` every phase current is 200 LSB
+(18.75 A) against a half ripple of about 40 LSB, so no edge is compensated and the pulse widths
 that the tests measure are those of the uncompensated on-time.
 
 .. list-table::
@@ -519,6 +551,13 @@ that the tests measure are those of the uncompensated on-time.
        16 pulses against the on-time, and the mean against ``duty * P``.
    * - ``dpwm_dead``
      - Dead times in both directions over their range, measured at every edge.
+   * - ``dpwm_dead_comp``
+     - Every phase current stepped by one LSB through the valley's and the
+       peak's zero, at two up slopes and three pairs of dead times. The
+       compensation read from each pulse width is within one tick of
+       ``(h - A) / slope_up`` and ``-(h + A) / slope_up``, each limited to its
+       dead time, and steps by no more than one tick plus ``1 / slope_up`` per
+       LSB.
    * - ``dpwm_random``
      - Random duty jumps, active masks, ``run_i``, low disable, kills, OC cuts,
        override loads and aborts, timing fields and commits. Minimum on-times
@@ -563,18 +602,19 @@ Results
    * - Run
      - Result
    * - Every test, seed 1, in the simulator
-     - 11 of 11 pass, about 12 s in all
+     - 12 of 12 pass
    * - ``dpwm_random``, seeds 2 to 6, in the simulator
-     - 5 of 5 pass; with seed 1, 505 of 1,008 carrier starts compensated
-       (188 of them on both edges)
+     - 5 of 5 pass
 
-The unit proofs (``make formal``, jobs ``dpwm`` and ``transient``) pass with
-the compensation. Synthesis of the whole block with it meets 3.0 ns at the slow
-corner with 52.0 ps of setup slack by ideal clocks, the worst path being in the
-handback preset, not in the DPWM. The runs in Verilator and the 60-seed run
-have not been repeated since the compensation was added. The last figures
-before it were 660 of 660 over seeds 1 to 60, and 7,222 cells and 846
-registers for the unit alone.
+The unit proofs (``make formal``, jobs ``dpwm`` and ``gate_guard``) pass with
+the graded compensation and the skipping on the uncompensated on-time. The
+graded compensation has not been through synthesis yet. Its stages are
+registered on both sides, and the widest of them is one 11 by 17 bit product
+per phase. The last synthesis of the block, with the earlier compensation, met
+3.0 ns at the slow corner with 52.0 ps of setup slack by ideal clocks. The runs
+in Verilator and the 60-seed run have not been repeated since the compensation
+was added. The last figures before it were 660 of 660 over seeds 1 to 60, and
+7,222 cells and 846 registers for the unit alone.
 
 The pin rules are also proved on the whole unit, the low side before the first
 carrier start among them as ``NoLowBeforeStart`` (Formal proofs, section Whole
