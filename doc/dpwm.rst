@@ -223,8 +223,9 @@ five bits below it (zeros fill in below bit 0), and
 ``E[m] = round(2^10 / (2 + (2m + 1) / 32))`` is ``1 / (1 + m / 32)`` at the
 middle of its 1/32 step in units of 2^-9. An up slope of 0 gives
 ``r = 2^17 - 1``. Each edge therefore takes ``(h - A) / slope_up`` or
-``-(h + A) / slope_up`` ticks, rounded half up, with the table's error of
-0.8% at most, and nothing at a current above zero.
+``-(h + A) / slope_up`` ticks, rounded half up, and nothing at a current
+above zero. The error of ``r`` is at most 1.6% for up slopes below 8 LSB per
+tick (0.75 A per tick) and at most 3.3% above.
 
 The terms come out of registered stages:
 
