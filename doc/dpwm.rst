@@ -558,7 +558,9 @@ that the tests measure are those of the uncompensated on-time.
        compensation read from each pulse width is within one tick of
        ``(h - A) / slope_up`` and ``-(h + A) / slope_up``, each limited to its
        dead time, and steps by no more than one tick plus ``1 / slope_up`` per
-       LSB.
+       LSB. Then on-times above and below a ``min_on`` of 30 with both edges
+       compensated: no pulse above it is skipped, and the widths and counts of
+       the pulses follow Pulse skipping.
    * - ``dpwm_random``
      - Random duty jumps, active masks, ``run_i``, low disable, kills, OC cuts,
        override loads and aborts, timing fields and commits. Minimum on-times
