@@ -324,6 +324,7 @@ module tb_top;
   `include "tests/cover2_sense.svh"
   `include "tests/cover2_config.svh"
   `include "tests/false_trip_cases.svh"
+  `include "tests/tob_landing.svh"
   `include "ag_window_check.svh"
 
   // Every test runs in its own process, started when its name is selected.
@@ -514,6 +515,9 @@ module tb_top;
   `TB_TEST("tdet_tob_plaus_far_up", test_tdet_tob_plaus(5000.0, TdetTobStep, 1'b1))
   `TB_TEST("tdet_tob_plaus_twice", test_tdet_tob_plaus(2000.0, 80.0, 1'b1, 1'b1))
   `TB_TEST("tob_dr02_hold_cut", test_tob_dr02_hold_cut())
+  `TB_TEST("tob_land_cap_half", test_tob_land_cap_half())
+  `TB_TEST("tob_land_return_pair", test_tob_land_return_pair())
+  `TB_TEST("tob_removal_oc_cut", test_tob_removal_oc_cut())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
