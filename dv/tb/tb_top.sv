@@ -325,6 +325,7 @@ module tb_top;
   `include "tests/cover2_config.svh"
   `include "tests/false_trip_cases.svh"
   `include "tests/tob_landing.svh"
+  `include "tests/tob_window_bound.svh"
   `include "ag_window_check.svh"
 
   // Every test runs in its own process, started when its name is selected.
@@ -518,6 +519,10 @@ module tb_top;
   `TB_TEST("tob_land_cap_half", test_tob_land_cap_half())
   `TB_TEST("tob_land_return_pair", test_tob_land_return_pair())
   `TB_TEST("tob_removal_oc_cut", test_tob_removal_oc_cut())
+  `TB_TEST("tob_window_one_phase", test_tob_window_one_phase())
+  `TB_TEST("tob_hold_drift_ramp", test_tob_hold_drift_ramp())
+  `TB_TEST("tob_hold_drift_release", test_tob_hold_drift_release())
+  `TB_TEST("tob_window_provisional", test_tob_window_provisional())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
