@@ -523,6 +523,7 @@ module tb_top;
   `TB_TEST("tob_hold_drift_ramp", test_tob_hold_drift_ramp())
   `TB_TEST("tob_hold_drift_release", test_tob_hold_drift_release())
   `TB_TEST("tob_window_provisional", test_tob_window_provisional())
+  `TB_TEST("tob_provisional_order", test_tob_provisional_order())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its

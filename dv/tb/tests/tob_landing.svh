@@ -197,3 +197,96 @@ task automatic test_tob_removal_oc_cut();
   end
   $display("tob_removal_oc_cut: %0d steps, largest current left %0.2f A", steps, worst);
 endtask
+
+// EVERY EVENT OF A STEP
+// Finds the handback of each event that a step logged, the later ones
+// included, by its own trip timestamp and intervals, and prints the current
+// left. An event whose override ran only in the trip's own direction (no
+// low-side clock after a step up, no high-side clock after a release) has
+// taken nothing of the provisional off again, and is held to the 5 A. Other
+// events are printed only, because the stage's L lies 7% off PLANT_L and a
+// clean end condition misses the load by that share of the excursion.
+task automatic land_events(input tb_op_t op, input tob_step_t step, input string where,
+                           output real worst);
+  int count;
+  int span;
+  worst = 0.0;
+  span = tb_period_ticks(op.fsw_khz) / op.phases;
+  count = step.total_after - step.total_before;
+  for (int age = count - 1; age >= 0 && age < 16; age--) begin
+    tb_event_t entry;
+    longint trip;
+    longint handback;
+    real left;
+    bit one_way;
+    ag_event_read(age, entry);
+    if (!entry.valid || entry.takeover == 0) begin
+      $display("%s: %s, no override", where, tb_event_text(entry));
+      continue;
+    end
+    trip = tob_ts_clock_after(entry.trip_ts, step.step_clock - 64);
+    handback = trip + entry.takeover + entry.t_on_ticks + entry.t_off_ticks + entry.t_hold;
+    if (handback + span > tb_clock() || !land_mean(step, handback, span, left)) begin
+      $display("%s: %s, handback %0d clocks after the step not in the record yet", where,
+               tb_event_text(entry), handback - step.step_clock);
+      continue;
+    end
+    one_way = entry.dir ? entry.t_off_ticks == 0 : entry.t_on_ticks == 0;
+    $display("%s: %s, handback %0d clocks after the step, %0.2f A against the load over %0d clocks%s",
+             where, tb_event_text(entry), handback - step.step_clock, left, span,
+             one_way ? ", override in one direction only" : "");
+    if (!one_way) continue;
+    if ((left < 0.0 ? -left : left) > (worst < 0.0 ? -worst : worst)) worst = left;
+    tb_check(left <= LandLeftAmps && left >= -LandLeftAmps,
+             $sformatf("%s: %0.2f A left against the load after event %0d, whose override ran in one direction only",
+                       where, left, entry.seq));
+  end
+endtask
+// FIRST RESULT OF THE OTHER ORDER
+// The stage is 112.2 nH, 720 uF and 0.311 mOhm against the default PLANT
+// values, with the detector and sequencer settings below. Releases from 92 A
+// to 31 A can hand back under the load, and the droop that follows trips a
+// small step up whose full result comes low first. Every event of every step
+// is judged, and the test stops at a kill. Seed 1 shows it on the first release.
+localparam int OrderReleases = 36;
+
+task automatic test_tob_provisional_order();
+  tb_op_t op;
+  real worst;
+  int releases;
+  bit killed;
+  tb_watchdog(3_000_000);
+  op = tb_op_default();
+  tob_ov_extra_mv = 450;
+  tob_start(op, TOB);
+  for (int k = 0; k < NumPhases; k++) tb_plant_phase(k, 112.2, TobDcrMohm);
+  tb_plant_output(720.0, 0.311);
+  ag_reg_write(ag_reg("TDET_THRESH"), 32'h000A002E);
+  ag_reg_write(ag_reg("TDET_SLOPE"), 32'h0000FEDE);
+  ag_reg_write(ag_reg("TDET_RELEASE"), 32'h0B0E0009);
+  ag_reg_write(ag_reg("TDET_PLAUS"), 32'h006B0030);
+  ag_reg_write(ag_reg("TDET_SECOND"), 32'h00040140);
+  ag_reg_write(ag_reg("CBS_WINDOW"), 32'h06B001BE);
+  ag_reg_write(ag_reg("CBS_SETTLE"), 32'h00140028);
+  ag_commit();
+  tob_load_slow(31.0, 40.0);
+  worst = 0.0;
+  releases = 0;
+  killed = 1'b0;
+  for (int n = 0; n < OrderReleases && !killed; n++) begin
+    for (int up = 1; up >= 0 && !killed; up--) begin
+      tob_step_t step;
+      string where;
+      real left;
+      where = $sformatf("tob_provisional_order %s %0d", up ? "step" : "release", n);
+      tob_step_begin(up ? 92.0 : 31.0, 0.0, 1.0, step);
+      tob_step_end(1.0, op.phases, 100.0, step);
+      $display("%s: %s", where, tob_step_text(step));
+      land_events(op, step, where, left);
+      if ((left < 0.0 ? -left : left) > (worst < 0.0 ? -worst : worst)) worst = left;
+      tob_killed(1.0, where, killed);
+    end
+    releases++;
+  end
+  $display("tob_provisional_order: %0d releases, largest current left %0.2f A", releases, worst);
+endtask
