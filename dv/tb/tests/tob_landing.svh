@@ -1,7 +1,6 @@
 // CURRENT LEFT AFTER THE OVERRIDE
-// However an event ends, at most 5 A of the current the override added may
-// remain after its removal or landing (transient, Fallback during the
-// override). The summed current less the load is averaged from the handback,
+// At most 5 A of the current the override added may remain after its
+// removal or landing (transient, Fallback during the override). The summed current less the load is averaged from the handback,
 // which is the takeover plus the logged intervals, over one period of the
 // summed ripple (the switching period over the phase count). Over a whole
 // switching period the mean would also hold the linear loop's answer to an
@@ -106,9 +105,9 @@ endtask
 
 // LANDING AFTER A RETURN READ FROM AN OUTLIER PAIR
 // An equal pair 60 LSB above the true code, 80 to 155 clocks after the trip
-// beat of a 30 A to 110 A step, reads to the return check as the code jumping
-// back. The trip beat is taken 21 clocks after the first sample after the
-// step, and each step moves the pair 5 clocks later.
+// beat of a 30 A to 110 A step, looks like the code jumping back by the
+// trip's own step inside the fit. The trip beat is taken 21 clocks after the
+// first sample after the step, and each step moves the pair 5 clocks later.
 localparam int LandPairLsb = 60;
 localparam int LandBeatAfterFirst = 21;
 
@@ -130,7 +129,6 @@ task automatic test_tob_land_return_pair();
     real left;
     int delay;
     longint pair_at;
-    longint index;
     delay = 80 + 5 * n;
     where = $sformatf("tob_land_return_pair step %0d", n);
     tob_step_begin(110.0, 0.0, 1.0, step);
