@@ -143,6 +143,30 @@ The slope test is made without the quotient. The rounded slope is at least MIN
 when ``2048 N >= (2 MIN - 1) D`` and at most -MIN when
 ``2048 N + (2 MIN - 1) D < 0``. A negative ``TDET_SLOPE.MIN`` acts as zero.
 
+While the reference moves, the loop lags it, and the lag reads as a deviation
+that no load change caused. The detector therefore follows the reference. It
+starts following on a valid sample whose ``vref`` differs from that of the
+previous valid sample, and stops once ``TDET_RELEASE.COUNT`` consecutive valid
+samples have met a still reference with ``|dev| <= TDET_RELEASE.BAND``. A
+sample outside the band restarts that count, and a moving reference starts
+following again. While it follows, the rules above judge both samples of the
+pair by ``dev - dev_base`` in place of ``dev``, with ``dev_base`` the pre-trip
+level of the pair (False trip, below). The low threshold must in addition hold
+for ``dev`` itself, with the same sign. Over the span of the
+pre-trip level the lag grows by at most the slew times 3.5 sample periods,
+under 12 LSB at the largest ``VREF_SLEW``, while a step's ESR jump and droop
+stand clear of it. The second condition keeps the loop's own overshoot off the low threshold.
+When a fast ramp stops, the code goes on past the reference at about the slew,
+which passes the slope test against both levels on its own.
+
+Following covers the soft-start ramp and every later ramp. A load step during a
+ramp trips on the high threshold when ``dev - dev_base`` reaches HIGH, which on
+the default plant takes a step of about 80 A (24 mV across the ESR). A smaller
+step needs the low threshold, whose slope test a fast ramp in the step's own
+direction can mask (a ramp up raises the code that a step up pulls down), so
+such a step during a fast ramp can be left to the linear loop.
+
+
 ``dir_up`` is high for a droop (a step up of the load). ``trip_ts`` is the strobe
 time of the first sample of the pair. After a trip the detector is disarmed. It
 re-arms on a false trip (below), or once ``TDET_RELEASE.COUNT`` consecutive
@@ -192,9 +216,15 @@ step back toward the band. Its beat leaves the detector at clock 29.
 
 On a false trip the detector
 
-- re-arms at once and stays armed through trips that come while the event is
-  still open, so the first trip after the event's close is taken (a trip that
-  starts a fit disarms it as usual),
+- re-arms at once. The next trip of the false trip's direction starts a fit
+  and disarms it as usual, even while the false trip's event is still open,
+  and the sequencer takes it (False trip, under Event sequencer). A trip of the
+  other direction while that event is open starts no fit and leaves the
+  detector armed, so the first trip after the event's close is taken,
+- takes the pair out of the slope window. At the next valid sample both codes
+  of the pair are replaced by the code of the checked sample, so the slope
+  from the valid sample after that on is the output's own. Only the next
+  valid sample's slope still sees the pair,
 - ends the running fit without ``chk``, as ``second`` does,
 - holds the second-step count at zero until the next trip that starts a fit,
 - gives a trip whose pair begins within four valid samples after the checked

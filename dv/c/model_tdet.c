@@ -39,6 +39,11 @@ static struct {
   int band_run;
   int run_prev;
 
+  /* reference following */
+  int vref_last;
+  int follow;
+  int follow_run;
+
   /* observer */
   int vc_set;
   i64 v_c; /* Q12.8 */
@@ -57,7 +62,9 @@ static struct {
   /* false-trip check */
   int ft_check;     /* the next beat is the checked one */
   int ft_pair[2];   /* deviations of the pair, first and second */
-  int ft_keep;      /* armed through trips inside the open event */
+  int ft_keep;      /* armed through trips of the other direction inside the open event */
+  int ft_dir;       /* direction of the false trip */
+  int ft_purge;     /* the pair leaves the window at the next valid sample */
   int ft_after;     /* valid samples since the checked sample, -1 when none */
   int ft_i_base;
   int ft_dev_base;
@@ -174,6 +181,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.armed = 1;
     st.band_run = 0;
     st.vc_set = 0;
+    st.ft_keep = 0;
   }
   if (!in->event_open) st.sec_run = 0;
 
@@ -211,6 +219,13 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     fit_sums(t, y, w, &num, &den);
     slope = sat(floor_div(2048 * num + den, 2 * den), TDET_SLOPE_MAX);
     slope_exact = 1024.0 * (double)num / (double)den;
+  }
+  /* The pair of a false trip takes the checked sample's code once this
+     sample's slope is formed. */
+  if (st.ft_purge) {
+    st.code[2] = st.code[1];
+    st.code[3] = st.code[1];
+    st.ft_purge = 0;
   }
   out->win_ok = win_ok;
   out->slope = st.slope_late[1];
@@ -256,6 +271,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.ft_after = 0;
     st.ft_i_base = st.i_base;
     st.ft_dev_base = st.dev_base;
+    st.ft_purge = 1;
   } else if (st.ft_after > 5) {
     st.ft_after = -1;
   }
@@ -304,26 +320,55 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     }
   }
 
+  /* REFERENCE FOLLOWING */
+  /* While it follows, the pair is judged against its pre-trip level, and the
+     low threshold must hold against the reference as well. */
+  int moved = in->vref != st.vref_last;
+  int follow = st.follow || moved;
+  st.vref_last = in->vref;
+  if (moved) {
+    st.follow = 1;
+    st.follow_run = 0;
+  } else if (st.follow) {
+    if (abs(dev) <= cfg.band) {
+      st.follow_run++;
+      if (st.follow_run >= cfg.count) st.follow = 0;
+    } else {
+      st.follow_run = 0;
+    }
+  }
+  int base_now = (st.ft_after >= 1 && st.ft_after <= 5)
+                     ? st.ft_dev_base
+                     : (int)floor_div((i64)st.dev_hist[2] + st.dev_hist[3] + st.dev_hist[4] +
+                                          st.dev_hist[5], 4);
+  int rel = follow ? dev - base_now : dev;
+  int rel_prev = follow ? st.prev_dev - base_now : st.prev_dev;
+
   /* TRIP */
   int trip = 0;
-  if (st.prev_valid && st.armed && in->run && sign_of(dev) != 0 &&
-      sign_of(dev) == sign_of(st.prev_dev)) {
-    int mag = abs(dev), prev_mag = abs(st.prev_dev);
+  if (st.prev_valid && st.armed && in->run && sign_of(rel) != 0 &&
+      sign_of(rel) == sign_of(rel_prev)) {
+    int mag = abs(rel), prev_mag = abs(rel_prev);
     int slope_min = cfg.slope_min < 0 ? 0 : cfg.slope_min;
     i128 bound = (i128)(2 * slope_min - 1) * den;
+    int low_abs = sign_of(dev) == sign_of(rel) && sign_of(st.prev_dev) == sign_of(rel) &&
+                  abs(dev) >= cfg.th_low && abs(st.prev_dev) >= cfg.th_low;
     if (mag >= cfg.th_high && prev_mag >= cfg.th_high) trip = 1;
-    if (mag >= cfg.th_low && prev_mag >= cfg.th_low && win_ok) {
-      if (dev > 0 && 2048 * num + bound < 0) trip = 1;
-      if (dev < 0 && 2048 * num >= bound) trip = 1;
+    if (mag >= cfg.th_low && prev_mag >= cfg.th_low && low_abs && win_ok) {
+      if (rel > 0 && 2048 * num + bound < 0) trip = 1;
+      if (rel < 0 && 2048 * num >= bound) trip = 1;
     }
   }
   if (false_trip) {
     st.armed = 1;
     st.band_run = 0;
     st.ft_keep = 1;
+    st.ft_dir = st.dir_up;
   }
+  /* After a false trip its event takes the next trip of the same direction */
+  int take = trip && st.ft_keep && (rel > 0) == st.ft_dir;
   if (trip) {
-    st.dir_up = dev > 0;
+    st.dir_up = rel > 0;
     st.trip_ts = st.prev_ts;
     /* A pair that begins one to four valid samples after a false trip's
        checked sample takes the false trip's baselines. */
@@ -336,7 +381,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
           (int)floor_div((i64)st.dev_hist[2] + st.dev_hist[3] + st.dev_hist[4] + st.dev_hist[5], 4);
     }
     st.di_cur = sat(floor_div((i64)st.hist[0] + st.hist[1], 2) - st.i_base, TDET_ISUM_MAX);
-    if (!(st.ft_keep && in->event_open)) {
+    if (!(st.ft_keep && in->event_open && !take)) {
       st.armed = 0;
       st.ft_keep = 0;
     }
@@ -349,8 +394,9 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       st.band_run = 0;
     }
   }
-  /* A trip inside an open event is left to the sequencer, which ignores it. */
-  int fit_trip = trip && !in->event_open;
+  /* A trip inside an open event is left to the sequencer, which ignores it
+     unless it takes a false trip's event over. */
+  int fit_trip = trip && (!in->event_open || take);
   out->trip = trip;
   out->dir_up = st.dir_up;
   out->trip_ts = st.trip_ts;

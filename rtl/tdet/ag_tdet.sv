@@ -77,6 +77,7 @@ module ag_tdet
   logic      run_s1_q;
   logic      open_s1_q;
   isum_val_t work_s1_q;
+  vcode_t    vref_s1_q;
 
   assign push = vout_i.beat && vout_i.ok;
 
@@ -100,6 +101,7 @@ module ag_tdet
       run_s1_q     <= run_i;
       open_s1_q    <= event_open_i;
       work_s1_q    <= i_work_i;
+      vref_s1_q    <= vref_i;
     end
   end
 
@@ -113,9 +115,20 @@ module ag_tdet
     logic low_neg;
   } level_t;
 
+  function automatic level_t level_of(wide_dev_t dev, dev_t high, dev_t low);
+    level_of.pos      = dev > 0;
+    level_of.neg      = dev < 0;
+    level_of.high_pos = dev >= wide_dev_t'(high);
+    level_of.high_neg = dev <= -wide_dev_t'(high);
+    level_of.low_pos  = dev >= wide_dev_t'(low);
+    level_of.low_neg  = dev <= -wide_dev_t'(low);
+  endfunction
+
   level_t    level;
   logic      band;
   level_t    level_s2_q;
+  level_t    pair_level_s2_q;
+  level_t    pair_first_s2_q;
   logic      band_s2_q;
   logic      beat_s2_q;
   logic      ok_s2_q;
@@ -128,15 +141,8 @@ module ag_tdet
   logic      open_s2_q;
   isum_val_t work_s2_q;
 
-  always_comb begin
-    level.pos      = dev_s1_q > 0;
-    level.neg      = dev_s1_q < 0;
-    level.high_pos = dev_s1_q >= cfg_i.th_high;
-    level.high_neg = dev_s1_q <= -cfg_i.th_high;
-    level.low_pos  = dev_s1_q >= cfg_i.th_low;
-    level.low_neg  = dev_s1_q <= -cfg_i.th_low;
-    band           = (dev_s1_q <= cfg_i.release_band) && (dev_s1_q >= -cfg_i.release_band);
-  end
+  assign level = level_of(wide_dev_t'(dev_s1_q), cfg_i.th_high, cfg_i.th_low);
+  assign band  = (dev_s1_q <= cfg_i.release_band) && (dev_s1_q >= -cfg_i.release_band);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,6 +170,8 @@ module ag_tdet
   end
 
   // SLOPE WINDOW
+  // A false trip's pair leaves the window at the next valid sample
+  logic                   false_trip;
   logic                   win_ok;
   logic                   slope_ge;
   logic                   slope_le;
@@ -179,6 +187,7 @@ module ag_tdet
       .window_i   (cfg_i.window),
       .slope_min_i(cfg_i.slope_min),
       .push_i     (push),
+      .purge_i    (false_trip),
       .ts_i       (vout_i.ts),
       .code_i     (vout_i.code),
       .win_ok_o   (win_ok),
@@ -295,10 +304,11 @@ module ag_tdet
   logic            droop;
   logic            rise;
   logic            trip;
-  logic            keep_armed;
   isum_val_t       di_cur;
-  logic            false_trip;
   logic            after_false_q;  // a false trip came and no fit has started since
+  logic            false_dir_q;  // direction of that false trip
+  logic            take_after_false;  // a trip that the false trip's event takes
+  logic            keep_armed;
   stale_t          stale_q;  // valid samples left on the false trip's levels
   isum_val_t       i_base_used;
   dev_t            dev_base_used;
@@ -306,12 +316,14 @@ module ag_tdet
   dev_t            dev_base_q;
 
   always_comb begin
-    droop = level_s2_q.pos && prev_level_q.pos &&
-        ((level_s2_q.high_pos && prev_level_q.high_pos) ||
-         (level_s2_q.low_pos && prev_level_q.low_pos && slope_le));
-    rise = level_s2_q.neg && prev_level_q.neg &&
-        ((level_s2_q.high_neg && prev_level_q.high_neg) ||
-         (level_s2_q.low_neg && prev_level_q.low_neg && slope_ge));
+    droop = pair_level_s2_q.pos && pair_first_s2_q.pos &&
+        ((pair_level_s2_q.high_pos && pair_first_s2_q.high_pos) ||
+         (pair_level_s2_q.low_pos && pair_first_s2_q.low_pos && level_s2_q.pos &&
+          prev_level_q.pos && level_s2_q.low_pos && prev_level_q.low_pos && slope_le));
+    rise = pair_level_s2_q.neg && pair_first_s2_q.neg &&
+        ((pair_level_s2_q.high_neg && pair_first_s2_q.high_neg) ||
+         (pair_level_s2_q.low_neg && pair_first_s2_q.low_neg && level_s2_q.neg &&
+          prev_level_q.neg && level_s2_q.low_neg && prev_level_q.low_neg && slope_ge));
     trip = ok_s2_q && prev_valid_q && armed_q && run_s2_q && (droop || rise);
   end
 
@@ -320,7 +332,81 @@ module ag_tdet
   // outliers, but the observer's capacitor voltage still carries them.
   assign i_base_used = (stale_q != '0) ? i_base_q : load_base;
   assign dev_base_used = (stale_q != '0) ? dev_base_q : dev_base;
-  assign keep_armed = after_false_q && open_s2_q;
+
+  // After a false trip its event takes the next trip of the same direction. A
+  // trip the other way may be the output's answer to the false trip's own
+  // provisional, so inside that event it is ignored and the detector stays
+  // armed for the first trip after the close.
+  assign take_after_false = after_false_q && droop == false_dir_q;
+  assign keep_armed = after_false_q && open_s2_q && !take_after_false;
+
+  // REFERENCE FOLLOWING
+  // While the reference moves the loop lags it, and the lag reads as a
+  // deviation. The trip then judges each deviation of the pair against the
+  // pre-trip level, which carries that lag, until the output has stayed in the
+  // release band of a still reference for the release count. The low
+  // threshold must also hold against the reference, because the loop's own
+  // overshoot at the end of a ramp moves the code away from both at the slew.
+  vcode_t       vref_last_q;  // reference of the last valid sample
+  logic         follow_q;
+  logic   [7:0] follow_count_q;
+  logic         moved;
+  logic         follow;
+  dev_t         base_q;  // pre-trip level of the next pair
+  level_t       pair_level;  // levels against the pre-trip level, second sample of the pair
+  level_t       pair_first;  // and first
+
+  assign moved  = vref_s1_q != vref_last_q;
+  assign follow = follow_q || moved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vref_last_q    <= '0;
+      follow_q       <= 1'b0;
+      follow_count_q <= '0;
+    end else if (ok_s1_q) begin
+      vref_last_q <= vref_s1_q;
+      if (moved) begin
+        follow_q       <= 1'b1;
+        follow_count_q <= '0;
+      end else if (follow_q) begin
+        if (band) begin
+          if (follow_count_q != '1) begin
+            follow_count_q <= follow_count_q + 1'b1;
+          end
+          if (follow_count_q + 9'd1 >= 9'(cfg_i.release_count)) begin
+            follow_q <= 1'b0;
+          end
+        end else begin
+          follow_count_q <= '0;
+        end
+      end
+    end
+  end
+
+  // The history is still between samples, so the level is registered for the
+  // next sample's stage 1.
+  always_ff @(posedge clk_i) begin
+    base_q <= dev_base_used;
+  end
+
+  always_comb begin
+    pair_level = level;
+    pair_first = prev_level_q;
+    if (follow) begin
+      pair_level =
+          level_of(wide_dev_t'(dev_s1_q) - wide_dev_t'(base_q), cfg_i.th_high, cfg_i.th_low);
+      pair_first =
+          level_of(wide_dev_t'(dev_hist_q[0]) - wide_dev_t'(base_q), cfg_i.th_high, cfg_i.th_low);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_s1_q) begin
+      pair_level_s2_q <= pair_level;
+      pair_first_s2_q <= pair_first;
+    end
+  end
 
   // PAIR JUMP
   // A false trip needs a pair that stands clear of the pre-trip level, which a
@@ -333,7 +419,7 @@ module ag_tdet
   assign pair_low = (dev_hist_q[0] < dev_s2_q) ? wide_dev_t'(dev_hist_q[0]) : wide_dev_t'(dev_s2_q);
   assign pair_high = (dev_hist_q[0] > dev_s2_q) ? wide_dev_t'(dev_hist_q[0]) : wide_dev_t'(dev_s2_q);
   assign jump_min = wide_dev_t'(cfg_i.false_band) <<< 1;
-  assign jumped = level_s2_q.pos ? (pair_low - wide_dev_t'(dev_base_used) >= jump_min)
+  assign jumped = droop ? (pair_low - wide_dev_t'(dev_base_used) >= jump_min)
                                  : (wide_dev_t'(dev_base_used) - pair_high >= jump_min);
 
   assign di_cur = sat_current(
@@ -425,16 +511,16 @@ module ag_tdet
   end
 
   // FIT START
-  // A trip inside an open event is one the sequencer ignores. It starts no fit,
-  // so the event's own fit keeps running on the timestamp and baseline of the
-  // trip that opened it.
+  // A trip inside an open event is one the sequencer ignores, unless a false
+  // trip came before it. It starts no fit, so the event's own fit keeps
+  // running on the timestamp and baseline of the trip that opened it.
   logic      fit_start;
   logic      fit_start_q;
   ts_t       fit_ts_q;
   isum_val_t fit_base_q;
   isum_val_t fit_cur_q;
 
-  assign fit_start = trip && !open_s2_q;
+  assign fit_start = trip && (!open_s2_q || take_after_false);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -470,6 +556,7 @@ module ag_tdet
     if (!rst_ni) begin
       check_q       <= 1'b0;
       after_false_q <= 1'b0;
+      false_dir_q   <= 1'b0;
       stale_q       <= '0;
     end else begin
       if (fit_start_q) begin
@@ -482,6 +569,7 @@ module ag_tdet
         after_false_q <= 1'b0;
       end else if (false_trip) begin
         after_false_q <= 1'b1;
+        false_dir_q   <= dir_up_q;
       end
 
       if (run_rise) begin

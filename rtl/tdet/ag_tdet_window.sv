@@ -10,6 +10,7 @@ module ag_tdet_window
     input  win_t                   window_i,
     input  vslope_t                slope_min_i,
     input  logic                   push_i,       // valid sample, beat clock
+    input  logic                   purge_i,      // the two samples before the newest were outliers
     input  ts_t                    ts_i,
     input  vcode_t                 code_i,
     output logic                   win_ok_o,     // two clocks after the push
@@ -98,8 +99,22 @@ module ag_tdet_window
   assign older = 3'(size_q - 1'b1);
 
   // STORAGE
+  // A purged pair takes the code of the sample after it at the next push. The
+  // sums then settle before the push after that, so only the next sample's
+  // slope still sees the pair.
   ts_t    ts_q  [WinMax];
   vcode_t code_q[WinMax];
+  logic   purge_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      purge_q <= 1'b0;
+    end else if (purge_i) begin
+      purge_q <= 1'b1;
+    end else if (push_i) begin
+      purge_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -117,6 +132,10 @@ module ag_tdet_window
       for (int i = 1; i < WinMax; i++) begin
         ts_q[i]   <= ts_q[i-1];
         code_q[i] <= code_q[i-1];
+      end
+      if (purge_q) begin
+        code_q[2] <= code_q[0];
+        code_q[3] <= code_q[0];
       end
     end
   end

@@ -1365,6 +1365,68 @@ module tb_tdet;
     end
   endtask
 
+  // REFERENCE FOLLOWING
+  // A reference ramp of 3 codes a sample, the largest slew, written straight
+  // into the detector. The output stands until it lags by the given codes and
+  // then moves with the reference. Where the ramp stops the output runs on at
+  // the slew past the reference by the overshoot and comes back at one code a
+  // sample. A jump of the code at a sample inside the ramp stands for a step.
+  task automatic follow_ramp(input string label, input int lag, input int overshoot,
+                             input int jump_at, input int jump, output int seen_trips);
+    int trips_before;
+    int ref_code;
+    int code;
+    trips_before = trips;
+    ref_code = 2000;
+    vref = vcode_t'(ref_code);
+    for (int i = 0; i < 24; i++) direct_beat(quiet_code(i), 1'b1, 1050);
+    code = ref_code;
+    for (int i = 0; i < 60; i++) begin
+      ref_code += 3;
+      vref = vcode_t'(ref_code);
+      if (ref_code - code > lag) code += 3;
+      direct_beat(code - (jump_at >= 0 && i >= jump_at ? jump : 0), 1'b1, 1050);
+    end
+    while (code < ref_code + overshoot) begin
+      code += 3;
+      direct_beat(code, 1'b1, 1050);
+    end
+    while (code > ref_code) begin
+      code -= 1;
+      direct_beat(code, 1'b1, 1050);
+    end
+    for (int i = 0; i < 40; i++) direct_beat(ref_code, 1'b1, 1050);
+    seen_trips = trips - trips_before;
+    $display("follow %s: lag %0d, overshoot %0d, jump %0d: %0d trips", label, lag, overshoot,
+             jump, seen_trips);
+  endtask
+
+  task automatic run_follow();
+    int seen_trips;
+    vout_direct = '0;
+    isum_direct = '0;
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b1;
+    repeat (6) @(posedge clk);
+
+    follow_ramp("lag past HIGH", int'(cfg.th_high) + 12, 0, -1, 0, seen_trips);
+    if (seen_trips != 0) intent($sformatf("a ramp's lag tripped %0d times", seen_trips));
+    follow_ramp("overshoot past LOW", int'(cfg.th_low) * 2, int'(cfg.th_low) + 6, -1, 0,
+                seen_trips);
+    if (seen_trips != 0) intent($sformatf("the overshoot at a ramp's end tripped %0d times",
+                                          seen_trips));
+    follow_ramp("step in the ramp", int'(cfg.th_high) + 12, 0, 40, int'(cfg.th_high) + 22,
+                seen_trips);
+    if (seen_trips != 1) intent($sformatf("a step inside a ramp tripped %0d times, expected once",
+                                          seen_trips));
+
+    repeat (SamplePeriod) @(posedge clk);
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b0;
+  endtask
+
   // RETURN INSIDE THE FIT
   // A code offset held for a number of samples on an unchanged sum, then back
   // at the level.
@@ -1462,6 +1524,7 @@ module tb_tdet;
       "tdet_estimates": run_estimates();
       "tdet_event_rules": run_event_rules();
       "tdet_false_trip": run_false_trip();
+      "tdet_follow": run_follow();
       "tdet_return": run_return();
       "tdet_plaus", "tdet_plaus_far", "tdet_plaus_small": run_plaus();
       default: $fatal(1, "unknown test %s", test_name);
