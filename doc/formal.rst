@@ -242,7 +242,9 @@ detector asserts both itself: a trip, check, second step or plausibility fault
 comes only with a valid voltage sample, and a valid sample only with a beat.
 
 An accepted trip beat is a detector beat with ``trip`` set, in TOB or
-TOB_ADAPTIVE, with ``run_i`` high and no event open. The bound on an event is
+TOB_ADAPTIVE, with ``run_i`` high and no event open. A trip beat of the open
+event's direction after a ``false_trip`` beat in that event takes the event
+over, and the bound then restarts for the new event. The bound on an event is
 the settle timeout (``CBS_TIMEOUT`` x 8 clocks, the largest value committed
 while the event is open) plus 8,199 clocks. The longest case is a removal of
 the full 13-bit tick range that starts just before the timeout, after which a
@@ -259,7 +261,11 @@ second step can reopen the solve.
    * - ``RecordOnce``, ``RecordCloses``, ``CloseHasRecord``
      - Every event writes exactly one record, in its last open clock. A record
        comes only while an event is open that has not written one, the event
-       is closed in the next clock, and every close follows a record.
+       is closed in the next clock unless a trip took it over, and every close
+       follows a record.
+   * - ``RenewRecords``, ``RenewOpens``
+     - A trip that takes a false trip's event over comes with that event's
+       record, and the new event is open in the next clock.
    * - ``CloseInTime``
      - An event closes within the bound above.
    * - ``BusyInEvent``

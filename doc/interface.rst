@@ -955,9 +955,11 @@ every gate off at once, and the entry is logged with ``FallbackProtection``.
 The log unit delays every voltage beat of the sense front end by three clocks,
 so that each sample lines up with the detector's beat on it. The measurement
 starts with the sample of a trip beat that meets no open event
-(``event_open_i`` low), which is the trip that opens an event. It takes every
-later sample up to the one whose delayed beat falls in the clock of the
-record's ``valid``. A trip while an event is open does not restart it. ``vref``
+(``event_open_i`` low), which is the trip that opens an event, or that meets
+the record's ``valid`` of the open event, which is a trip that takes a false
+trip's event over. It takes every later sample up to the one whose delayed
+beat falls in the clock of the record's ``valid``. Any other trip while an
+event is open does not restart it. ``vref``
 is the reference code in the clock of the sample's beat. Clocks are counted
 from the strobe timestamps of the samples, so a settling time beyond the 16-bit
 timestamp range is still measured.

@@ -166,7 +166,6 @@ step needs the low threshold, whose slope test a fast ramp in the step's own
 direction can mask (a ramp up raises the code that a step up pulls down), so
 such a step during a fast ramp can be left to the linear loop.
 
-
 ``dir_up`` is high for a droop (a step up of the load). ``trip_ts`` is the strobe
 time of the first sample of the pair. After a trip the detector is disarmed. It
 re-arms on a false trip (below), or once ``TDET_RELEASE.COUNT`` consecutive
@@ -1027,9 +1026,11 @@ Opening
 ~~~~~~~
 
 A trip is accepted when the committed mode is TOB or TOB_ADAPTIVE, ``run_i`` is
-high and no event is open. ``event_open_o`` is high from the clock after the
-trip beat through the clock of the record, and low from the clock after it. A
-trip that is not accepted is ignored. The phase manager still sees it in the
+high and either no event is open or the open event has had a ``false_trip``
+beat and the trip has that event's direction (False trip, below).
+``event_open_o`` is high from the clock after the trip beat through the clock
+of the record, and low from the clock after it, unless a trip takes the event
+over in the clock of its record. A trip that is not accepted is ignored. The phase manager still sees it in the
 trip clock, before ``event_open_o`` rises, and adds every enabled phase. In TOB
 the active set is already complete, so the phase count under an override never
 changes.
@@ -1468,10 +1469,29 @@ load never changed, so the sequencer
 
 The record carries ``FallbackFalseTrip``, so the estimator ignores the event,
 and its own measurement stops at the ``false_trip`` beat. A ``false_trip``
-after a fallback at the trip, or in any other state, changes nothing in the
-sequencer. A trip that comes while the false trip's event is still open is
-ignored, and the detector, which stays armed, trips again on the next pair
-after the close (False trip, under Detector).
+after a fallback at the trip, or in any other state, changes only which trips
+the event accepts (below).
+
+A trip of the event's direction that comes after the ``false_trip`` beat, while
+the event is still open (its wait, its removal, the handback or the record), is
+accepted at once, because a real step that follows the outliers must not wait
+for their removal. In the trip-beat clock the event gives its record, and the
+new event opens in the same clock as from idle, so ``event_open_o`` stays high:
+
+- the new provisional override replaces what the removal still runs, and an
+  abort is given instead when the new trip falls back at once,
+- results of requests still under way are dropped,
+- the handback's preset is left out, so the compensator stays frozen,
+- the pre-event duty and the detector's ``i_base`` are those from before the
+  false trip.
+
+A trip of the other direction while the event is open is ignored, because the
+false trip's provisional and its removal move the output that way themselves,
+and the detector stays armed for the first trip after the close. With an equal
+pair of 56 LSB at 50 A and a 100 A step up or a 40 A release whose first sample
+comes 1 to 12 samples after the pair, every step reached the gates 22 to 23
+clocks after its first strobe (``make test TEST=false_trip_step_in_removal``),
+and each false trip logged exactly one entry.
 
 The check comes one sample after the trip, so the provisional override runs
 its high sides (or low sides) for at most 8 clocks before the abort reaches the

@@ -19,6 +19,8 @@ module ag_transient_props
     input override_state_t                override_state,
     input logic            [         2:0] seq_state,       // unit state, for the proof lemmas
     input logic            [ElapsedW-1:0] seq_elapsed,
+    input logic                           seq_false,
+    input logic                           seq_dir_up,
     input logic            [   TickW-1:0] hold_len,
     input logic            [   TickW-1:0] last_len
 );
@@ -50,14 +52,19 @@ module ag_transient_props
   logic     record_q;
   logic     recorded_q;  // the open event has written its record
   logic     enable_q;
+  logic     false_q;  // a false trip came since the last event opened
+  logic     dir_q;  // direction of the open event
+  logic     renew_q;
   elapsed_t open_clocks_q;
   elapsed_t limit_q;  // largest timeout seen in the open event
   logic     taken;
+  logic     renew;  // a trip after a false trip takes its event over
   elapsed_t timeout;
   elapsed_t limit;
   elapsed_t open_clocks;
 
   assign taken = tdet_i.beat && tdet_i.trip && run_i && (mode == ModeTob || mode == ModeTobAdaptive);
+  assign renew = taken && event_open_o && false_q && tdet_i.dir_up == dir_q;
   assign timeout = elapsed_t'({cfg_cbs.settle_timeout, 3'b000});
   assign limit = (open_q && limit_q > timeout) ? limit_q : timeout;
   assign open_clocks = event_open_o ? open_clocks_q : '0;
@@ -70,6 +77,9 @@ module ag_transient_props
       record_q      <= 1'b0;
       recorded_q    <= 1'b0;
       enable_q      <= 1'b0;
+      false_q       <= 1'b0;
+      dir_q         <= 1'b0;
+      renew_q       <= 1'b0;
       open_clocks_q <= elapsed_t'(1);
       limit_q       <= '0;
     end else begin
@@ -77,11 +87,18 @@ module ag_transient_props
       open_q <= event_open_o;
       taken_q <= taken && !event_open_o;
       record_q <= evt_o.valid;
-      recorded_q <= event_open_o && (recorded_q || evt_o.valid);
+      recorded_q <= event_open_o && !renew && (recorded_q || evt_o.valid);
       enable_q <= enable_i;
-      open_clocks_q <= !event_open_o ? elapsed_t'(1) :
+      if ((taken && !event_open_o) || renew) begin
+        false_q <= 1'b0;
+        dir_q   <= tdet_i.dir_up;
+      end else if (tdet_i.beat && tdet_i.false_trip) begin
+        false_q <= 1'b1;
+      end
+      renew_q <= renew;
+      open_clocks_q <= (!event_open_o || renew) ? elapsed_t'(1) :
           open_clocks_q + elapsed_t'(open_clocks_q != '1);
-      limit_q <= event_open_o ? limit : '0;
+      limit_q <= (event_open_o && !renew) ? limit : '0;
     end
   end
 
@@ -120,7 +137,11 @@ module ag_transient_props
   RecordOnce :
   assert property (@(posedge clk_i) !rst_ni || !evt_o.valid || (event_open_o && !recorded_q));
   RecordCloses :
-  assert property (@(posedge clk_i) !rst_ni || !record_q || !event_open_o);
+  assert property (@(posedge clk_i) !rst_ni || !record_q || renew_q || !event_open_o);
+  RenewRecords :
+  assert property (@(posedge clk_i) !rst_ni || !renew || evt_o.valid);
+  RenewOpens :
+  assert property (@(posedge clk_i) !rst_ni || !renew_q || event_open_o);
   CloseHasRecord :
   assert property (@(posedge clk_i) !rst_ni || !valid_q || !open_q || event_open_o || record_q);
   CloseInTime :
@@ -136,6 +157,10 @@ module ag_transient_props
   assert property (@(posedge clk_i) !rst_ni || !event_open_o || seq_elapsed == open_clocks);
   OpenMatchesState :
   assert property (@(posedge clk_i) !rst_ni || event_open_o == (seq_state != StateIdle));
+  FalseMatches :
+  assert property (@(posedge clk_i) !rst_ni || !valid_q || seq_false == false_q);
+  DirMatches :
+  assert property (@(posedge clk_i) !rst_ni || !valid_q || !event_open_o || seq_dir_up == dir_q);
   SolveInTime :
   assert property (@(posedge clk_i) !rst_ni || !in_solve || elapsed_wide <= limit_wide + CloseBound - wide_t'(2));
   RemovalInTime :
@@ -159,6 +184,8 @@ module ag_transient_props
   cover property (@(posedge clk_i) rst_ni && record_q && !event_open_o && open_clocks_q > elapsed_t'(4));
   RemovalRuns :
   cover property (@(posedge clk_i) rst_ni && in_remove && override_state.busy);
+  RenewInRemoval :
+  cover property (@(posedge clk_i) rst_ni && renew && in_remove);
   TimeoutClose :
   cover property (@(posedge clk_i) rst_ni && evt_o.valid && seq_elapsed > timeout && timeout != '0);
   CommitAfterClose :
@@ -166,7 +193,9 @@ module ag_transient_props
 `else
   `AG_ASSERT(OpenOnTrip, valid_q |-> (event_open_o && !open_q) == taken_q)
   `AG_ASSERT(RecordOnce, evt_o.valid |-> event_open_o && !recorded_q)
-  `AG_ASSERT(RecordCloses, evt_o.valid |=> !event_open_o)
+  `AG_ASSERT(RecordCloses, evt_o.valid && !renew |=> !event_open_o)
+  `AG_ASSERT(RenewRecords, renew |-> evt_o.valid)
+  `AG_ASSERT(RenewOpens, renew |=> event_open_o)
   `AG_ASSERT(CloseHasRecord, $fell(event_open_o) |-> $past(evt_o.valid))
   `AG_ASSERT(CloseInTime, wide_t'(open_clocks) <= limit_wide + CloseBound)
   `AG_ASSERT(BusyInEvent, override_state.busy |-> event_open_o)
@@ -176,6 +205,8 @@ module ag_transient_props
 
   `AG_ASSERT(ElapsedCounts, event_open_o |-> seq_elapsed == open_clocks)
   `AG_ASSERT(OpenMatchesState, event_open_o == (seq_state != StateIdle))
+  `AG_ASSERT(FalseMatches, valid_q |-> seq_false == false_q)
+  `AG_ASSERT(DirMatches, valid_q && event_open_o |-> seq_dir_up == dir_q)
   `AG_ASSERT(SolveInTime, in_solve |-> elapsed_wide <= limit_wide + CloseBound - wide_t'(2))
   `AG_ASSERT(RemovalInTime, in_remove |-> removal_end <= limit_wide + TickMax + wide_t'(2))
   `AG_ASSERT(RemovalOneInterval,
@@ -192,6 +223,7 @@ module ag_transient_props
 
   `AG_COVER(EventRecorded, record_q && !event_open_o && open_clocks_q > elapsed_t'(4))
   `AG_COVER(RemovalRuns, in_remove && override_state.busy)
+  `AG_COVER(RenewInRemoval, renew && in_remove)
   `AG_COVER(TimeoutClose, evt_o.valid && seq_elapsed > timeout && timeout != '0)
   `AG_COVER(CommitAfterClose, commit && enable_q && !open_q && !record_q && valid_q)
 `endif

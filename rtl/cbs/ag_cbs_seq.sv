@@ -71,11 +71,14 @@ module ag_cbs_seq
   logic                    false_beat;
   dev_t                    dev_abs;
   logic                    in_band;
+  logic                    false_seen_q;  // a false trip came since the last accepted trip
+  logic                    take_over;
+  logic                    taking;  // a trip beat now would open an event
 
   assign tob         = mode_i == ModeTob || mode_i == ModeTobAdaptive;
   assign beat_ok     = tdet_i.beat && tdet_i.ok;
   assign sample_ok   = beat_ok && tdet_i.isum_ok;
-  assign accept      = state == EvtIdle && tdet_i.beat && tdet_i.trip && tob && run_i;
+  assign accept      = taking && tdet_i.beat && tdet_i.trip && tob && run_i;
   assign interrupt   = kill_i || !run_i || commit_i;
   assign second_beat = tdet_i.beat && tdet_i.second;
   assign chk_ok      = tdet_i.beat && tdet_i.chk && !tdet_i.plaus_fault && !second_beat;
@@ -83,6 +86,22 @@ module ag_cbs_seq
   assign false_beat  = tdet_i.beat && tdet_i.false_trip;
   assign dev_abs     = tdet_i.dev[DevW-1] ? -tdet_i.dev : tdet_i.dev;
   assign in_band     = dev_abs <= cfg_i.settle_band;
+
+  // A trip after a false trip is taken at once, even while the false trip's
+  // event still removes what its provisional added. A trip the other way may
+  // be the output's answer to that provisional and is ignored until the close.
+  assign take_over   = false_seen_q && tdet_i.dir_up == dir_up;
+  assign taking      = state == EvtIdle || take_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      false_seen_q <= 1'b0;
+    end else if (accept) begin
+      false_seen_q <= 1'b0;
+    end else if (false_beat) begin
+      false_seen_q <= 1'b1;
+    end
+  end
 
   // TRIP ESTIMATE AND HEADROOM
   isum_val_t i_trip;
@@ -240,7 +259,7 @@ module ag_cbs_seq
     if (!rst_ni) begin
       reopen_q <= 1'b0;
     end else begin
-      reopen_q <= state != EvtIdle && state != EvtSolve && state_d == EvtSolve;
+      reopen_q <= state != EvtIdle && state != EvtSolve && state_d == EvtSolve && !accept;
     end
   end
 
@@ -464,6 +483,8 @@ module ag_cbs_seq
   // CHECKS
   `AG_ASSERT(RequestFromValidSample, req_o.valid |-> tdet_i.beat && tdet_i.ok && tdet_i.isum_ok)
   `AG_ASSERT(RequestInsideEvent, req_o.valid |-> accept || state != EvtIdle)
+  `AG_ASSERT(TakeOverFalseTrip, accept && state != EvtIdle |-> false_seen_q)
+  `AG_COVER(CoverTakeOverRemoval, accept && state == EvtRemove)
   `AG_COVER(CoverResolve, req_o.valid && state == EvtRun)
   `AG_COVER(CoverSecondHalf, req_o.valid && req_o.second_half)
 

@@ -165,6 +165,8 @@ module ag_cbs_seq_fsm
 
   // EVENT TERMS
   logic                       timeout;
+  logic                       take_over;  // a trip taken while a false trip's event winds up
+  evt_state_e                 state_now;
   logic                       reenter_ok;
   logic                       track_busy;
   cbs_seg_e                   track_seg;
@@ -181,6 +183,11 @@ module ag_cbs_seq_fsm
   assign track_busy  = override_state_i.busy;
   assign track_seg   = override_state_i.seg;
   assign track_first = override_state_i.first;
+
+  // The event taken over closes with its record in the trip clock, and the
+  // new one opens as from idle.
+  assign take_over   = accept_i && state_q != EvtIdle;
+  assign state_now   = take_over ? EvtIdle : state_q;
 
   // A second step opens a new solve only in an event that has not fallen back
   assign reenter_ok  = fallback_q == FallbackNone || fallback_q == FallbackSaturated;
@@ -216,11 +223,11 @@ module ag_cbs_seq_fsm
     req_valid        = 1'b0;
     req_trigger      = 1'b0;
     req_fresh        = 1'b0;
-    req_seg          = (state_q == EvtRun) ? track_seg : CbsSegFree;
+    req_seg          = (state_now == EvtRun) ? track_seg : CbsSegFree;
     req_takeover     = now_i + TakeoverLead;
     req_origin       = origin_q;
 
-    case (state_q)
+    case (state_now)
       EvtIdle: begin
         elapsed_d = elapsed_t'(accept_i);
         if (accept_i) begin
@@ -499,6 +506,11 @@ module ag_cbs_seq_fsm
       provisional_d  = 1'b0;
       early_loaded_d = 1'b0;
     end
+
+    // what the event taken over still runs ends, unless the trip loads
+    if (take_over && !override_d.load) begin
+      override_d.abort = 1'b1;
+    end
   end
 
   // RECORD COUNTERS
@@ -620,13 +632,13 @@ module ag_cbs_seq_fsm
 
   assign override_o = override_q;
   assign freeze_o = accept_i || state_q == EvtSolve || state_q == EvtRun || state_q == EvtRemove;
-  assign preset_o = state_q == EvtHandback;
+  assign preset_o = state_q == EvtHandback && !take_over;
   assign event_open_o = state_q != EvtIdle;
   assign i_work_o = i_work_q;
 
   always_comb begin
     evt_o             = '0;
-    evt_o.valid       = state_q == EvtClose;
+    evt_o.valid       = state_q == EvtClose || take_over;
     evt_o.dir_up      = dir_up_q;
     evt_o.fallback    = fallback_q;
     evt_o.di_est      = di_est_q;
@@ -651,7 +663,8 @@ module ag_cbs_seq_fsm
   // CHECKS
   `AG_ASSERT(OpenMatchesState, event_open_o == (state_q != EvtIdle))
   `AG_ASSERT(RecordInsideEvent, evt_o.valid |-> event_open_o)
-  `AG_ASSERT(RecordClosesEvent, evt_o.valid |=> !event_open_o)
+  `AG_ASSERT(RecordClosesEvent, evt_o.valid && !accept_i |=> !event_open_o)
+  `AG_ASSERT(TakeOverOpens, take_over |=> event_open_o && elapsed_q == elapsed_t'(1))
   `AG_ASSERT(CloseHasRecord, $fell(event_open_o) |-> $past(evt_o.valid))
   `AG_ASSERT(OpenFromTrip, $rose(event_open_o) |-> $past(accept_i))
   `AG_ASSERT(LoadInsideEvent,
@@ -671,12 +684,13 @@ module ag_cbs_seq_fsm
   `AG_ASSERT(
       FalseTripWorksNoLoad,
       state_q != EvtRemove && state_d == EvtRemove && fallback_q == FallbackNone && fallback_d == FallbackFalseTrip |-> i_work_d == i_base_q)
-  `AG_ASSERT_NEVER(LoadWhileWaiting, state_q == EvtRemove && wait_q > WaitW'(1) && override_d.load)
+  `AG_ASSERT_NEVER(LoadWhileWaiting,
+                   state_q == EvtRemove && wait_q > WaitW'(1) && override_d.load && !take_over)
   `AG_ASSERT(
       RemovalOneSide,
       override_d.load && state_d == EvtRemove |-> (override_d.t_on == '0) == dir_up_q && override_d.t_hold == '0 && override_d.high_first != dir_up_q)
   `AG_ASSERT(NoOverrideOutsideEvent, override_state_i.busy |-> event_open_o)
-  `AG_ASSERT(FallbackStays, event_open_o && $past(event_open_o) && $past(fallback_q)
+  `AG_ASSERT(FallbackStays, event_open_o && $past(event_open_o && !accept_i) && $past(fallback_q)
                             != FallbackNone |-> fallback_q == $past(fallback_q))
   `AG_ASSERT_KNOWN(StateKnown, state_q)
   `AG_ASSERT_KNOWN(OutputsKnown, {override_o, freeze_o, preset_o, event_open_o, evt_o.valid})
@@ -689,5 +703,6 @@ module ag_cbs_seq_fsm
   `AG_COVER(CoverWaitedRemoval, state_q == EvtRemove && wait_q == WaitW'(1) && override_d.load)
   `AG_COVER(CoverReenterFromSettle, state_q == EvtSettle && state_d == EvtSolve)
   `AG_COVER(CoverReenterFromRun, state_q == EvtRun && state_d == EvtSolve)
+  `AG_COVER(CoverTakeOverWait, take_over && state_q == EvtRemove && wait_q != '0)
 
 endmodule

@@ -119,10 +119,11 @@ module ag_cbs_seq_solve
       pipe_valid_q   <= '0;
       pipe_trigger_q <= '0;
       pipe_fresh_q   <= '0;
-    end else if (state_i == EvtClose) begin
-      pipe_valid_q   <= '0;
-      pipe_trigger_q <= '0;
-      pipe_fresh_q   <= '0;
+    end else if (state_i == EvtClose || accept_i) begin
+      // A trip taken over a false trip's event drops the results under way
+      pipe_valid_q   <= CbsLatency'(req_valid_i);
+      pipe_trigger_q <= CbsLatency'(req_valid_i && req_trigger_i);
+      pipe_fresh_q   <= CbsLatency'(req_valid_i && req_fresh_i);
     end else begin
       pipe_valid_q   <= {pipe_valid_q[CbsLatency-2:0], req_valid_i};
       pipe_trigger_q <= {pipe_trigger_q[CbsLatency-2:0], req_valid_i && req_trigger_i};
@@ -335,7 +336,7 @@ module ag_cbs_seq_solve
     req_o.code        = code_i;
     req_o.vref        = vref_i;
     req_o.isum        = isum_i;
-    req_o.i_load      = (state_i == EvtIdle) ? i_trip_i : i_work_next_i;
+    req_o.i_load      = accept_i ? i_trip_i : i_work_next_i;
     req_o.n_active    = n_active_i;
   end
 

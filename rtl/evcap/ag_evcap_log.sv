@@ -84,7 +84,8 @@ module ag_evcap_log
   logic peak_next_new;
   logic out_next_new;
 
-  assign start = trip_i && !event_open_i;
+  // A trip that takes a false trip's event over meets that event's record
+  assign start = trip_i && (!event_open_i || evt_i.valid);
   assign take = active_q && aligned.beat;
   assign mag = magnitude(aligned.dev);
   assign mag_signed = {2'b00, mag};

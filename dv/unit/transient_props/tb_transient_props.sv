@@ -537,6 +537,8 @@ bind ag_transient_formal ag_transient_props u_props (
     .mode       (cfg_core.mode),
     .seq_state  (u_seq.u_fsm.state_q),
     .seq_elapsed(u_seq.u_fsm.elapsed_q),
+    .seq_false  (u_seq.false_seen_q),
+    .seq_dir_up (u_seq.u_fsm.dir_up_q),
     .hold_len   (u_override.hold_len_q),
     .last_len   (u_override.last_len_q)
 );
