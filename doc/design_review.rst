@@ -224,10 +224,10 @@ test or run that covers it.
        so a real step inside that count is left to the linear loop.
      - minor
      - A false trip re-arms the detector at once against its pre-trip
-       baselines. A step that comes while the false trip's event is still
-       open waits for the close (a known issue).
-     - ``false_trip_then_step``, ``false_trip_step_in_removal`` (a known
-       issue)
+       baselines. A step of the false trip's direction that comes while its
+       event is still open takes the event over, and a step of the other
+       direction waits for the close (a known issue).
+     - ``false_trip_then_step``, ``false_trip_step_in_removal``
    * - DR-26
      - The third valid sample after a trip, read literally, is strobed after
        the override's first edges, whose recovery pulls a real 10% step

@@ -324,6 +324,7 @@ module tb_top;
   `include "tests/cover2_sense.svh"
   `include "tests/cover2_config.svh"
   `include "tests/false_trip_cases.svh"
+  `include "tests/tob_reference.svh"
   `include "ag_window_check.svh"
 
   // Every test runs in its own process, started when its name is selected.
@@ -447,6 +448,10 @@ module tb_top;
   `TB_TEST("false_trip_50a", test_false_trip(FtValleyHighAmps, "false_trip_50a"))
   `TB_TEST("false_trip_real_steps", test_false_trip_real_steps())
   `TB_TEST("false_trip_then_step", test_false_trip_then_step())
+  `TB_TEST("false_trip_step_in_removal", test_false_trip_step_in_removal())
+  `TB_TEST("tob_soft_start_5000", test_tob_soft_start_quiet(5000))
+  `TB_TEST("tob_soft_start_30000", test_tob_soft_start_quiet(30000))
+  `TB_TEST("tob_fast_ramp_quiet", test_tob_fast_ramp_quiet())
   `TB_TEST("first_step_up_10a", test_first_step(10.0, 90.0, "first_step_up_10a"))
   `TB_TEST("first_step_up_50a", test_first_step(50.0, 130.0, "first_step_up_50a"))
   `TB_TEST("first_step_down_10a", test_first_step(90.0, 10.0, "first_step_down_10a"))

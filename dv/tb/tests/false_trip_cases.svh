@@ -292,3 +292,98 @@ task automatic test_first_step(input real from, input real to, input string name
   tob_killed(1.0, name, killed);
   if (!killed) tob_expect_recovered(1.0, name);
 endtask
+
+// STEP INSIDE A FALSE TRIP'S EVENT
+// A real step whose first sample comes 0 to 12 samples after the pair's second
+// sample, while the false trip's event waits or removes what its provisional
+// added. The step must reach the gates within the latency limit, the false
+// trip must log exactly one FalseTrip entry, and the step its own event.
+task automatic ft_step_in_removal(input real from, input real to, input int after,
+                                  output int latency, output bit killed);
+  int total_before;
+  int total;
+  int lost;
+  int false_trips;
+  bit handled;
+  longint load_clock;
+  longint t0;
+  longint end_point;
+  tob_load_slow(from);
+  ag_event_count(total_before, lost);
+  ft_wait_strobes(1);
+  tb_vadc_inject(to > from ? -FtPairLsb : FtPairLsb, 2);
+  ft_wait_strobes(2 + after);
+  tb_load(to, 0.0);
+  load_clock = tb_clock();
+  ft_wait_strobes(1);
+  t0 = tb_clock();
+  tb_wait_us(5.0);
+  tob_wait_closed(400_000);
+  ag_event_count(total, lost);
+  latency = -1;
+  false_trips = 0;
+  handled = 1'b0;
+  for (int which = 0; which < total - total_before && which < 16; which++) begin
+    tb_event_t entry;
+    ft_event_since(total_before, which, entry);
+    $display("false_trip_step_in_removal: %0.0f A to %0.0f A, %0d samples after the pair: event %0d: %s",
+             from, to, after, which, tb_event_text(entry));
+    if (entry.valid && entry.fallback_reason == TbFallbackFalseTrip) false_trips++;
+    if (!handled && entry.valid && entry.takeover != 0 && entry.dir == (to > from) &&
+        entry.fallback_reason != TbFallbackFalseTrip) begin
+      longint takeover_clock;
+      handled = 1'b1;
+      takeover_clock = tob_ts_clock_after(entry.trip_ts, load_clock - 64) + entry.takeover;
+      end_point = takeover_clock;
+      // a release ends at the first high side that the override forces down
+      if (to < from && (pin_high_at(takeover_clock) & tob_mask(NumPhases)) != 0) begin
+        end_point = -1;
+        for (longint d = takeover_clock + 1; d < takeover_clock + 400; d++) begin
+          if ((pin_high_at(d - 1) & ~pin_high_at(d) & tob_mask(NumPhases)) != 0) begin
+            end_point = d;
+            break;
+          end
+        end
+      end
+      if (end_point >= 0) latency = int'(end_point - t0);
+      tb_check(entry.dv_peak != 0, $sformatf("%0.0f A to %0.0f A %0d samples after the pair: the event's entry measured no peak",
+                                             from, to, after));
+    end
+  end
+  $display("false_trip_step_in_removal: %0.0f A to %0.0f A, %0d samples after the pair: latency %0d clocks, %0d FalseTrip entries",
+           from, to, after, latency, false_trips);
+  tb_check(handled, $sformatf("%0.0f A to %0.0f A %0d samples after the pair got no override of its own",
+                              from, to, after));
+  tb_check(after == 0 || false_trips == 1,
+           $sformatf("%0.0f A to %0.0f A %0d samples after the pair: %0d FalseTrip entries", from,
+                     to, after, false_trips));
+  tb_check(latency >= 0 && latency <= TobLatencyLimit,
+           $sformatf("%0.0f A to %0.0f A %0d samples after the pair: latency %0d clocks, limit %0d",
+                     from, to, after, latency, TobLatencyLimit));
+  tb_wait_us(20.0);
+  tob_killed(1.0, "false_trip_step_in_removal", killed);
+endtask
+
+task automatic test_false_trip_step_in_removal();
+  tb_op_t op;
+  int latency;
+  int worst;
+  bit killed;
+  tb_watchdog(12_000_000);
+  op = tb_op_default();
+  tob_start(op, TOB);
+  ft_open_front_end();
+  killed = 1'b0;
+  worst = 0;
+  for (int after = 0; after <= 12 && !killed; after++) begin
+    ft_step_in_removal(50.0, 150.0, after, latency, killed);
+    if (latency > worst) worst = latency;
+  end
+  for (int after = 0; after <= 6 && !killed; after++) begin
+    ft_step_in_removal(50.0, 10.0, after, latency, killed);
+    if (latency > worst) worst = latency;
+  end
+  $display("false_trip_step_in_removal: worst latency %0d clocks (limit %0d)", worst,
+           TobLatencyLimit);
+  if (!killed) tob_expect_recovered(1.0, "false_trip_step_in_removal");
+endtask
