@@ -227,7 +227,7 @@ test or run that covers it.
        baselines. A step of the false trip's direction that comes while its
        event is still open takes the event over, and a step of the other
        direction waits for the close (a known issue).
-     - ``false_trip_then_step``, ``false_trip_step_in_removal``
+     - ``false_trip_then_step``, ``false_trip_takeover_latency``
    * - DR-26
      - The third valid sample after a trip, read literally, is strobed after
        the override's first edges, whose recovery pulls a real 10% step

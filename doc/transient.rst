@@ -1490,7 +1490,7 @@ false trip's provisional and its removal move the output that way themselves,
 and the detector stays armed for the first trip after the close. With an equal
 pair of 56 LSB at 50 A and a 100 A step up or a 40 A release whose first sample
 comes 1 to 12 samples after the pair, every step reached the gates 22 to 23
-clocks after its first strobe (``make test TEST=false_trip_step_in_removal``),
+clocks after its first strobe (``make test TEST=false_trip_takeover_latency``),
 and each false trip logged exactly one entry.
 
 The check comes one sample after the trip, so the provisional override runs

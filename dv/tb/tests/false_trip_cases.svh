@@ -298,7 +298,7 @@ endtask
 // sample, while the false trip's event waits or removes what its provisional
 // added. The step must reach the gates within the latency limit, the false
 // trip must log exactly one FalseTrip entry, and the step its own event.
-task automatic ft_step_in_removal(input real from, input real to, input int after,
+task automatic ft_step_in_event(input real from, input real to, input int after,
                                   output int latency, output bit killed);
   int total_before;
   int total;
@@ -326,7 +326,7 @@ task automatic ft_step_in_removal(input real from, input real to, input int afte
   for (int which = 0; which < total - total_before && which < 16; which++) begin
     tb_event_t entry;
     ft_event_since(total_before, which, entry);
-    $display("false_trip_step_in_removal: %0.0f A to %0.0f A, %0d samples after the pair: event %0d: %s",
+    $display("false_trip_takeover_latency: %0.0f A to %0.0f A, %0d samples after the pair: event %0d: %s",
              from, to, after, which, tb_event_text(entry));
     if (entry.valid && entry.fallback_reason == TbFallbackFalseTrip) false_trips++;
     if (!handled && entry.valid && entry.takeover != 0 && entry.dir == (to > from) &&
@@ -350,7 +350,7 @@ task automatic ft_step_in_removal(input real from, input real to, input int afte
                                              from, to, after));
     end
   end
-  $display("false_trip_step_in_removal: %0.0f A to %0.0f A, %0d samples after the pair: latency %0d clocks, %0d FalseTrip entries",
+  $display("false_trip_takeover_latency: %0.0f A to %0.0f A, %0d samples after the pair: latency %0d clocks, %0d FalseTrip entries",
            from, to, after, latency, false_trips);
   tb_check(handled, $sformatf("%0.0f A to %0.0f A %0d samples after the pair got no override of its own",
                               from, to, after));
@@ -361,10 +361,10 @@ task automatic ft_step_in_removal(input real from, input real to, input int afte
            $sformatf("%0.0f A to %0.0f A %0d samples after the pair: latency %0d clocks, limit %0d",
                      from, to, after, latency, TobLatencyLimit));
   tb_wait_us(20.0);
-  tob_killed(1.0, "false_trip_step_in_removal", killed);
+  tob_killed(1.0, "false_trip_takeover_latency", killed);
 endtask
 
-task automatic test_false_trip_step_in_removal();
+task automatic test_false_trip_takeover_latency();
   tb_op_t op;
   int latency;
   int worst;
@@ -376,14 +376,14 @@ task automatic test_false_trip_step_in_removal();
   killed = 1'b0;
   worst = 0;
   for (int after = 0; after <= 12 && !killed; after++) begin
-    ft_step_in_removal(50.0, 150.0, after, latency, killed);
+    ft_step_in_event(50.0, 150.0, after, latency, killed);
     if (latency > worst) worst = latency;
   end
   for (int after = 0; after <= 6 && !killed; after++) begin
-    ft_step_in_removal(50.0, 10.0, after, latency, killed);
+    ft_step_in_event(50.0, 10.0, after, latency, killed);
     if (latency > worst) worst = latency;
   end
-  $display("false_trip_step_in_removal: worst latency %0d clocks (limit %0d)", worst,
+  $display("false_trip_takeover_latency: worst latency %0d clocks (limit %0d)", worst,
            TobLatencyLimit);
-  if (!killed) tob_expect_recovered(1.0, "false_trip_step_in_removal");
+  if (!killed) tob_expect_recovered(1.0, "false_trip_takeover_latency");
 endtask

@@ -80,7 +80,7 @@ task automatic test_tob_soft_start_quiet(input int slew_uv);
   end
 endtask
 
-task automatic test_tob_fast_ramp_quiet();
+task automatic test_tob_ramp_lag_quiet();
   real slews[3] = '{65.535, 30.0, 2.0};
   real linear_v[3];
   tb_op_t op;
@@ -103,8 +103,8 @@ task automatic test_tob_fast_ramp_quiet();
     ag_event_count(total_before, lost);
     ref_ramps(slews[i], worst_v);
     ag_event_count(total, lost);
-    ref_print_events("tob_fast_ramp_quiet", total_before);
-    $display("tob_fast_ramp_quiet: %0.3f mV/us: %0d events, largest |v - vref| %0.2f mV in TOB and %0.2f mV in LINEAR",
+    ref_print_events("tob_ramp_lag_quiet", total_before);
+    $display("tob_ramp_lag_quiet: %0.3f mV/us: %0d events, largest |v - vref| %0.2f mV in TOB and %0.2f mV in LINEAR",
              slews[i], total - total_before, 1000.0 * worst_v, 1000.0 * linear_v[i]);
     tb_check(total == total_before, $sformatf("%0d events on ramps at %0.3f mV/us",
                                               total - total_before, slews[i]));
@@ -112,5 +112,5 @@ task automatic test_tob_fast_ramp_quiet();
              $sformatf("output %0.2f mV from the reference at %0.3f mV/us against %0.2f mV in LINEAR",
                        1000.0 * worst_v, slews[i], 1000.0 * linear_v[i]));
   end
-  tb_expect_no_fault("tob_fast_ramp_quiet");
+  tb_expect_no_fault("tob_ramp_lag_quiet");
 endtask
