@@ -42,7 +42,7 @@ task automatic ref_ramps(input real slew_mv_per_us, output real worst_v);
 endtask
 
 // One start from a discharged output into 31 A.
-task automatic test_tob_soft_start_quiet(input int slew_uv);
+task automatic test_tob_start_lag(input int slew_uv);
   int slews[1];
   tb_op_t op;
   tb_watchdog(3_000_000);
