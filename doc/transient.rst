@@ -151,13 +151,15 @@ samples have met a still reference with ``|dev| <= TDET_RELEASE.BAND``. A
 sample outside the band restarts that count, and a moving reference starts
 following again. While it follows, the rules above judge both samples of the
 pair by ``dev - dev_base`` in place of ``dev``, with ``dev_base`` the pre-trip
-level of the pair (False trip, below). The low threshold must in addition hold
-for ``dev`` itself, with the same sign. Over the span of the
-pre-trip level the lag grows by at most the slew times 3.5 sample periods,
-under 12 LSB at the largest ``VREF_SLEW``, while a step's ESR jump and droop
-stand clear of it. The second condition keeps the loop's own overshoot off the low threshold.
-When a fast ramp stops, the code goes on past the reference at about the slew,
-which passes the slope test against both levels on its own.
+level of the pair (False trip, below). Over the span of the pre-trip level the
+lag grows by at most the slew times 3.5 sample periods, under 12 LSB at the
+largest ``VREF_SLEW``, while a step's ESR jump and droop stand clear of it.
+
+The low threshold must in addition hold for ``dev`` itself, with the same sign.
+Where a fast ramp stops, the output runs on at about the slew, which passes the
+slope test. At first the lag still left makes ``dev - dev_base`` read as a rise
+while ``dev`` is still a droop, and once the output overshoots, ``dev`` passes
+LOW while ``dev - dev_base`` stays below it, so neither reading trips alone.
 
 Following covers the soft-start ramp and every later ramp. A load step during a
 ramp trips on the high threshold when ``dev - dev_base`` reaches HIGH, which on
@@ -1030,8 +1032,8 @@ high and either no event is open or the open event has had a ``false_trip``
 beat and the trip has that event's direction (False trip, below).
 ``event_open_o`` is high from the clock after the trip beat through the clock
 of the record, and low from the clock after it, unless a trip takes the event
-over in the clock of its record. A trip that is not accepted is ignored. The phase manager still sees it in the
-trip clock, before ``event_open_o`` rises, and adds every enabled phase. In TOB
+over in the clock of its record. A trip that is not accepted is ignored. The
+phase manager still sees it in the trip clock, before ``event_open_o`` rises, and adds every enabled phase. In TOB
 the active set is already complete, so the phase count under an override never
 changes.
 
@@ -1482,8 +1484,9 @@ new event opens in the same clock as from idle, so ``event_open_o`` stays high:
   abort is given instead when the new trip falls back at once,
 - results of requests still under way are dropped,
 - the handback's preset is left out, so the compensator stays frozen,
-- the pre-event duty and the detector's ``i_base`` are those from before the
-  false trip.
+- the pre-event duty is the one from before the false trip, and a trip whose
+  pair begins within four valid samples of the checked sample takes the false
+  trip's ``i_base`` (False trip, under Detector).
 
 A trip of the other direction while the event is open is ignored, because the
 false trip's provisional and its removal move the output that way themselves,

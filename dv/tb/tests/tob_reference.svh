@@ -69,9 +69,9 @@ task automatic test_tob_start_lag(input int slew_uv);
     tb_wait_pgood(200_000, pgood_clocks, ok);
     ref_follow(longint'(20.0 * ClockMhz), worst_v);
     ag_event_count(total, lost);
-    ref_print_events("tob_soft_start_quiet", total_before);
+    ref_print_events("tob_soft_start", total_before);
     ag_reg_read(ag_reg("STATUS"), status);
-    $display("tob_soft_start_quiet: SEQ_SS_SLEW %0d: %0d events, power good %0d, largest |v - vref| %0.2f mV",
+    $display("tob_soft_start: SEQ_SS_SLEW %0d: %0d events, power good %0d, largest |v - vref| %0.2f mV",
              slews[i], total - total_before, ok, 1000.0 * worst_v);
     tb_check(total == total_before, $sformatf("%0d events during a soft start at %0d uV/us",
                                               total - total_before, slews[i]));
