@@ -1033,9 +1033,9 @@ beat and the trip has that event's direction (False trip, below).
 ``event_open_o`` is high from the clock after the trip beat through the clock
 of the record, and low from the clock after it, unless a trip takes the event
 over in the clock of its record. A trip that is not accepted is ignored. The
-phase manager still sees it in the trip clock, before ``event_open_o`` rises, and adds every enabled phase. In TOB
-the active set is already complete, so the phase count under an override never
-changes.
+phase manager still sees it in the trip clock, before ``event_open_o`` rises,
+and adds every enabled phase. In TOB the active set is already complete, so the
+phase count under an override never changes.
 
 The register file must not apply a commit in the clock of an accepted trip
 beat, because the first request has already sampled the old settings. The top
