@@ -143,6 +143,31 @@ The slope test is made without the quotient. The rounded slope is at least MIN
 when ``2048 N >= (2 MIN - 1) D`` and at most -MIN when
 ``2048 N + (2 MIN - 1) D < 0``. A negative ``TDET_SLOPE.MIN`` acts as zero.
 
+While the reference moves, the loop lags it, and the lag reads as a deviation
+that no load change caused. The detector therefore follows the reference. It
+starts following on a valid sample whose ``vref`` differs from that of the
+previous valid sample, and stops once ``TDET_RELEASE.COUNT`` consecutive valid
+samples have met a still reference with ``|dev| <= TDET_RELEASE.BAND``. A
+sample outside the band restarts that count, and a moving reference starts
+following again. While it follows, the rules above judge both samples of the
+pair by ``dev - dev_base`` in place of ``dev``, with ``dev_base`` the pre-trip
+level of the pair (False trip, below). Over the span of the pre-trip level the
+lag grows by at most the slew times 3.5 sample periods, under 12 LSB at the
+largest ``VREF_SLEW``, while a step's ESR jump and droop stand clear of it.
+
+The low threshold must in addition hold for ``dev`` itself, with the same sign.
+Where a fast ramp stops, the output runs on at about the slew, which passes the
+slope test. At first the lag still left makes ``dev - dev_base`` read as a rise
+while ``dev`` is still a droop, and once the output overshoots, ``dev`` passes
+LOW while ``dev - dev_base`` stays below it, so neither reading trips alone.
+
+Following covers the soft-start ramp and every later ramp. A load step during a
+ramp trips on the high threshold when ``dev - dev_base`` reaches HIGH, which on
+the default plant takes a step of about 80 A (24 mV across the ESR). A smaller
+step needs the low threshold, whose slope test a fast ramp in the step's own
+direction can mask (a ramp up raises the code that a step up pulls down), so
+such a step during a fast ramp can be left to the linear loop.
+
 ``dir_up`` is high for a droop (a step up of the load). ``trip_ts`` is the strobe
 time of the first sample of the pair. After a trip the detector is disarmed. It
 re-arms on a false trip (below), or once ``TDET_RELEASE.COUNT`` consecutive
@@ -192,9 +217,15 @@ step back toward the band. Its beat leaves the detector at clock 29.
 
 On a false trip the detector
 
-- re-arms at once and stays armed through trips that come while the event is
-  still open, so the first trip after the event's close is taken (a trip that
-  starts a fit disarms it as usual),
+- re-arms at once. The next trip of the false trip's direction starts a fit
+  and disarms it as usual, even while the false trip's event is still open,
+  and the sequencer takes it (False trip, under Event sequencer). A trip of the
+  other direction while that event is open starts no fit and leaves the
+  detector armed, so the first trip after the event's close is taken,
+- takes the pair out of the slope window. At the next valid sample both codes
+  of the pair are replaced by the code of the checked sample, so the slope
+  from the valid sample after that on is the output's own. Only the next
+  valid sample's slope still sees the pair,
 - ends the running fit without ``chk``, as ``second`` does,
 - holds the second-step count at zero until the next trip that starts a fit,
 - gives a trip whose pair begins within four valid samples after the checked
@@ -1001,12 +1032,14 @@ Opening
 ~~~~~~~
 
 A trip is accepted when the committed mode is TOB or TOB_ADAPTIVE, ``run_i`` is
-high and no event is open. ``event_open_o`` is high from the clock after the
-trip beat through the clock of the record, and low from the clock after it. A
-trip that is not accepted is ignored. The phase manager still sees it in the
-trip clock, before ``event_open_o`` rises, and adds every enabled phase. In TOB
-the active set is already complete, so the phase count under an override never
-changes.
+high and either no event is open or the open event has had a ``false_trip``
+beat and the trip has that event's direction (False trip, below).
+``event_open_o`` is high from the clock after the trip beat through the clock
+of the record, and low from the clock after it, unless a trip takes the event
+over in the clock of its record. A trip that is not accepted is ignored. The
+phase manager still sees it in the trip clock, before ``event_open_o`` rises,
+and adds every enabled phase. In TOB the active set is already complete, so the
+phase count under an override never changes.
 
 The register file must not apply a commit in the clock of an accepted trip
 beat, because the first request has already sampled the old settings. The top
@@ -1446,10 +1479,30 @@ load never changed, so the sequencer
 
 The record carries ``FallbackFalseTrip``, so the estimator ignores the event,
 and its own measurement stops at the ``false_trip`` beat. A ``false_trip``
-after a fallback at the trip, or in any other state, changes nothing in the
-sequencer. A trip that comes while the false trip's event is still open is
-ignored, and the detector, which stays armed, trips again on the next pair
-after the close (False trip, under Detector).
+after a fallback at the trip, or in any other state, changes only which trips
+the event accepts (below).
+
+A trip of the event's direction that comes after the ``false_trip`` beat, while
+the event is still open (its wait, its removal, the handback or the record), is
+accepted at once, because a real step that follows the outliers must not wait
+for their removal. In the trip-beat clock the event gives its record, and the
+new event opens in the same clock as from idle, so ``event_open_o`` stays high:
+
+- the new provisional override replaces what the removal still runs, and an
+  abort is given instead when the new trip falls back at once,
+- results of requests still under way are dropped,
+- the handback's preset is left out, so the compensator stays frozen,
+- the pre-event duty is the one from before the false trip, and a trip whose
+  pair begins within four valid samples of the checked sample takes the false
+  trip's ``i_base`` (False trip, under Detector).
+
+A trip of the other direction while the event is open is ignored, because the
+false trip's provisional and its removal move the output that way themselves,
+and the detector stays armed for the first trip after the close. With an equal
+pair of 56 LSB at 50 A and a 100 A step up or a 40 A release whose first sample
+comes 1 to 12 samples after the pair, every step reached the gates 22 to 23
+clocks after its first strobe (``make test TEST=false_trip_takeover_latency``),
+and each false trip logged exactly one entry.
 
 The check comes one sample after the trip, so the provisional override runs
 its high sides (or low sides) for at most 8 clocks before the abort reaches the
