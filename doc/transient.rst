@@ -616,8 +616,8 @@ high side and fall to ``I_lo = N I_MIN - o_min`` on the low side (offsets are
 in summed-current units). A high-first solution whose peak ``i_load + P`` is
 above ``I_hi``, or a low-first one whose trough ``i_load - P`` is below
 ``I_lo``, is replaced by the current-limited solution: a ramp to the level ``i_load + H`` (or
-``i_load - H``), a hold there with every active phase modulated at
-``hold_duty``, and a ramp back. The test needs no root, because ``P > H_r``
+``i_load - H``), a hold there with every active phase modulated at the hold
+duty (below), and a ramp back. The test needs no root, because ``P > H_r``
 is the same as ``R > H_r^2`` for ``H_r > 0``, where ``H_r = I_hi - i_load``
 (high first) or ``i_load - I_lo`` (low first) is the ramp margin.
 
@@ -690,9 +690,17 @@ and low first ::
 are both above zero.
 When ``H`` is zero or negative, or below one current LSB (the load alone, or
 the load with the hold's ripple, is outside the window), the hold is
-``T_HOLD_MAX`` and ``cut`` is set. ``hold_duty`` is ``duty_ff`` in every
-result. With no phase taking part, ``G`` is zero and the window is the plain
-``N I_MAX`` and ``N I_MIN``.
+``T_HOLD_MAX`` and ``cut`` is set. With no phase taking part, ``G`` is zero
+and the window is the plain ``N I_MAX`` and ``N I_MIN``.
+
+The solver's ``hold_duty`` is ``duty_ff`` in every result, the duty of a
+lossless stage. The sequencer loads the DPWM with the preset duty of Handback
+and settle in its place, from a register one clock behind the preset. The
+held duty carries the low-to-high dead time that every pulse loses and the
+conduction drop of the pre-event load, and the conduction slope moves it to
+the working load, so each phase holds its level. A hold at ``duty_ff`` would
+lose ``dead_lh`` ticks of every pulse and drift by that many ticks of the
+high-side slope a phase in every period.
 
 The bound uses the ripple of the steady carrier, not the sensed phase
 currents, so a balance error between the phases is not seen, and the offsets

@@ -132,6 +132,22 @@ module ag_cbs_seq
     end
   end
 
+  // HOLD DUTY
+  // The hold runs at the preset duty rather than Vo / Vin, because the held
+  // duty already carries the low-to-high dead time that every pulse loses and
+  // the conduction drop, and the slope moves the latter to the working load.
+  // It is registered to keep the slope's multiply off the override's load path.
+  duty_t preset_duty;
+  duty_t hold_duty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_duty_q <= '0;
+    end else begin
+      hold_duty_q <= preset_duty;
+    end
+  end
+
   // LOW-SIDE LOAD REFRESH
   assign low_side   = state == EvtRun && override_state_i.busy && override_state_i.seg == CbsSegLow;
   assign low_sample = low_side && sample_ok && strobed_in_kind;
@@ -154,7 +170,7 @@ module ag_cbs_seq
       .low_sample_i(low_sample),
       .second_i    (second_beat),
       .refresh_o   (refresh),
-      .preset_o    (preset_duty_o),
+      .preset_o    (preset_duty),
       .pre_duty_o  (pre_duty),
       .load_mean_o (load_mean)
   );
@@ -423,7 +439,7 @@ module ag_cbs_seq
       .early_load_i      (early_load),
       .early_first_i     (early_first),
       .early_second_i    (early_second),
-      .early_hold_duty_i (early_i.hold_duty),
+      .hold_duty_i       (hold_duty_q),
       .state_o           (state),
       .state_d_o         (state_d),
       .timeout_o         (timeout),
@@ -454,8 +470,9 @@ module ag_cbs_seq
   );
 
   // OUTPUTS
-  assign override_o = override_cmd;
-  assign i_work_o   = i_work;
+  assign override_o    = override_cmd;
+  assign preset_duty_o = preset_duty;
+  assign i_work_o      = i_work;
 
   // Detector fields the sequencer does not read
   logic unused_inputs;
