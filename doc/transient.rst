@@ -611,15 +611,20 @@ Current window
 
 The window ``CBS_WINDOW`` (``I_MIN`` to ``I_MAX`` per phase) bounds each
 phase's own current, ripple included. On a ramp the phase is the average plus
-its offset, so the summed current may reach ``I_hi = N I_MAX - o_max`` on the
-high side and fall to ``I_lo = N I_MIN - o_min`` on the low side (offsets are
-in summed-current units). A high-first solution whose peak ``i_load + P`` is
-above ``I_hi``, or a low-first one whose trough ``i_load - P`` is below
-``I_lo``, is replaced by the current-limited solution: a ramp to the level ``i_load + H`` (or
-``i_load - H``), a hold there with every active phase modulated at the hold
-duty (below), and a ramp back. The test needs no root, because ``P > H_r``
-is the same as ``R > H_r^2`` for ``H_r > 0``, where ``H_r = I_hi - i_load``
-(high first) or ``i_load - I_lo`` (low first) is the ramp margin.
+its offset, and the sampled sum is ``N`` times the average plus the mean offset
+``o_mean = (1 / N) sum of o_j`` over the phases that take part. The summed
+current may therefore reach ``I_hi = N I_MAX - o_max + o_mean`` on the high
+side and fall to ``I_lo = N I_MIN - o_min + o_mean`` on the low side (offsets
+are in summed-current units). ``o_mean`` is near zero where the carriers
+interleave evenly, and at one phase it is that phase's own offset, so the
+window there is ``I_MAX`` itself. A high-first solution whose peak
+``i_load + P`` is above ``I_hi``, or a low-first one whose trough
+``i_load - P`` is below ``I_lo``, is replaced by the current-limited solution:
+a ramp to the level ``i_load + H`` (or ``i_load - H``), a hold there with
+every active phase modulated at the hold duty (below), and a ramp back. The
+test needs no root, because ``P > H_r`` is the same as ``R > H_r^2`` for
+``H_r > 0``, where ``H_r = I_hi - i_load`` (high first) or ``i_load - I_lo``
+(low first) is the ramp margin.
 
 Ramp bound
 ^^^^^^^^^^
@@ -690,8 +695,8 @@ and low first ::
 are both above zero.
 When ``H`` is zero or negative, or below one current LSB (the load alone, or
 the load with the hold's ripple, is outside the window), the hold is
-``T_HOLD_MAX`` and ``cut`` is set. With no phase taking part, ``G`` is zero
-and the window is the plain ``N I_MAX`` and ``N I_MIN``.
+``T_HOLD_MAX`` and ``cut`` is set. With no phase taking part, ``G`` and
+``o_mean`` are zero and the window is the plain ``N I_MAX`` and ``N I_MIN``.
 
 The solver's ``hold_duty`` is ``duty_ff`` in every result, the duty of a
 lossless stage. The sequencer loads the DPWM with the preset duty of Handback
@@ -876,7 +881,8 @@ would delay the unlimited instants by nine clocks.
    * - 4 to 9
      - ``s tau^2`` (4), ``Q'`` summed (5) and saturated (6), ``delta'^2`` (6);
        carrier phases at the origin and the takeover (4), ripple products (5
-       and 6), offsets normalized and in current (7), their extremes (8 and 9)
+       and 6), offsets normalized and in current (7), their extremes and
+       their mean (8 and 9)
    * - 7 to 9
      - ``k Q'`` and ``D delta'^2``
    * - 10 and 11

@@ -659,9 +659,13 @@ codes converted to physical values:
 - every instant is within 1 tick + 1% of the model,
 - the flags are equal. Next to a boundary (the vanishing interval of the curve,
   the hold of the window or the thresholds of the minimum on-time rule within
-  1 tick + 1% of the larger instant, an instant within that of its maximum, or
-  Vin - Vo within 0.5 mV of ``CBS_HEADROOM``) the model's other answer is
-  accepted and counted,
+  1 tick + 1% of the larger instant, an instant within that of its maximum, a
+  hold level within one tick of ``G`` of one current LSB, or Vin - Vo within
+  0.5 mV of ``CBS_HEADROOM``) the model's other answer is accepted and
+  counted,
+- the last interval may instead match the end condition taken from the
+  design's reported instants, each moved by up to half a tick, because the
+  design ends at its instants before rounding,
 - ``hold_duty`` is within 1% + 2 LSB of Vo / Vin in a limited result.
 
 Configurations are drawn from 5 to 12 V in, 0.5 to 1.5 V out, 1 to 8 phases,
@@ -693,6 +697,10 @@ result, and every test needs half its results checked with carriers.
    * - ``cbs_solve_limited``
      - windows of 3.75 to 20 A a phase, 5% of the loads outside the window
      - 1,000 limited results, 20 with the load outside
+   * - ``cbs_solve_few_phases``
+     - windows as in ``cbs_solve_limited`` with 1 to 3 phases and 60 to
+       120 nH, where the offsets do not cancel in the sum
+     - 1,000 limited results
    * - ``cbs_solve_saturate``
      - maxima of 5 to 600 ticks (DR-02)
      - 1,000 cut results
@@ -713,18 +721,16 @@ releases, and the focused tests need their own cases: each of the three
 maxima cut, both sides rounded in the second interval, and every running
 interval under a projection.
 
-At seed 1 (``make test TEST='cbs_.*'``) all six pass in the simulator with
-48,193 results and in Verilator with 48,186 (the idle clocks are drawn
-differently). The largest errors are 1 tick for ``t_on`` and ``t_hold`` and
-4 ticks for ``t_off``, and the largest share of the allowed error is 1.00
-(``t_off``). Seeds 2 to 11 pass in the simulator as well. Over both runs the
-model's other answer was taken twice at the curve, never at the window or at a
-maximum, and 111 times at the thresholds of the minimum on-time rule. The note
-now applies the minimum on-time rule to limited results with their hold kept,
-and gives the instants with the load outside the window by the limited
-formulas, so neither is exempt any more. With that rule, at seed 1
-``cbs_solve_limited`` checks 105 rounded limited results (13 of them with the
-load outside) and passes, and all six pass in both simulators.
+At seed 1 (``make test TEST='cbs_.*'``) all seven pass in the simulator with
+53,835 results. The largest errors are 1 tick for ``t_on``, 6 ticks for
+``t_hold`` and 4 ticks for ``t_off``. The model's other answer was taken once
+at the curve and 7 times at the thresholds of the minimum on-time rule, and
+the end condition from the design's instants 11 times. Seeds 2 to 7 pass for
+every test but ``cbs_solve_throughput``, which was not run there, except
+``cbs_solve_random`` at seed 5. There a long low-first ramp ends
+where every phase's excess over the hold bound is 0.005 LSB, so each phase's
+test can flip on its own, and the bench only flips all of them together (a
+known issue). Verilator was not run on these tests.
 
 Compensator checker
 ~~~~~~~~~~~~~~~~~~~

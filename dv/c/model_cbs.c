@@ -132,15 +132,17 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   if (options->carriers > 0) {
     double k = m1 * m2 / (m1 + m2);
     double period = options->period_s;
-    double offset_max = -HUGE_VAL, offset_min = HUGE_VAL;
+    double offset_max = -HUGE_VAL, offset_min = HUGE_VAL, offset_sum = 0.0;
     for (int j = 0; j < options->carriers; j++) {
       double q = carrier_wrap(options->position_s[j] + options->origin_s, period);
       double offset = carrier_ripple(q, period, duty, m1, m2, k);
       if (offset > offset_max) offset_max = offset;
       if (offset < offset_min) offset_min = offset;
+      offset_sum += offset;
     }
-    i_hi -= offset_max;
-    i_lo -= offset_min;
+    /* the sampled sum already holds the offsets' mean */
+    i_hi += offset_sum / plant->phases - offset_max;
+    i_lo += offset_sum / plant->phases - offset_min;
     detail->offset_max_a = offset_max;
     detail->offset_min_a = offset_min;
   }
@@ -197,6 +199,7 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
           (-qp - (head * head - dp * dp) / (2.0 * m2) - head * head / (2.0 * m1)) / head;
   }
   if (head <= 0.0) detail->window_s = HUGE_VAL;
+  detail->hold_level_a = head;
   if (options->force_limited >= 0) limited = options->force_limited;
   out->limited = limited;
   if (limited) {
@@ -208,7 +211,7 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
       t_on = head / m1;
     }
     t_hold = detail->window_s;
-    if (head <= 0.0) {
+    if (head <= 0.0 || head < options->level_min_a) {
       detail->hold_cut = 1;
       t_hold = plant->t_hold_max_s;
       out->cut = 1;

@@ -112,6 +112,7 @@ typedef struct {
   double position_s[8];               /* each one's carrier position at the takeover */
   double origin_s;                    /* origin less the takeover */
   double hold_shift_extra_s;          /* added to a hold shift G below zero */
+  double level_min_a;                 /* a hold level H below it is cut, one current LSB */
 } model_cbs_options_t;
 
 typedef struct {
@@ -129,6 +130,7 @@ typedef struct {
   double offset_min_a;
   double ramp_margin_a; /* H_r */
   double hold_shift_s;  /* G, zero or negative */
+  double hold_level_a;  /* H, the ramp margin moved by G */
   double end_ripple_a;  /* r_end */
   double last_before_s; /* last interval before the end condition moved it */
 } model_cbs_detail_t;

@@ -362,6 +362,7 @@ module ag_cbs_solver
   logic signed [EW-1:0] offset_min;
   logic signed [CurW-1:0] o_max;
   logic signed [CurW-1:0] o_min;
+  logic signed [CurW-1:0] o_mean;
   logic [NumPhases-1:0][CycW-1:0] phase_takeover;
   phase_mask_t take_f;
   logic [MtW-1:0] m1t_f;
@@ -384,11 +385,13 @@ module ag_cbs_solver
       .m1_i        (m1_q),
       .m2_i        (m2_q),
       .duty_i      (duty_wide_q),
+      .n_i         (n_q),
       .offset_o    (offset),
       .offset_max_o(offset_max),
       .offset_min_o(offset_min),
       .o_max_o     (o_max),
       .o_min_o     (o_min),
+      .o_mean_o    (o_mean),
       .phase_o     (phase_takeover),
       .take_o      (take_f),
       .m1t_o       (m1t_f),
@@ -444,6 +447,7 @@ module ag_cbs_solver
       .offset_min_i (offset_min),
       .o_max_i      (o_max),
       .o_min_i      (o_min),
+      .o_mean_i     (o_mean),
       .phase_i      (phase_takeover),
       .take_i       (take_f),
       .m1t_i        (m1t_f),

@@ -23,12 +23,14 @@ module ag_cbs_solver_offsets
     input  logic        [       MW-1:0]           m1_i,
     input  logic        [       MW-1:0]           m2_i,
     input  logic        [       DW-1:0]           duty_i,
+    input  phase_cnt_t                            n_i,
     // Stage 9
     output logic signed [NumPhases-1:0][  EW-1:0] offset_o,       // o_j / ((m1 + m2) T)
     output logic signed [       EW-1:0]           offset_max_o,
     output logic signed [       EW-1:0]           offset_min_o,
     output logic signed [     CurW-1:0]           o_max_o,        // summed-current units
     output logic signed [     CurW-1:0]           o_min_o,
+    output logic signed [     CurW-1:0]           o_mean_o,       // sum of o_j over N
     output logic        [NumPhases-1:0][CycW-1:0] phase_o,        // carrier phase at the takeover
     output phase_mask_t                           take_o,
     output logic        [      MtW-1:0]           m1t_o,          // m1 T
@@ -48,6 +50,9 @@ module ag_cbs_solver_offsets
   localparam int unsigned NormProdW = EW + CycW + 2;  // Q.40
   localparam int unsigned CurProdW = EW + MtW + 1;  // Q.28
   localparam int unsigned KtProdW = CycW + 1 + MtW + 1;  // Q.28
+  localparam int unsigned SumW = CurW + 3;  // signed Q20.12, eight offsets
+  localparam int unsigned RecipW = 17;  // 2^16 / N
+  localparam int unsigned MeanProdW = SumW + RecipW + 1;
 
   typedef logic [CycW-1:0] cyc_t;
   typedef logic signed [EW-1:0] e_t;
@@ -316,6 +321,7 @@ module ag_cbs_solver_offsets
   e_t   [NumPhases-1:0] for_max_g_q;
   e_t   [NumPhases-1:0] for_min_g_q;
   cur_t [NumPhases-1:0] current_g_q;
+  phase_mask_t take_g_q;
   logic none_g_q;
 
   always_ff @(posedge clk_i) begin
@@ -326,6 +332,7 @@ module ag_cbs_solver_offsets
       current_g_q[p] <= high_f_q[p] ? cur_t'(cur_prod[p] >>> 16) - half_cur :
           half_cur - cur_t'(cur_prod[p] >>> 16);
     end
+    take_g_q <= take_f;
     none_g_q <= take_f == '0;
   end
 
@@ -402,6 +409,63 @@ module ag_cbs_solver_offsets
     o_min_i_q  <= none_h_q ? '0 : current_h_q[min_pick.index];
   end
 
+  // STAGES 8 AND 9: MEAN OFFSET
+  // The sampled sum already holds the offsets of the phases, so the window of
+  // the sum moves by their sum over N. It cancels only where the carriers
+  // interleave evenly, and at one phase it is that phase's own offset.
+  typedef logic signed [SumW-1:0] sum_t;
+  typedef logic [RecipW-1:0] recip_t;
+
+  recip_t recip;
+
+  always_comb begin
+    case (n_i)
+      4'd1: recip = recip_t'(65536);
+      4'd2: recip = recip_t'(32768);
+      4'd3: recip = recip_t'(21845);
+      4'd4: recip = recip_t'(16384);
+      4'd5: recip = recip_t'(13107);
+      4'd6: recip = recip_t'(10923);
+      4'd7: recip = recip_t'(9362);
+      4'd8: recip = recip_t'(8192);
+      default: recip = '0;
+    endcase
+  end
+
+  recip_t recip_h;
+  sum_t sum_h_q;
+  logic signed [MeanProdW-1:0] mean_prod;
+  cur_t o_mean_i_q;
+
+  ag_cbs_solver_delay #(
+      .Width(RecipW),
+      .Depth(7)
+  ) u_delay_recip (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(recip),
+      .data_o(recip_h)
+  );
+
+  always_ff @(posedge clk_i) begin
+    sum_t total;
+    total = '0;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (take_g_q[p]) total += sum_t'(current_g_q[p]);
+    end
+    sum_h_q <= total;
+  end
+
+  assign mean_prod = MeanProdW'(sum_h_q) * $signed({1'b0, recip_h});
+
+  always_ff @(posedge clk_i) begin
+    o_mean_i_q <= cur_t'(mean_prod >>> (RecipW - 1));
+  end
+
+  logic unused_mean;
+
+  assign unused_mean = ^mean_prod[RecipW-2:0];
+
   // ALIGN TO STAGE 9
   ag_cbs_solver_delay #(
       .Width(NumPhases * CycW + NumPhases + 2 * MtW + CycW + CycW + 1 + PeriodW),
@@ -428,6 +492,7 @@ module ag_cbs_solver_offsets
   assign offset_min_o = min_i_q;
   assign o_max_o      = o_max_i_q;
   assign o_min_o      = o_min_i_q;
+  assign o_mean_o     = o_mean_i_q;
 
   // ASSERTIONS
   `AG_ASSERT_NEVER(OffsetOrder_A, !$isunknown({max_i_q, min_i_q}) && max_i_q < min_i_q)

@@ -31,6 +31,7 @@ module ag_cbs_solver_window
     input  logic signed [         EW-1:0]         offset_min_i,
     input  logic signed [       CurW-1:0]         o_max_i,
     input  logic signed [       CurW-1:0]         o_min_i,
+    input  logic signed [       CurW-1:0]         o_mean_i,        // sum of o_j over N
     input  logic        [NumPhases-1:0][CycW-1:0] phase_i,
     input  phase_mask_t                           take_i,
     input  logic        [        MtW-1:0]         m1t_i,
@@ -146,8 +147,9 @@ module ag_cbs_solver_window
   assign unused_cyc = ^{cyc_m1_prod[15:0], cyc_m2_prod[15:0]};
 
   // STAGE 10: RAMP MARGINS AND THE CURRENT TO THE RAMP BOUND
-  // H_r = N I_MAX - o_max - i_load on the high side, i_load - N I_MIN + o_min
-  // on the low side, and a = H_r + delta' or H_r - delta' from the same terms.
+  // H_r = N I_MAX - o_max + o_mean - i_load on the high side, and
+  // i_load - N I_MIN + o_min - o_mean on the low side, and a = H_r + delta' or
+  // H_r - delta' from the same terms.
   logic signed [XW-1:0] delta_i;
 
   ag_cbs_solver_delay #(
@@ -177,13 +179,17 @@ module ag_cbs_solver_window
   logic [CycLsbW-1:0] cyc_m1_j_q;
   logic [CycLsbW-1:0] cyc_m2_j_q;
 
+  logic signed [CurW+3:0] margin_high;
+  logic signed [CurW+3:0] margin_low;
+
+  assign margin_high = base_high - (CurW + 4)'(o_max_i) + (CurW + 4)'(o_mean_i);
+  assign margin_low  = base_low + (CurW + 4)'(o_min_i) - (CurW + 4)'(o_mean_i);
+
   always_ff @(posedge clk_i) begin
-    hr_high_j_q <= cur_sat(base_high - (CurW + 4)'(o_max_i));
-    hr_low_j_q  <= cur_sat(base_low + (CurW + 4)'(o_min_i));
-    a_high_j_q  <= a_sat((AW + 4)'((base_high - (CurW + 4)'(o_max_i)) >>> (CurFracW - 10)) +
-                         (AW + 4)'(delta_i));
-    a_low_j_q   <= a_sat((AW + 4)'((base_low + (CurW + 4)'(o_min_i)) >>> (CurFracW - 10)) -
-                         (AW + 4)'(delta_i));
+    hr_high_j_q <= cur_sat(margin_high);
+    hr_low_j_q  <= cur_sat(margin_low);
+    a_high_j_q  <= a_sat((AW + 4)'(margin_high >>> (CurFracW - 10)) + (AW + 4)'(delta_i));
+    a_low_j_q   <= a_sat((AW + 4)'(margin_low >>> (CurFracW - 10)) - (AW + 4)'(delta_i));
     cyc_m1_j_q  <= cyc_m1_j;
     cyc_m2_j_q  <= cyc_m2_j;
   end

@@ -39,7 +39,7 @@ void cbs_ref_carriers(int period, int mask, int position0, int position1, int po
 #define MAX_REPORTS 20
 
 /* CONFIGURATION AND STATE KINDS */
-enum { KIND_RANDOM, KIND_LIMITED, KIND_SATURATE, KIND_SECOND_HALF, KIND_PROJECTION };
+enum { KIND_RANDOM, KIND_LIMITED, KIND_SATURATE, KIND_SECOND_HALF, KIND_PROJECTION, KIND_FEW_PHASES };
 
 enum {
   SEG_FREE = 0,
@@ -166,6 +166,13 @@ void cbs_ref_pick_config(int kind, int *l_nh, int *c_uf, int *esr_uohm, int *vin
       *i_max = pick(40, 220);
       *i_min = -pick(30, 220);
       break;
+    case KIND_FEW_PHASES:
+      /* offsets that do not cancel, and a ripple wide against the window */
+      *phases = pick(1, 3);
+      *l_nh = pick(60, 120);
+      *i_max = pick(40, 220);
+      *i_min = -pick(30, 220);
+      break;
     case KIND_SATURATE:
       *t_on_max = chance(70) ? pick(5, 600) : 8000;
       *t_off_max = chance(70) ? pick(5, 600) : 8000;
@@ -254,6 +261,7 @@ void cbs_ref_pick_state(int kind, int *seg, int *tau, int *code, int *isum, int 
 
   switch (kind) {
     case KIND_LIMITED:
+    case KIND_FEW_PHASES:
       /* a few loads outside the window */
       if (chance(5)) *i_load = chance(50) ? i_hi + pick(0, 200) : i_lo - pick(0, 200);
       delta = pick(-2 * scale, 2 * scale);
@@ -371,14 +379,19 @@ static int end_matches(const model_cbs_solution_t *trial, const model_cbs_detail
   double seen = high ? dut->t[2] : dut->t[0];
   double max_s = high ? cfg.plant.t_off_max_s : cfg.plant.t_on_max_s;
   if (options->carriers <= 0) return 0;
+  /* The design ends at its instants before rounding, each within half a tick
+     of the one it reports */
   for (int x = (int)ceil(before - band); x <= (int)floor(before + band); x++) {
-    int cut = 0;
-    double ripple, moved;
     if (x < 0) continue;
-    ripple = model_cbs_end_ripple(&cfg.plant, options, (first + dut->t[1] + x) * TICK_S);
-    moved = model_cbs_limit_instant(x * TICK_S + (high ? -ripple : ripple) / slope, max_s, &cut) /
-            TICK_S;
-    if (fabs(seen - moved) <= 1.0 + 0.01 * moved) return 1;
+    for (int quarter = -4; quarter <= 4; quarter++) {
+      int cut = 0;
+      double ripple, moved;
+      ripple = model_cbs_end_ripple(&cfg.plant, options,
+                                    (first + dut->t[1] + x + 0.25 * quarter) * TICK_S);
+      moved = model_cbs_limit_instant(x * TICK_S + (high ? -ripple : ripple) / slope, max_s, &cut) /
+              TICK_S;
+      if (fabs(seen - moved) <= 1.0 + 0.01 * moved) return 1;
+    }
   }
   return 0;
 }
@@ -408,7 +421,8 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
   answer_t dut;
   double band, model_t[3], open_t[3], maxima[3], headroom_gap;
   int sides[2] = {0, 0}, limits[2] = {0, 0}, rounds[3] = {0, 0, 0};
-  int num_sides = 1, num_limits = 1, num_rounds = 1;
+  int num_sides = 1, num_limits = 1, num_rounds = 1, num_levels = 1;
+  double level_mins[2] = {0.0, 0.0};
   int cut_free = 0, matched = 0, edge = 0, failed = 0, end_moved = 0;
   double err_ticks[3] = {0.0, 0.0, 0.0};
 
@@ -424,6 +438,7 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
   model_cbs_options_init(&options);
   options.second_half = second_half;
   options.min_on_s = cfg.min_on * TICK_S;
+  options.level_min_a = I_LSB;
   carrier_options(&options, 0);
   model_cbs_solve_ex(&cfg.plant, &state, &options, &nominal, &detail);
   model_ticks(&nominal, model_t);
@@ -479,9 +494,19 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
     }
   }
 
+  /* A hold level within a tick of G of one current LSB may or may not be cut */
+  level_mins[0] = I_LSB;
+  if (nominal.limited && detail.hold_level_a > 0.0 &&
+      fabs(detail.hold_level_a - I_LSB) <=
+          (nominal.high_first ? model_cbs_m1(&cfg.plant) : model_cbs_m2(&cfg.plant)) * TICK_S)
+    level_mins[num_levels++] = detail.hold_level_a < I_LSB ? 0.0 : 2.0 * detail.hold_level_a;
+
   /* A position within a tick of an edge can flip a phase's test, and the
      hold shift G sets the hold's level, so both are also tried a tick off */
-  for (int n = 0; n < (options.carriers > 0 ? 9 : 1) && !matched; n++) {
+  for (int tries = 0; tries < (options.carriers > 0 ? 9 : 1) * num_levels && !matched; tries++) {
+    int n = tries % (options.carriers > 0 ? 9 : 1);
+    options.level_min_a = level_mins[tries / (options.carriers > 0 ? 9 : 1)];
+    if (n == 0 && tries > 0) counts[COUNT_WINDOW_EDGE]++;
     static const int nudges[3] = {0, -1, 1};
     carrier_options(&options, nudges[n % 3]);
     options.hold_shift_extra_s = nudges[n / 3] * TICK_S;
@@ -526,6 +551,7 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
   if (matched && end_moved) counts[COUNT_END_FROM_DESIGN]++;
   carrier_options(&options, 0);
   options.hold_shift_extra_s = 0.0;
+  options.level_min_a = I_LSB;
   carriers.on = 0;
   if (matched && !edge && cut_free && dut.cut != nominal.cut) counts[COUNT_CUT_EDGE]++;
 

@@ -102,6 +102,7 @@ module tb_cbs;
   localparam int KindSaturate = 2;
   localparam int KindSecondHalf = 3;
   localparam int KindProjection = 4;
+  localparam int KindFewPhases = 5;
 
   // counters of the reference
   localparam int CountChecked = 0;
@@ -491,6 +492,11 @@ module tb_cbs;
         need("rounded limited results", cbs_ref_count(CountRuleLimited), 50);
         need("rounded results with the load outside the window", cbs_ref_count(CountRuleLimited - 1),
              5);
+      end
+      "cbs_solve_few_phases": begin
+        run_configs(KindFewPhases, 30, 200);
+        minimum = 5_000;
+        need("limited results", cbs_ref_count(CountLimited), 1_000);
       end
       "cbs_solve_saturate": begin
         run_configs(KindSaturate, 30, 200);
