@@ -32,13 +32,23 @@ multiplier:
 - a carry-save accumulator of two 60-bit words adds the four parts of ``b_i e 2^20``
   or subtracts those of ``a_i u``,
 - the two words are added in two clocks, the low 30 bits first,
-- the clamp stage compares ``acc >>> 20`` with the limits, writes the clamped value
-  into the output history and registers ``duty_o``, ``sat_o`` and ``bank_o``.
+- the clamp stage compares x = ``acc >>> 20`` with the limits, registers ``duty_o``,
+  ``sat_o`` and ``bank_o`` and writes the history entry of the interface
+  specification (Compensator arithmetic) into the output history.
 
 A product is subtracted as its four inverted parts, and the four missing ones enter
 at the free low bits of the carry words. No stage holds a carry chain of more than
-about 30 bits, to keep the MAC inside the clock at the slow corner. The accumulator
-cannot overflow, because the worst case of all seven terms is below 2^58.
+about 30 bits, to keep the MAC inside the clock at the slow corner.
+
+The integrator step g has a multiplier of its own. The sum of the running bank's
+four b_i is registered in the clock after the start, its two 13-bit halves are
+multiplied by e[n] into registered part products, and their 40-bit sum is ready
+three clocks after the start. It is taken with the duty limits at the last MAC
+step. The accumulator's two words, with g 2^20 taken off in one more carry-save
+level, are resolved alongside the words themselves, so the clamp stage has x and
+x - g in the same clock and only compares and selects. The accumulator cannot
+overflow, because the seven terms stay below 2^59 in magnitude with and without
+g 2^20.
 
 The output history moves down when the u[n-1] product is issued, and the clamp
 writes u[n] into its first entry. A new update can therefore start seven clocks
@@ -82,9 +92,9 @@ Rules
   taken still completes.
 - ``freeze_i`` stalls the whole compensator, the running update included, and the
   update completes after the freeze with the values it sampled.
-- ``preset_i`` loads u[n-1..n-3] with ``preset_duty_i << 6``, clears the error
-  history and the partial average, sets ``duty_o`` to ``preset_duty_i`` and clears
-  ``sat_o``. It cancels every update that has not yet pulsed ``update_o``, and it
+- ``preset_i`` loads u[n-1..n-3] with ``preset_duty_i << 6``, makes the next
+  update fill e[n-1..n-3] with its own error, clears the partial average, sets
+  ``duty_o`` to ``preset_duty_i`` and clears ``sat_o``. It cancels every update that has not yet pulsed ``update_o``, and it
   does not pulse ``update_o`` itself.
 - ``sat_o`` is set when ``acc >>> 20`` lies above ``DUTY_MAX << 6`` or below
   ``DUTY_MIN << 6``. If DUTY_MIN is above DUTY_MAX the output is DUTY_MAX.
@@ -186,7 +196,7 @@ Formats
    * - e
      - signed 14 bits, 0.5 mV per LSB
    * - u history
-     - signed Q2.22 duty (always within the duty limits)
+     - signed Q2.22, saturated to -2 and just below 2 (x, or x - g past a limit)
    * - b_i
      - signed 24 bits, u LSB per e LSB (an integer gain of 2097.152 duty/V per unit)
    * - a_i
@@ -644,6 +654,10 @@ Verification
        and RATE changes, suspect samples, back-to-back updates at R = 1, the latency
    * - ``comp_sat``
      - saturation and anti-windup with wild coefficients and crossed limits
+   * - ``comp_windup``
+     - on the reset bank, a constant error after a preset moves the duty only in the
+       error's direction, and an error pulse that clamps at either limit leaves the
+       duty within 16 LSB of the preset once the error is gone
    * - ``comp_preset``
      - presets, freezes and run drops, also during an update
    * - ``comp_bank``

@@ -119,15 +119,39 @@ R is ``2^COMP_CFG.RATE``. The average is ``v_avg = (sum of R valid codes) >> RAT
 each code taken after the step limit of ``COMP_STEP`` (Compensator and plant terms,
 Error step limit), and the error is ``e[n] = vref - v_avg`` (signed, 0.5 mV per LSB), where ``vref``
 is the integer part of the reference at the update. Suspect samples are not
-counted. With the output history ``u`` held as signed Q2.22 duty::
+counted. With the output history ``u`` held as signed Q2.22 duty, and with
+``lo = DUTY_MIN * 2^6`` and ``hi = DUTY_MAX * 2^6``::
 
     acc  = sum(i=0..3) b_i * e[n-i] * 2^20  -  sum(i=1..3) a_i * u[n-i]
-    u[n] = clamp(acc >>> 20, DUTY_MIN * 2^6, DUTY_MAX * 2^6)
-    duty = u[n] >> 6
+    x    = acc >>> 20
+    duty = clamp(x, lo, hi) >> 6
 
-``>>>`` is an arithmetic shift (floor). The clamped value enters the history,
-which is the anti-windup. A preset loads ``u[n-1..n-3]`` with the preset duty
-times 2^6 and clears the error history. The bank is taken from the committed
+``>>>`` is an arithmetic shift (floor). The history takes x and not the
+clamped value, so that the zeros and the poles of the bank keep their own
+state through a clamp. The anti-windup is a conditional integration on the
+integrator step ``g = (b0 + b1 + b2 + b3) * e[n]``::
+
+    u[n] = max(x - g, hi)    if x > hi and g >= 0
+    u[n] = min(x - g, lo)    if x < lo and g < 0
+    u[n] = x                 otherwise
+
+saturated to the signed 24-bit range of the history (-2^23 to 2^23 - 1). For a
+bank whose denominator has its root at z = 1 (1 + a1 + a2 + a3 = 0, as in every
+design of the coefficient script), leaving g out of ``u[n]`` leaves the
+integrator where it was. Past a limit the integrator therefore goes no further
+than that limit, while the other terms follow the error, and once the error
+turns the duty leaves the limit without a wound-up integrator behind it.
+
+A preset loads ``u[n-1..n-3]`` with the preset duty times 2^6, and the first
+update after it takes ``e[n-1..n-3]`` equal to its own ``e[n]``. A constant
+error E after a preset then moves the history by ``g`` on the first update and
+by growing steps of the same sign after it. On the reset bank the steps are
+4 E, 6.0 E and 7.65 E and tend to 11.8 E (history LSB, E in error LSB), so the
+duty never steps against the error. The preset duty is taken to hold the
+proportional part of that error already, so once the error has gone the duty
+lies lower by the bank's low-frequency proportional gain times E (about 21.6
+duty LSB per error LSB on the reset bank), apart from what the integrator has
+added. The bank is taken from the committed
 ``COMP_CFG.BANK`` at the start of each update, so a swap falls between two
 updates and keeps the history.
 

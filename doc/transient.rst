@@ -1378,9 +1378,9 @@ load.
 
 The sequence then ends and hands back as usual. A removal alone would hand back
 with the charge the override added still on the output, about 40 mV after an
-override that added 70 A for 13 samples, and the compensator's restart from a
-zero error history would turn that into a swing of several hundred mV. With the
-fit rejected, the removal follows against the observed load, as above.
+override that added 70 A for 13 samples, which the linear loop would then have
+to take back. With the fit rejected, the removal follows against the observed
+load, as above.
 
 After a kept fit or a false trip, the distance count is taken against a
 reference load from the fault's beat on: the landing's ``i_work``, or
@@ -1455,7 +1455,9 @@ Handback and settle
 
 The handback follows the end of the override, its abort, or a fallback at the
 trip. In its clock ``preset_o`` is high and ``freeze_o`` is low. The compensator
-then restarts with its output at the preset duty and a zero error history. After
+then restarts with its output at the preset duty, and its first update fills the
+error history with its own error (interface specification, Compensator
+arithmetic). After
 a false trip the event closes in the next clock, and the settle phase below is
 left out.
 

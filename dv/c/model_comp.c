@@ -34,13 +34,13 @@ void model_comp_set_coef(model_comp_t *comp, int bank, int index, int32_t value)
   comp->coef[bank][index] = model_comp_sext24((uint32_t)value);
 }
 
-/* Partial periods are dropped along with the error history. */
+/* The first update after a preset fills the error history with its own error. */
 void model_comp_preset(model_comp_t *comp, uint32_t duty) {
   int i;
   duty &= 0xFFFFu;
   for (i = 0; i < MODEL_COMP_OUT_TAPS; i++)
     comp->out[i] = (int32_t)(duty << MODEL_COMP_DUTY_SHIFT);
-  for (i = 0; i < MODEL_COMP_ERR_TAPS; i++) comp->err[i] = 0;
+  comp->seeded = 1;
   comp->duty = duty;
   model_comp_flush(comp);
 }
@@ -69,24 +69,45 @@ uint32_t model_comp_update(model_comp_t *comp, uint32_t v_avg, uint32_t vref,
                            int bank) {
   const int32_t *coef = comp->coef[bank & 1];
   int64_t acc;
+  int64_t x;
   int64_t out;
+  int64_t step;
+  int64_t entry;
   int64_t lo = (int64_t)comp->duty_min << MODEL_COMP_DUTY_SHIFT;
   int64_t hi = (int64_t)comp->duty_max << MODEL_COMP_DUTY_SHIFT;
   int32_t error = (int32_t)vref - (int32_t)v_avg;
   int i;
 
   /* error history, e[n] first */
-  for (i = MODEL_COMP_ERR_TAPS - 1; i > 0; i--) comp->err[i] = comp->err[i - 1];
+  for (i = MODEL_COMP_ERR_TAPS - 1; i > 0; i--)
+    comp->err[i] = comp->seeded ? error : comp->err[i - 1];
   comp->err[0] = error;
+  comp->seeded = 0;
 
   acc = 0;
   for (i = 0; i < MODEL_COMP_ERR_TAPS; i++)
     acc += ((int64_t)coef[i] * comp->err[i]) * ((int64_t)1 << MODEL_COMP_AFRAC);
   for (i = 0; i < MODEL_COMP_OUT_TAPS; i++)
     acc -= (int64_t)coef[MODEL_COMP_ERR_TAPS + i] * comp->out[i];
+  x = floor_shift(acc, MODEL_COMP_AFRAC);
 
-  /* clamp, then into the history */
-  out = floor_shift(acc, MODEL_COMP_AFRAC);
+  /* the integrator step g */
+  step = 0;
+  for (i = 0; i < MODEL_COMP_ERR_TAPS; i++) step += coef[i];
+  step *= error;
+
+  /* history entry: x, or x - g but no further in than the limit it passes */
+  if (x > hi && step >= 0)
+    entry = x - step > hi ? x - step : hi;
+  else if (x < lo && step < 0)
+    entry = x - step < lo ? x - step : lo;
+  else
+    entry = x;
+  if (entry > MODEL_COMP_HIST_MAX) entry = MODEL_COMP_HIST_MAX;
+  if (entry < -MODEL_COMP_HIST_MAX - 1) entry = -MODEL_COMP_HIST_MAX - 1;
+
+  /* clamped output */
+  out = x;
   comp->saturated = 0;
   /* the upper limit is applied last, so it wins when the limits cross */
   if (out < lo) {
@@ -99,7 +120,7 @@ uint32_t model_comp_update(model_comp_t *comp, uint32_t v_avg, uint32_t vref,
   }
 
   for (i = MODEL_COMP_OUT_TAPS - 1; i > 0; i--) comp->out[i] = comp->out[i - 1];
-  comp->out[0] = (int32_t)out;
+  comp->out[0] = (int32_t)entry;
 
   comp->duty = (uint32_t)(out >> MODEL_COMP_DUTY_SHIFT) & 0xFFFFu;
   comp->bank = bank & 1;

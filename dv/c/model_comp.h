@@ -13,6 +13,7 @@ extern "C" {
 #define MODEL_COMP_AFRAC 20    /* a_i and the accumulator scale */
 #define MODEL_COMP_DUTY_SHIFT 6 /* Q2.22 history to Q0.16 duty */
 #define MODEL_COMP_RATE_MAX 4
+#define MODEL_COMP_HIST_MAX 0x7FFFFF /* signed 24-bit history */
 
 typedef struct {
   int rate_log2;
@@ -24,6 +25,7 @@ typedef struct {
   int count;
   int32_t err[MODEL_COMP_ERR_TAPS];  /* e[n-1] .. e[n-4], newest first */
   int32_t out[MODEL_COMP_OUT_TAPS];  /* u[n-1] .. u[n-3], Q2.22 */
+  int seeded;                        /* next update fills the error history */
   int err_step;                      /* COMP_STEP.STEP, 0 is off */
   int32_t held;                      /* limited code of the last valid beat */
   int held_valid;

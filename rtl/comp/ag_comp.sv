@@ -33,6 +33,9 @@ module ag_comp
   localparam int unsigned StepW = 3;
   localparam int unsigned NumErr = 4;  // e[n] .. e[n-3]
   localparam int unsigned NumOut = 3;  // u[n-1] .. u[n-3]
+  localparam int unsigned CoefSumW = CoefW + 2;  // b0 + b1 + b2 + b3
+  localparam int unsigned SumSliceW = CoefSumW / 2;
+  localparam int unsigned IntegralW = CoefSumW + CompErrW;
 
   // STEP ORDER
   // The u[n-1] product is issued last, so that back-to-back updates at
@@ -61,6 +64,8 @@ module ag_comp
   typedef logic signed [CompHistW-1:0] hist_t;
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic signed [OutW-1:0] out_t;
+  typedef logic signed [CoefSumW-1:0] coef_sum_t;
+  typedef logic signed [IntegralW-1:0] integral_t;
 
   // ERROR STEP LIMIT
   // The bounds are formed from the next limited code in the clock before it
@@ -223,6 +228,7 @@ module ag_comp
   logic              run_bank_q;
   duty_t             run_min_q;
   duty_t             run_max_q;
+  err_t              run_err_q;
 
   assign advance = ~freeze_i;
   assign issue = start | (busy_q & advance);
@@ -245,6 +251,7 @@ module ag_comp
     if (start) begin
       run_min_q <= pend_head.duty_min;
       run_max_q <= pend_head.duty_max;
+      run_err_q <= head_err;
     end
   end
 
@@ -260,7 +267,8 @@ module ag_comp
   err_t err_hist_q[NumErr];
   hist_t out_hist_q[NumOut];
   hist_t preset_value;
-  hist_t out_clamped;
+  hist_t hist_next;
+  logic seed_q;
   logic fire;
   logic shift;
 
@@ -270,19 +278,27 @@ module ag_comp
   assign preset_value = hist_t'(preset_duty_i) <<< DutyShift;
   assign shift = issue & (step == StepLast);
 
+  // The first update after a preset fills the error history with its own
+  // error, so that a constant error moves the duty by the integrator alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < NumErr; i++) begin
-        err_hist_q[i] <= '0;
-      end
+      seed_q <= 1'b0;
     end else if (preset_i) begin
+      seed_q <= 1'b1;
+    end else if (start) begin
+      seed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       for (int i = 0; i < NumErr; i++) begin
         err_hist_q[i] <= '0;
       end
     end else if (start) begin
       err_hist_q[0] <= head_err;
       for (int i = 1; i < NumErr; i++) begin
-        err_hist_q[i] <= err_hist_q[i-1];
+        err_hist_q[i] <= seed_q ? head_err : err_hist_q[i-1];
       end
     end
   end
@@ -298,7 +314,7 @@ module ag_comp
       end
     end else begin
       if (fire) begin
-        out_hist_q[0] <= out_clamped;
+        out_hist_q[0] <= hist_next;
       end
       if (shift) begin
         for (int i = 1; i < NumOut; i++) begin
@@ -372,15 +388,44 @@ module ag_comp
     end
   end
 
+  // INTEGRATOR STEP
+  // g = (b0 + b1 + b2 + b3) e[n] has a multiplier of its own, as two
+  // registered part products of the sum's halves. It runs free on the
+  // settings of the running update and is ready three clocks after the
+  // start, well before the last MAC step takes it.
+  typedef logic signed [SumSliceW+CompErrW:0] integral_part_t;
+
+  coef_sum_t      coef_sum_q;
+  integral_part_t sum_low;
+  integral_part_t sum_high;
+  integral_part_t err_wide;
+  integral_part_t integral_low_q;
+  integral_part_t integral_high_q;
+  integral_t      integral_q;
+
+  assign sum_low  = integral_part_t'($signed({1'b0, coef_sum_q[SumSliceW-1:0]}));
+  assign sum_high = integral_part_t'($signed(coef_sum_q[CoefSumW-1:SumSliceW]));
+  assign err_wide = integral_part_t'(run_err_q);
+
+  always_ff @(posedge clk_i) begin
+    coef_sum_q <= coef_sum_t'(coef_i[run_bank_q][CoefB0]) + coef_sum_t'(coef_i[run_bank_q][CoefB1])
+        + coef_sum_t'(coef_i[run_bank_q][CoefB2]) + coef_sum_t'(coef_i[run_bank_q][CoefB3]);
+    integral_low_q <= sum_low * err_wide;
+    integral_high_q <= sum_high * err_wide;
+    integral_q <= (integral_t'(integral_high_q) <<< SumSliceW) + integral_t'(integral_low_q);
+  end
+
   // CLAMP SETTINGS
-  logic  clamp_bank_q;
-  duty_t clamp_min_q;
-  duty_t clamp_max_q;
+  logic      clamp_bank_q;
+  duty_t     clamp_min_q;
+  duty_t     clamp_max_q;
+  integral_t clamp_integral_q;
 
   always_ff @(posedge clk_i) begin
     if (issue && (step == StepLast)) begin
-      clamp_min_q <= run_min_q;
-      clamp_max_q <= run_max_q;
+      clamp_min_q      <= run_min_q;
+      clamp_max_q      <= run_max_q;
+      clamp_integral_q <= integral_q;
     end
   end
 
@@ -520,7 +565,8 @@ module ag_comp
 
   // RESOLVE
   // The two words are added in two clocks, the low half first. Below bit 20
-  // only the carry is needed.
+  // only the carry is needed. A second pair of words, less g 2^20, is added
+  // alongside, so that the clamp has x and x - g in the same clock.
   localparam int unsigned LowW = AccW / 2;
 
   typedef logic [AccW-1:LowW] high_t;
@@ -534,9 +580,24 @@ module ag_comp
   high_t                    high_carry_q;
   logic                     out_done_q;
   out_t                     out_raw_q;
+  csa_t                     level_free;
+  acc_t                     free_sum;
+  acc_t                     free_carry;
+  logic  [          LowW:0] free_low_sum;
+  logic                     free_low_carry_q;
+  logic  [LowW-1:CoefFracW] free_low_q;
+  high_t                    free_high_sum_q;
+  high_t                    free_high_carry_q;
+  out_t                     out_free_q;
 
-  assign low_sum  = {1'b0, acc_sum_q[LowW-1:0]} + {1'b0, acc_carry_q[LowW-1:0]};
+  assign low_sum = {1'b0, acc_sum_q[LowW-1:0]} + {1'b0, acc_carry_q[LowW-1:0]};
   assign acc_done = acc_valid_q & acc_last_q;
+  assign level_free = compress(
+      acc_sum_q, acc_carry_q, ~(acc_t'(clamp_integral_q) <<< CoefFracW), 1'b1
+  );
+  assign free_sum = level_free.sum;
+  assign free_carry = level_free.carry;
+  assign free_low_sum = {1'b0, free_sum[LowW-1:0]} + {1'b0, free_carry[LowW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -563,14 +624,33 @@ module ag_comp
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (advance && acc_done) begin
+      free_low_carry_q  <= free_low_sum[LowW];
+      free_low_q        <= free_low_sum[LowW-1:CoefFracW];
+      free_high_sum_q   <= free_sum[AccW-1:LowW];
+      free_high_carry_q <= free_carry[AccW-1:LowW];
+    end
+    if (advance && low_done_q) begin
+      out_free_q <= {free_high_sum_q + free_high_carry_q + high_t'(free_low_carry_q), free_low_q};
+    end
+  end
+
   // CLAMP
   // DUTY_MAX wins when the limits cross.
+  localparam out_t HistMax = out_t'({1'b0, {(CompHistW - 1) {1'b1}}});
+  localparam out_t HistMin = -HistMax - out_t'(1);
+
   out_t  out_raw;
   out_t  out_min;
   out_t  out_max;
+  hist_t out_clamped;
   logic  over_max;
   logic  under_min;
   logic  limits_crossed;
+  logic  integral_down;
+  logic  free_over_max;
+  logic  free_under_min;
   duty_t duty_q;
   logic  update_q;
   logic  bank_q;
@@ -591,6 +671,35 @@ module ag_comp
       out_clamped = hist_t'(out_min);
     end else begin
       out_clamped = hist_t'(out_raw);
+    end
+  end
+
+  // HISTORY ENTRY
+  // The history keeps x, so that the zeros and poles keep their own state
+  // through a clamp. Past a limit in the direction of g, it keeps x - g
+  // instead, or the limit where x - g lies inside, so the integrator goes
+  // no further than the limit.
+  function automatic hist_t saturate(out_t value);
+    if (value > HistMax) begin
+      return hist_t'(HistMax);
+    end
+    if (value < HistMin) begin
+      return hist_t'(HistMin);
+    end
+    return hist_t'(value);
+  endfunction
+
+  assign integral_down  = clamp_integral_q[IntegralW-1];
+  assign free_over_max  = (out_free_q > out_max);
+  assign free_under_min = (out_free_q < out_min);
+
+  always_comb begin
+    if (over_max && !integral_down) begin
+      hist_next = free_over_max ? saturate(out_free_q) : hist_t'(out_max);
+    end else if (under_min && integral_down) begin
+      hist_next = free_under_min ? saturate(out_free_q) : hist_t'(out_min);
+    end else begin
+      hist_next = saturate(out_raw);
     end
   end
 
@@ -646,5 +755,7 @@ module ag_comp
   `AG_COVER(StepLimited_C, valid_beat && !limit_free && (above || below))
   `AG_COVER(SatHigh_C, fire && over_max)
   `AG_COVER(SatLow_C, fire && under_min)
+  `AG_COVER(IntegralHeldHigh_C, fire && over_max && !integral_down && free_over_max)
+  `AG_COVER(IntegralHeldLow_C, fire && under_min && integral_down && free_under_min)
 
 endmodule

@@ -11,6 +11,7 @@ extern "C" {
 #define DUTY_TO_HIST 6
 #define NUM_COEF 7
 #define QUEUE_SIZE 64
+#define HIST_MAX 0x7FFFFF
 
 /* coefficient order in a bank: b0 b1 b2 b3 a1 a2 a3 */
 enum { B0 = 0, A1 = 4 };
@@ -25,6 +26,7 @@ static struct {
   int64_t coef[2][NUM_COEF];
   int64_t err[4];  /* e[n] .. e[n-3] */
   int64_t out[3];  /* u[n-1] .. u[n-3] */
+  int seeded;      /* a preset came since the last update */
   int count;
   int sum;
   int rate;
@@ -32,6 +34,7 @@ static struct {
   int held_valid;  /* a valid beat has been seen since reset */
   int step_prev;   /* COMP_STEP.STEP of the clock before */
   int limited;     /* beats whose code the limit moved */
+  int held_steps;  /* updates that kept the integrator step out of the history */
   comp_result_t queue[QUEUE_SIZE];
   int head;
   int tail;
@@ -76,19 +79,30 @@ static void update(int err_now, int bank, int duty_min, int duty_max)
   int64_t hi = (int64_t)duty_max << DUTY_TO_HIST;
   int64_t x;
   int64_t u;
+  int64_t g = 0;
+  int64_t entry;
   int sat;
 
-  ref.err[3] = ref.err[2];
-  ref.err[2] = ref.err[1];
-  ref.err[1] = ref.err[0];
+  if (ref.seeded) {
+    ref.err[3] = err_now;
+    ref.err[2] = err_now;
+    ref.err[1] = err_now;
+    ref.seeded = 0;
+  } else {
+    ref.err[3] = ref.err[2];
+    ref.err[2] = ref.err[1];
+    ref.err[1] = ref.err[0];
+  }
   ref.err[0] = err_now;
 
   for (int i = 0; i < 4; i++) {
     acc += ref.coef[bank][B0 + i] * ref.err[i] * ((int64_t)1 << COEF_FRAC);
+    g += ref.coef[bank][B0 + i];
   }
   for (int i = 0; i < 3; i++) {
     acc -= ref.coef[bank][A1 + i] * ref.out[i];
   }
+  g *= err_now;
 
   x = floor_shift(acc, COEF_FRAC);
   u = x;
@@ -100,9 +114,26 @@ static void update(int err_now, int bank, int duty_min, int duty_max)
   }
   sat = (x < lo) || (x > hi);
 
+  /* the integrator step stays out of the history past a limit */
+  if (x > hi && g >= 0) {
+    entry = (x - g > hi) ? x - g : hi;
+    ref.held_steps++;
+  } else if (x < lo && g < 0) {
+    entry = (x - g < lo) ? x - g : lo;
+    ref.held_steps++;
+  } else {
+    entry = x;
+  }
+  if (entry > HIST_MAX) {
+    entry = HIST_MAX;
+  }
+  if (entry < -HIST_MAX - 1) {
+    entry = -HIST_MAX - 1;
+  }
+
   ref.out[2] = ref.out[1];
   ref.out[1] = ref.out[0];
-  ref.out[0] = u;
+  ref.out[0] = entry;
 
   push((int)(u >> DUTY_TO_HIST), sat, bank);
 }
@@ -142,9 +173,7 @@ int comp_ref_clock(int beat, int ok, int code, int vref, int run, int freeze, in
   }
 
   if (preset) {
-    for (int i = 0; i < 4; i++) {
-      ref.err[i] = 0;
-    }
+    ref.seeded = 1;
     for (int i = 0; i < 3; i++) {
       ref.out[i] = (int64_t)preset_duty << DUTY_TO_HIST;
     }
@@ -200,6 +229,11 @@ void comp_ref_cancel(void)
 int comp_ref_limited(void)
 {
   return ref.limited;
+}
+
+int comp_ref_held(void)
+{
+  return ref.held_steps;
 }
 
 int comp_ref_pending(void)
