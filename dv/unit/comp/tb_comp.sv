@@ -34,6 +34,7 @@ module tb_comp;
   import "DPI-C" function void comp_ref_cancel();
   import "DPI-C" function int comp_ref_pending();
   import "DPI-C" function int comp_ref_limited();
+  import "DPI-C" function int comp_ref_held();
 
   // TIMING
   localparam time ClockPeriod = 3.0ns;
@@ -100,6 +101,8 @@ module tb_comp;
   int    min_updates;
   int    pair_pct;  // outlier pairs started per 1,000 strobes
   int    step_limits[$];  // COMP_STEP.STEP in turn, one share of the run each
+  int    reset_bank;  // bank 0 holds the coefficients of the default plant
+  int    scripted;  // constant errors from the segment list instead of noise
 
   task automatic set_knobs();
     cycles          = 120_000;
@@ -118,6 +121,8 @@ module tb_comp;
     min_updates     = 500;
     pair_pct        = 0;
     step_limits     = '{0};
+    reset_bank      = 0;
+    scripted        = 0;
     case (test_name)
       "comp_linear": begin
       end
@@ -173,6 +178,13 @@ module tb_comp;
         swap_pct    = 2;
         min_updates = 20;
       end
+      "comp_windup": begin
+        reset_bank  = 1;
+        scripted    = 1;
+        suspect_pct = 0;
+        noise       = 0;
+        min_updates = 1100;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -195,10 +207,17 @@ module tb_comp;
   // output inside the limits for most updates.
   real dc_gain[2];
 
+  localparam int ResetBank[NumCoef] = '{7082, -6838, -7080, 6840, -1573652, 355906, 169170};
+
   task automatic load_bank(int which);
     real gain, z1, z2, p0, p1, p2;
     real b[4];
     real a[4];
+    if (reset_bank && which == 0) begin
+      for (int i = 0; i < NumCoef; i++) write_coef(which, i, ResetBank[i]);
+      dc_gain[which] = 1.0;
+      return;
+    end
     if (wild_coef && which == 1) begin
       for (int i = 0; i < NumCoef; i++) begin
         write_coef(which, i, int'($urandom()) >>> 8);
@@ -247,6 +266,72 @@ module tb_comp;
     pair_left = 1;
     pairs++;
     return pair_offset;
+  endfunction
+
+  // SCRIPTED ERRORS
+  // Each segment moves the error in even steps from its first to its last
+  // value over a number of updates, optionally after a preset. The trend asks
+  // for a duty that never steps against the error, and the final check
+  // compares the last duty of the segment with the preset duty, so that a
+  // pulse that clamps leaves the integrator no further along than the pulse
+  // itself took it.
+  localparam int ScriptMin = 'h0400;
+  localparam int ScriptMax = 'hF000;
+  localparam int ScriptPreset = 'h1800;
+  localparam int ScriptDrift = 16;  // floors of the history over a segment
+
+  typedef struct {
+    bit preset;
+    int error;
+    int error_to;
+    int updates;
+    int trend;      // +1 never falls, -1 never rises, 0 free
+    int final_cmp;  // -1 ends at or below the preset, +1 at or above, 0 free
+  } segment_t;
+
+  segment_t script[] = '{
+      '{1, 40, 40, 60, 1, 0},
+      '{1, -40, -40, 60, -1, 0},
+      '{1, 400, 400, 120, 1, 0},
+      '{1, -400, -400, 120, -1, 0},
+      '{1, 0, 0, 20, 0, 0},
+      '{0, 0, -300, 30, 0, 0},
+      '{0, -300, 0, 30, 0, 0},
+      '{0, 0, 0, 300, 0, -1},
+      '{1, 0, 0, 20, 0, 0},
+      '{0, 0, 300, 30, 0, 0},
+      '{0, 300, 0, 30, 0, 0},
+      '{0, 0, 0, 300, 0, 1}
+  };
+  int segment;  // of the next update to close
+  int segment_updates;
+  int segment_queue[$];
+  int segment_seen[];
+  int script_last_duty;
+  int script_checked;
+  logic script_waiting;
+
+  // DUT update of a segment
+  function automatic void script_check(int index, int now_duty);
+    segment_t seg;
+    logic last_in_segment;
+    seg = script[index];
+    segment_seen[index]++;
+    last_in_segment = (segment_seen[index] == seg.updates);
+    if (seg.trend > 0 && now_duty < script_last_duty)
+      fail($sformatf("segment %0d, error %0d: duty fell from %h to %h", index, seg.error,
+                     script_last_duty, now_duty));
+    if (seg.trend < 0 && now_duty > script_last_duty)
+      fail($sformatf("segment %0d, error %0d: duty rose from %h to %h", index, seg.error,
+                     script_last_duty, now_duty));
+    if (last_in_segment && seg.final_cmp < 0 && now_duty > ScriptPreset + ScriptDrift)
+      fail($sformatf("segment %0d: duty settles at %h above the preset %h", index, now_duty,
+                     ScriptPreset));
+    if (last_in_segment && seg.final_cmp > 0 && now_duty < ScriptPreset - ScriptDrift)
+      fail($sformatf("segment %0d: duty settles at %h below the preset %h", index, now_duty,
+                     ScriptPreset));
+    script_last_duty = now_duty;
+    script_checked++;
   endfunction
 
   // CHECKING
@@ -304,6 +389,11 @@ module tb_comp;
     if (start >= 0) begin
       exact_latency++;
     end
+    if (scripted) begin
+      int index;
+      index = segment_queue.pop_front();
+      script_check(index, int'(duty));
+    end
     updates++;
     sat_seen += int'(sat);
   endtask
@@ -350,6 +440,15 @@ module tb_comp;
     pair_left    = 0;
     pairs        = 0;
     cfg.err_step = 8'(step_limits[0]);
+    segment = 0;
+    segment_updates = 0;
+    segment_seen = new[script.size()];
+    script_checked = 0;
+    script_waiting = 1'b1;
+    if (scripted) begin
+      cfg.duty_min = duty_t'(ScriptMin);
+      cfg.duty_max = duty_t'(ScriptMax);
+    end
 
     // Error that holds the output near 30% duty
     bias         = -int'(0.3 * real'(1 << 22) / dc_gain[0]);
@@ -383,7 +482,7 @@ module tb_comp;
       if (step_limits.size() > 1 && cycle % (cycles / step_limits.size()) == 0 && cycle < cycles)
         cfg.err_step = 8'(step_limits[cycle / (cycles / step_limits.size())]);
       if (rate_change_pct > 0 && chance(rate_change_pct)) cfg.rate_log2 = 3'(pick(0, 7));
-      if (chance(1) && chance(10)) new_limits();
+      if (!scripted && chance(1) && chance(10)) new_limits();
       if (swap_pct > 0 && chance(swap_pct)) begin
         cfg.bank = ~cfg.bank;
         swaps++;
@@ -393,7 +492,18 @@ module tb_comp;
       end
 
       // Sample stream
-      if (cycle == strobe_at) begin
+      if (cycle == strobe_at && scripted) begin
+        if (!script_waiting && segment < script.size()) begin
+          vout.beat = 1'b1;
+          vout.ok   = 1'b1;
+          vout.why  = '0;
+          vout.ts   = ts_t'(cycle);
+          vout.code = vcode_t'(int'(vref) - script[segment].error -
+                               (script[segment].error_to - script[segment].error) *
+                               segment_updates / script[segment].updates);
+        end
+        strobe_at = (cycle / StrobePeriod + 1) * StrobePeriod + pick(0, 2);
+      end else if (cycle == strobe_at) begin
         if (chance(1)) vref = vcode_t'(pick(400, 3600));
         vout.beat = 1'b1;
         vout.ok   = !chance(suspect_pct);
@@ -430,7 +540,13 @@ module tb_comp;
       end
       do_preset = (preset_pct > 0 && chance(preset_pct) && chance(20)) ||
           (freeze && freeze_left == 1 && chance(50));
-      if (do_preset) begin
+      if (scripted && script_waiting && comp_ref_pending() == 0 && segment < script.size()) begin
+        preset = 1'b1;
+        preset_duty = duty_t'(ScriptPreset);
+        presets++;
+        script_last_duty = ScriptPreset;
+        script_waiting = 1'b0;
+      end else if (do_preset) begin
         preset = 1'b1;
         preset_duty = duty_t'(pick(0, 16'hC000));
         presets++;
@@ -460,6 +576,14 @@ module tb_comp;
           int'(cfg.duty_max),
           int'(cfg.err_step)
       );
+      if (scheduled != 0 && scripted) begin
+        segment_queue.push_back(segment);
+        if (++segment_updates == script[segment].updates) begin
+          segment++;
+          segment_updates = 0;
+          script_waiting = (segment < script.size()) && script[segment].preset;
+        end
+      end
       if (scheduled != 0) begin
         sched_cycle.push_back(cycle);
         // The MAC starts after the beat, once the previous update has
@@ -504,12 +628,18 @@ module tb_comp;
     if (test_name == "comp_sat" && sat_seen == 0) fail("no saturated update");
     if (test_name == "comp_preset" && (presets == 0 || freezes == 0)) fail("no preset or freeze");
     if (test_name == "comp_bank" && swaps == 0) fail("no bank swap");
+    if ((test_name == "comp_sat" || scripted) && comp_ref_held() == 0)
+      fail("no update kept the integrator step out of the history");
+    if (scripted && (segment != script.size() || script_checked != updates))
+      fail($sformatf("script ended in segment %0d with %0d of %0d updates checked", segment,
+                     script_checked, updates));
     if (test_name == "comp_step" && (pairs < 50 || comp_ref_limited() < 100))
       fail($sformatf("only %0d outlier pairs and %0d limited samples", pairs, comp_ref_limited()));
     $display("updates %0d, saturated %0d, presets %0d, freezes %0d, swaps %0d", updates, sat_seen,
              presets, freezes, swaps);
     $display("error step limits %p, %0d outlier pairs, %0d samples limited", step_limits, pairs,
              comp_ref_limited());
+    $display("%0d updates kept the integrator step out of the history", comp_ref_held());
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS %s", test_name);
     $finish;
