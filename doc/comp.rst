@@ -92,9 +92,9 @@ Rules
   taken still completes.
 - ``freeze_i`` stalls the whole compensator, the running update included, and the
   update completes after the freeze with the values it sampled.
-- ``preset_i`` loads u[n-1..n-3] with ``preset_duty_i << 6``, makes the next
-  update fill e[n-1..n-3] with its own error, clears the partial average, sets
-  ``duty_o`` to ``preset_duty_i`` and clears ``sat_o``. It cancels every update that has not yet pulsed ``update_o``, and it
+- ``preset_i`` loads u[n-1..n-3] with ``preset_duty_i << 6``, clears the error
+  history and the partial average, sets ``duty_o`` to ``preset_duty_i`` and clears
+  ``sat_o``. It cancels every update that has not yet pulsed ``update_o``, and it
   does not pulse ``update_o`` itself.
 - ``sat_o`` is set when ``acc >>> 20`` lies above ``DUTY_MAX << 6`` or below
   ``DUTY_MIN << 6``. If DUTY_MIN is above DUTY_MAX the output is DUTY_MAX.
@@ -655,9 +655,9 @@ Verification
    * - ``comp_sat``
      - saturation and anti-windup with wild coefficients and crossed limits
    * - ``comp_windup``
-     - on the reset bank, a constant error after a preset moves the duty only in the
-       error's direction, and an error pulse that clamps at either limit leaves the
-       duty within 16 LSB of the preset once the error is gone
+     - on the reset bank, error pulses of -300 and +300 LSB that clamp after a preset
+       leave the duty no further than 16 LSB past the preset against the pulse once
+       the error is gone
    * - ``comp_preset``
      - presets, freezes and run drops, also during an update
    * - ``comp_bank``

@@ -142,16 +142,12 @@ integrator where it was. Past a limit the integrator therefore goes no further
 than that limit, while the other terms follow the error, and once the error
 turns the duty leaves the limit without a wound-up integrator behind it.
 
-A preset loads ``u[n-1..n-3]`` with the preset duty times 2^6, and the first
-update after it takes ``e[n-1..n-3]`` equal to its own ``e[n]``. A constant
-error E after a preset then moves the history by ``g`` on the first update and
-by growing steps of the same sign after it. On the reset bank the steps are
-4 E, 6.0 E and 7.65 E and tend to 11.8 E (history LSB, E in error LSB), so the
-duty never steps against the error. The preset duty is taken to hold the
-proportional part of that error already, so once the error has gone the duty
-lies lower by the bank's low-frequency proportional gain times E (about 21.6
-duty LSB per error LSB on the reset bank), apart from what the integrator has
-added. The bank is taken from the committed
+A preset loads ``u[n-1..n-3]`` with the preset duty times 2^6 and clears the
+error history, so the integrator starts at the preset duty. A constant error E
+after a preset then takes the bank's step response, on the reset bank 7,082 E,
+10,872 E and 7,077 E above the preset in history LSB on the first three updates,
+falling toward the integrator's ramp after that. Where that response reaches a
+limit, the integrator still moves only by its own steps and not by the clamp. The bank is taken from the committed
 ``COMP_CFG.BANK`` at the start of each update, so a swap falls between two
 updates and keeps the history.
 

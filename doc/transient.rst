@@ -1455,9 +1455,7 @@ Handback and settle
 
 The handback follows the end of the override, its abort, or a fallback at the
 trip. In its clock ``preset_o`` is high and ``freeze_o`` is low. The compensator
-then restarts with its output at the preset duty, and its first update fills the
-error history with its own error (interface specification, Compensator
-arithmetic). After
+then restarts with its output at the preset duty and a zero error history. After
 a false trip the event closes in the next clock, and the settle phase below is
 left out.
 

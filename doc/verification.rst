@@ -534,8 +534,8 @@ without reference to the RTL. It has:
 
 - the compensator, bit-exact to Compensator arithmetic: averaging of R valid
   samples with suspect samples skipped, the 3p3z sum, clamp, the history entry
-  with the integrator step held out past a limit, preset with its filled error
-  history, and the bank read at each update,
+  with the integrator step held out past a limit, preset, and the bank read at
+  each update,
 - the on-time ``floor(duty x P / 2^12)``, the 4-bit first-order dither and the
   pulse width at the pins after the dead time and the minimum on-time,
 - the commit rule, applied at the first wrap outside an event while running and

@@ -34,13 +34,13 @@ void model_comp_set_coef(model_comp_t *comp, int bank, int index, int32_t value)
   comp->coef[bank][index] = model_comp_sext24((uint32_t)value);
 }
 
-/* The first update after a preset fills the error history with its own error. */
+/* Partial periods are dropped along with the error history. */
 void model_comp_preset(model_comp_t *comp, uint32_t duty) {
   int i;
   duty &= 0xFFFFu;
   for (i = 0; i < MODEL_COMP_OUT_TAPS; i++)
     comp->out[i] = (int32_t)(duty << MODEL_COMP_DUTY_SHIFT);
-  comp->seeded = 1;
+  for (i = 0; i < MODEL_COMP_ERR_TAPS; i++) comp->err[i] = 0;
   comp->duty = duty;
   model_comp_flush(comp);
 }
@@ -79,10 +79,8 @@ uint32_t model_comp_update(model_comp_t *comp, uint32_t v_avg, uint32_t vref,
   int i;
 
   /* error history, e[n] first */
-  for (i = MODEL_COMP_ERR_TAPS - 1; i > 0; i--)
-    comp->err[i] = comp->seeded ? error : comp->err[i - 1];
+  for (i = MODEL_COMP_ERR_TAPS - 1; i > 0; i--) comp->err[i] = comp->err[i - 1];
   comp->err[0] = error;
-  comp->seeded = 0;
 
   acc = 0;
   for (i = 0; i < MODEL_COMP_ERR_TAPS; i++)

@@ -25,7 +25,6 @@ typedef struct {
   int count;
   int32_t err[MODEL_COMP_ERR_TAPS];  /* e[n-1] .. e[n-4], newest first */
   int32_t out[MODEL_COMP_OUT_TAPS];  /* u[n-1] .. u[n-3], Q2.22 */
-  int seeded;                        /* next update fills the error history */
   int err_step;                      /* COMP_STEP.STEP, 0 is off */
   int32_t held;                      /* limited code of the last valid beat */
   int held_valid;

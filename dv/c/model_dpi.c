@@ -74,7 +74,6 @@ int model_dpi_comp_restore(void) {
   int i;
   for (i = 0; i < MODEL_COMP_ERR_TAPS; i++) comp_now.err[i] = comp_saved.err[i];
   for (i = 0; i < MODEL_COMP_OUT_TAPS; i++) comp_now.out[i] = comp_saved.out[i];
-  comp_now.seeded = comp_saved.seeded;
   comp_now.duty = comp_saved.duty;
   comp_now.bank = comp_saved.bank;
   comp_now.updates = comp_saved.updates;

@@ -173,9 +173,6 @@ static void test_against_double(void) {
   for (n = 0; n < 5000; n++) {
     int error = 30 + (int)(10.0 * sin(n * 0.05)) + rand() % 5 - 2;
     double acc;
-    /* the first update after the preset fills the error history */
-    if (n == 0)
-      for (i = 0; i < 4; i++) x[i] = error;
     memmove(&x[1], &x[0], 3 * sizeof(double));
     x[0] = error;
     acc = 0.0;

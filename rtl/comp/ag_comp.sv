@@ -268,7 +268,6 @@ module ag_comp
   hist_t out_hist_q[NumOut];
   hist_t preset_value;
   hist_t hist_next;
-  logic seed_q;
   logic fire;
   logic shift;
 
@@ -278,27 +277,19 @@ module ag_comp
   assign preset_value = hist_t'(preset_duty_i) <<< DutyShift;
   assign shift = issue & (step == StepLast);
 
-  // The first update after a preset fills the error history with its own
-  // error, so that a constant error moves the duty by the integrator alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seed_q <= 1'b0;
+      for (int i = 0; i < NumErr; i++) begin
+        err_hist_q[i] <= '0;
+      end
     end else if (preset_i) begin
-      seed_q <= 1'b1;
-    end else if (start) begin
-      seed_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       for (int i = 0; i < NumErr; i++) begin
         err_hist_q[i] <= '0;
       end
     end else if (start) begin
       err_hist_q[0] <= head_err;
       for (int i = 1; i < NumErr; i++) begin
-        err_hist_q[i] <= seed_q ? head_err : err_hist_q[i-1];
+        err_hist_q[i] <= err_hist_q[i-1];
       end
     end
   end

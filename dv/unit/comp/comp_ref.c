@@ -26,7 +26,6 @@ static struct {
   int64_t coef[2][NUM_COEF];
   int64_t err[4];  /* e[n] .. e[n-3] */
   int64_t out[3];  /* u[n-1] .. u[n-3] */
-  int seeded;      /* a preset came since the last update */
   int count;
   int sum;
   int rate;
@@ -83,16 +82,9 @@ static void update(int err_now, int bank, int duty_min, int duty_max)
   int64_t entry;
   int sat;
 
-  if (ref.seeded) {
-    ref.err[3] = err_now;
-    ref.err[2] = err_now;
-    ref.err[1] = err_now;
-    ref.seeded = 0;
-  } else {
-    ref.err[3] = ref.err[2];
-    ref.err[2] = ref.err[1];
-    ref.err[1] = ref.err[0];
-  }
+  ref.err[3] = ref.err[2];
+  ref.err[2] = ref.err[1];
+  ref.err[1] = ref.err[0];
   ref.err[0] = err_now;
 
   for (int i = 0; i < 4; i++) {
@@ -173,7 +165,9 @@ int comp_ref_clock(int beat, int ok, int code, int vref, int run, int freeze, in
   }
 
   if (preset) {
-    ref.seeded = 1;
+    for (int i = 0; i < 4; i++) {
+      ref.err[i] = 0;
+    }
     for (int i = 0; i < 3; i++) {
       ref.out[i] = (int64_t)preset_duty << DUTY_TO_HIST;
     }

@@ -183,7 +183,7 @@ module tb_comp;
         scripted    = 1;
         suspect_pct = 0;
         noise       = 0;
-        min_updates = 1100;
+        min_updates = 740;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -270,10 +270,9 @@ module tb_comp;
 
   // SCRIPTED ERRORS
   // Each segment moves the error in even steps from its first to its last
-  // value over a number of updates, optionally after a preset. The trend asks
-  // for a duty that never steps against the error, and the final check
-  // compares the last duty of the segment with the preset duty, so that a
-  // pulse that clamps leaves the integrator no further along than the pulse
+  // value over a number of updates, optionally after a preset. The final
+  // check compares the last duty of the segment with the preset duty, so that
+  // a pulse that clamps leaves the integrator no further along than the pulse
   // itself took it.
   localparam int ScriptMin = 'h0400;
   localparam int ScriptMax = 'hF000;
@@ -285,29 +284,23 @@ module tb_comp;
     int error;
     int error_to;
     int updates;
-    int trend;      // +1 never falls, -1 never rises, 0 free
     int final_cmp;  // -1 ends at or below the preset, +1 at or above, 0 free
   } segment_t;
 
   segment_t script[] = '{
-      '{1, 40, 40, 60, 1, 0},
-      '{1, -40, -40, 60, -1, 0},
-      '{1, 400, 400, 120, 1, 0},
-      '{1, -400, -400, 120, -1, 0},
-      '{1, 0, 0, 20, 0, 0},
-      '{0, 0, -300, 30, 0, 0},
-      '{0, -300, 0, 30, 0, 0},
-      '{0, 0, 0, 300, 0, -1},
-      '{1, 0, 0, 20, 0, 0},
-      '{0, 0, 300, 30, 0, 0},
-      '{0, 300, 0, 30, 0, 0},
-      '{0, 0, 0, 300, 0, 1}
+      '{1, 0, 0, 20, 0},
+      '{0, 0, -300, 30, 0},
+      '{0, -300, 0, 30, 0},
+      '{0, 0, 0, 300, -1},
+      '{1, 0, 0, 20, 0},
+      '{0, 0, 300, 30, 0},
+      '{0, 300, 0, 30, 0},
+      '{0, 0, 0, 300, 1}
   };
   int segment;  // of the next update to close
   int segment_updates;
   int segment_queue[$];
   int segment_seen[];
-  int script_last_duty;
   int script_checked;
   logic script_waiting;
 
@@ -318,19 +311,12 @@ module tb_comp;
     seg = script[index];
     segment_seen[index]++;
     last_in_segment = (segment_seen[index] == seg.updates);
-    if (seg.trend > 0 && now_duty < script_last_duty)
-      fail($sformatf("segment %0d, error %0d: duty fell from %h to %h", index, seg.error,
-                     script_last_duty, now_duty));
-    if (seg.trend < 0 && now_duty > script_last_duty)
-      fail($sformatf("segment %0d, error %0d: duty rose from %h to %h", index, seg.error,
-                     script_last_duty, now_duty));
     if (last_in_segment && seg.final_cmp < 0 && now_duty > ScriptPreset + ScriptDrift)
       fail($sformatf("segment %0d: duty settles at %h above the preset %h", index, now_duty,
                      ScriptPreset));
     if (last_in_segment && seg.final_cmp > 0 && now_duty < ScriptPreset - ScriptDrift)
       fail($sformatf("segment %0d: duty settles at %h below the preset %h", index, now_duty,
                      ScriptPreset));
-    script_last_duty = now_duty;
     script_checked++;
   endfunction
 
@@ -544,7 +530,6 @@ module tb_comp;
         preset = 1'b1;
         preset_duty = duty_t'(ScriptPreset);
         presets++;
-        script_last_duty = ScriptPreset;
         script_waiting = 1'b0;
       end else if (do_preset) begin
         preset = 1'b1;
