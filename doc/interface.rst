@@ -140,16 +140,21 @@ bank whose denominator has its root at z = 1 (1 + a1 + a2 + a3 = 0, as in every
 design of the coefficient script), leaving g out of ``u[n]`` leaves the
 integrator where it was. Past a limit the integrator therefore goes no further
 than that limit, while the other terms follow the error, and once the error
-turns the duty leaves the limit without a wound-up integrator behind it.
+turns the duty leaves the limit without a wound-up integrator behind it. From
+there the duty is the bank's linear response, so the lead brakes an output that
+falls back toward the reference with a duty above its steady value. On the
+default plant a 110 A to 20 A release in LINEAR peaks at about 1,079 mV, and the
+duty then reaches 7,000 to 7,100 against a steady 6,360 while the output is
+still 5 to 15 mV above the reference and falling.
 
 A preset loads ``u[n-1..n-3]`` with the preset duty times 2^6 and clears the
 error history, so the integrator starts at the preset duty. A constant error E
 after a preset then takes the bank's step response, on the reset bank 7,082 E,
 10,872 E and 7,077 E above the preset in history LSB on the first three updates,
 falling toward the integrator's ramp after that. Where that response reaches a
-limit, the integrator still moves only by its own steps and not by the clamp. The bank is taken from the committed
-``COMP_CFG.BANK`` at the start of each update, so a swap falls between two
-updates and keeps the history.
+limit, the integrator still moves only by its own steps and not by the clamp.
+The bank is taken from the committed ``COMP_CFG.BANK`` at the start of each
+update, so a swap falls between two updates and keeps the history.
 
 The following rules settle the cases that the formula leaves open:
 
