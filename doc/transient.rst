@@ -1429,9 +1429,9 @@ load.
 
 The sequence then ends and hands back as usual. A removal alone would hand back
 with the charge the override added still on the output, about 40 mV after an
-override that added 70 A for 13 samples, and the compensator's restart from a
-zero error history would turn that into a swing of several hundred mV. With the
-fit rejected, the removal follows against the observed load, as above.
+override that added 70 A for 13 samples, which the linear loop would then have
+to take back. With the fit rejected, the removal follows against the observed
+load, as above.
 
 After a kept fit or a false trip, the distance count is taken against a
 reference load from the fault's beat on: the landing's ``i_work``, or

@@ -69,7 +69,10 @@ uint32_t model_comp_update(model_comp_t *comp, uint32_t v_avg, uint32_t vref,
                            int bank) {
   const int32_t *coef = comp->coef[bank & 1];
   int64_t acc;
+  int64_t x;
   int64_t out;
+  int64_t step;
+  int64_t entry;
   int64_t lo = (int64_t)comp->duty_min << MODEL_COMP_DUTY_SHIFT;
   int64_t hi = (int64_t)comp->duty_max << MODEL_COMP_DUTY_SHIFT;
   int32_t error = (int32_t)vref - (int32_t)v_avg;
@@ -84,9 +87,25 @@ uint32_t model_comp_update(model_comp_t *comp, uint32_t v_avg, uint32_t vref,
     acc += ((int64_t)coef[i] * comp->err[i]) * ((int64_t)1 << MODEL_COMP_AFRAC);
   for (i = 0; i < MODEL_COMP_OUT_TAPS; i++)
     acc -= (int64_t)coef[MODEL_COMP_ERR_TAPS + i] * comp->out[i];
+  x = floor_shift(acc, MODEL_COMP_AFRAC);
 
-  /* clamp, then into the history */
-  out = floor_shift(acc, MODEL_COMP_AFRAC);
+  /* the integrator step g */
+  step = 0;
+  for (i = 0; i < MODEL_COMP_ERR_TAPS; i++) step += coef[i];
+  step *= error;
+
+  /* history entry: x, or x - g but no further in than the limit it passes */
+  if (x > hi && step >= 0)
+    entry = x - step > hi ? x - step : hi;
+  else if (x < lo && step < 0)
+    entry = x - step < lo ? x - step : lo;
+  else
+    entry = x;
+  if (entry > MODEL_COMP_HIST_MAX) entry = MODEL_COMP_HIST_MAX;
+  if (entry < -MODEL_COMP_HIST_MAX - 1) entry = -MODEL_COMP_HIST_MAX - 1;
+
+  /* clamped output */
+  out = x;
   comp->saturated = 0;
   /* the upper limit is applied last, so it wins when the limits cross */
   if (out < lo) {
@@ -99,7 +118,7 @@ uint32_t model_comp_update(model_comp_t *comp, uint32_t v_avg, uint32_t vref,
   }
 
   for (i = MODEL_COMP_OUT_TAPS - 1; i > 0; i--) comp->out[i] = comp->out[i - 1];
-  comp->out[0] = (int32_t)out;
+  comp->out[0] = (int32_t)entry;
 
   comp->duty = (uint32_t)(out >> MODEL_COMP_DUTY_SHIFT) & 0xFFFFu;
   comp->bank = bank & 1;

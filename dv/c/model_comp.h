@@ -13,6 +13,7 @@ extern "C" {
 #define MODEL_COMP_AFRAC 20    /* a_i and the accumulator scale */
 #define MODEL_COMP_DUTY_SHIFT 6 /* Q2.22 history to Q0.16 duty */
 #define MODEL_COMP_RATE_MAX 4
+#define MODEL_COMP_HIST_MAX 0x7FFFFF /* signed 24-bit history */
 
 typedef struct {
   int rate_log2;
