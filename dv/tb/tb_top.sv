@@ -325,6 +325,7 @@ module tb_top;
   `include "tests/cover2_config.svh"
   `include "tests/false_trip_cases.svh"
   `include "ag_window_check.svh"
+  `include "tests/comp_saturation.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -514,6 +515,9 @@ module tb_top;
   `TB_TEST("tdet_tob_plaus_far_up", test_tdet_tob_plaus(5000.0, TdetTobStep, 1'b1))
   `TB_TEST("tdet_tob_plaus_twice", test_tdet_tob_plaus(2000.0, 80.0, 1'b1, 1'b1))
   `TB_TEST("tob_dr02_hold_cut", test_tob_dr02_hold_cut())
+  `TB_TEST("comp_clamp_release_110a", test_comp_clamp_release(110.0, "comp_clamp_release_110a"))
+  `TB_TEST("comp_clamp_release_90a", test_comp_clamp_release(90.0, "comp_clamp_release_90a"))
+  `TB_TEST("comp_reference_jump", test_comp_reference_jump())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
