@@ -326,6 +326,7 @@ module tb_top;
   `include "tests/false_trip_cases.svh"
   `include "ag_window_check.svh"
   `include "tests/comp_saturation.svh"
+  `include "tests/tob_reference_moves.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -518,6 +519,8 @@ module tb_top;
   `TB_TEST("comp_clamp_release_110a", test_comp_clamp_release(110.0, "comp_clamp_release_110a"))
   `TB_TEST("comp_clamp_release_90a", test_comp_clamp_release(90.0, "comp_clamp_release_90a"))
   `TB_TEST("comp_reference_jump", test_comp_reference_jump())
+  `TB_TEST("tob_soft_start_quiet", test_tob_soft_start_quiet())
+  `TB_TEST("tob_fast_ramp_quiet", test_tob_fast_ramp_quiet())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
