@@ -327,6 +327,7 @@ module tb_top;
   `include "ag_window_check.svh"
   `include "tests/comp_saturation.svh"
   `include "tests/tob_reference_moves.svh"
+  `include "tests/false_trip_removal_step.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -521,6 +522,7 @@ module tb_top;
   `TB_TEST("comp_reference_jump", test_comp_reference_jump())
   `TB_TEST("tob_soft_start_quiet", test_tob_soft_start_quiet())
   `TB_TEST("tob_fast_ramp_quiet", test_tob_fast_ramp_quiet())
+  `TB_TEST("false_trip_step_in_removal", test_false_trip_step_in_removal())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
