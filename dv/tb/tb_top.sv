@@ -328,6 +328,7 @@ module tb_top;
   `include "tests/comp_saturation.svh"
   `include "tests/tob_reference_moves.svh"
   `include "tests/false_trip_removal_step.svh"
+  `include "tests/dead_time_balance.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -523,6 +524,8 @@ module tb_top;
   `TB_TEST("tob_soft_start_quiet", test_tob_soft_start_quiet())
   `TB_TEST("tob_fast_ramp_quiet", test_tob_fast_ramp_quiet())
   `TB_TEST("false_trip_step_in_removal", test_false_trip_step_in_removal())
+  `TB_TEST("dead_time_balance_wide", test_dead_time_balance(dt_wide_dead(), "dead_time_balance_wide"))
+  `TB_TEST("dead_time_balance_low_vout", test_dead_time_balance(dt_low_vout(), "dead_time_balance_low_vout"))
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
