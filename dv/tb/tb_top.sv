@@ -329,6 +329,7 @@ module tb_top;
   `include "tests/tob_reference_moves.svh"
   `include "tests/false_trip_removal_step.svh"
   `include "tests/dead_time_balance.svh"
+  `include "tests/evcap_arm_read.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -526,6 +527,7 @@ module tb_top;
   `TB_TEST("false_trip_step_in_removal", test_false_trip_step_in_removal())
   `TB_TEST("dead_time_balance_wide", test_dead_time_balance(dt_wide_dead(), "dead_time_balance_wide"))
   `TB_TEST("dead_time_balance_low_vout", test_dead_time_balance(dt_low_vout(), "dead_time_balance_low_vout"))
+  `TB_TEST("evcap_cap_arm_read", test_evcap_cap_arm_read())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
