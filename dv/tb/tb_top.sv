@@ -330,6 +330,7 @@ module tb_top;
   `include "tests/false_trip_removal_step.svh"
   `include "tests/dead_time_balance.svh"
   `include "tests/evcap_arm_read.svh"
+  `include "tests/rotation_in_event.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -528,6 +529,7 @@ module tb_top;
   `TB_TEST("dead_time_balance_wide", test_dead_time_balance(dt_wide_dead(), "dead_time_balance_wide"))
   `TB_TEST("dead_time_balance_low_vout", test_dead_time_balance(dt_low_vout(), "dead_time_balance_low_vout"))
   `TB_TEST("evcap_cap_arm_read", test_evcap_cap_arm_read())
+  `TB_TEST("rotation_in_event", test_rotation_in_event())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
