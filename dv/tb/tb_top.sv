@@ -331,6 +331,7 @@ module tb_top;
   `include "tests/dead_time_balance.svh"
   `include "tests/evcap_arm_read.svh"
   `include "tests/rotation_in_event.svh"
+  `include "tests/tdet_window_commit.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -530,6 +531,7 @@ module tb_top;
   `TB_TEST("dead_time_balance_low_vout", test_dead_time_balance(dt_low_vout(), "dead_time_balance_low_vout"))
   `TB_TEST("evcap_cap_arm_read", test_evcap_cap_arm_read())
   `TB_TEST("rotation_in_event", test_rotation_in_event())
+  `TB_TEST("tdet_window_commit", test_tdet_window_commit())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
