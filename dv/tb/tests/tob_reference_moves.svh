@@ -95,7 +95,7 @@ task automatic rm_soft_start(input int mode, input int slew_uv, output rm_follow
   if (result.faults[4:0] != 0) result.killed = 1'b1;
 endtask
 
-task automatic test_tob_soft_start_quiet();
+task automatic test_tob_quiet_starts();
   int slews[3] = '{5_000, 15_000, 30_000};
   tb_op_t op;
   tb_watchdog(1_500_000);
@@ -167,7 +167,7 @@ task automatic rm_ramps(input string mode_name, output rm_follow_t worst);
   end
 endtask
 
-task automatic test_tob_fast_ramp_quiet();
+task automatic test_tob_quiet_ramps();
   tb_op_t op;
   rm_follow_t linear;
   rm_follow_t tob;
