@@ -11,6 +11,8 @@ typedef struct {
   bit  killed;
   bit  pgood;
   real worst_v;  // signed output minus reference of the largest deviation
+  longint worst_at;  // clocks from the start of the follow
+  int  worst_vref;  // VREF_NOW there
   int unsigned faults;
   longint clocks;
 } rm_follow_t;
@@ -36,12 +38,18 @@ task automatic rm_follow(input longint limit, input bit until_pgood, input int t
   result.killed = 1'b0;
   result.pgood = 1'b0;
   result.worst_v = 0.0;
+  result.worst_at = 0;
+  result.worst_vref = 0;
   start = tb_clock();
   while (tb_clock() - start < limit) begin
     real deviation;
     ag_reg_read(address_vref, vref_now);
     deviation = tb_vout() - 0.0005 * real'(vref_now & 32'hfff);
-    if (rm_abs(deviation) > rm_abs(result.worst_v)) result.worst_v = deviation;
+    if (rm_abs(deviation) > rm_abs(result.worst_v)) begin
+      result.worst_v = deviation;
+      result.worst_at = tb_clock() - start;
+      result.worst_vref = int'(vref_now & 32'hfff);
+    end
     ag_reg_read(address_status, status);
     if (status[StatusEventOpen]) result.opened = 1'b1;
     if (status[StatusKill]) result.killed = 1'b1;
@@ -56,9 +64,10 @@ task automatic rm_follow(input longint limit, input bit until_pgood, input int t
 endtask
 
 function automatic string rm_text(input rm_follow_t result);
-  return $sformatf("%0d events%s, worst tracking %0.2f mV, %s, FAULT_STATUS 0x%08h",
+  return $sformatf("%0d events%s, worst tracking %0.2f mV at %0d clocks (VREF_NOW %0d), %s, FAULT_STATUS 0x%08h",
                    result.events, result.opened ? " (EVENT_OPEN seen)" : "",
-                   1000.0 * result.worst_v, result.killed ? "killed" : "no kill", result.faults);
+                   1000.0 * result.worst_v, result.worst_at, result.worst_vref,
+                   result.killed ? "killed" : "no kill", result.faults);
 endfunction
 
 // SOFT START
@@ -147,6 +156,8 @@ task automatic rm_ramps(input string mode_name, output rm_follow_t worst);
   worst.opened = 1'b0;
   worst.killed = 1'b0;
   worst.worst_v = 0.0;
+  worst.worst_at = 0;
+  worst.worst_vref = 0;
   foreach (targets[i]) begin
     rm_follow_t result;
     int total_before;
@@ -159,7 +170,11 @@ task automatic rm_ramps(input string mode_name, output rm_follow_t worst);
     worst.events += result.events;
     worst.opened |= result.opened;
     worst.faults = result.faults;
-    if (rm_abs(result.worst_v) > rm_abs(worst.worst_v)) worst.worst_v = result.worst_v;
+    if (rm_abs(result.worst_v) > rm_abs(worst.worst_v)) begin
+      worst.worst_v = result.worst_v;
+      worst.worst_at = result.worst_at;
+      worst.worst_vref = result.worst_vref;
+    end
     if (result.killed) begin
       worst.killed = 1'b1;
       break;
