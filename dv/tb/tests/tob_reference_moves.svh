@@ -2,8 +2,12 @@
 // A moving reference is no load step, so neither a soft start nor a fast ramp
 // may open a transient event. The output must follow the reference as closely
 // in TOB as in LINEAR. The bound is the LINEAR figure of the same stimulus
-// plus 10 mV, which covers a different draw of the converter noise.
+// plus a margin for a different draw of the converter noise: 10 mV for the
+// ramps, whose lag repeats within a few mV, and 50 mV for the starts. Early in
+// a start from 0 V the LINEAR loop itself overshoots a reference of 50 to
+// 80 mV by 27 to 87 mV, depending on the draw.
 localparam real RmTrackMarginV = 0.010;
+localparam real RmStartMarginV = 0.050;
 
 typedef struct {
   int  events;
@@ -138,7 +142,7 @@ task automatic test_tob_quiet_starts();
     tb_check(tob.pgood && !tob.killed,
              $sformatf("SEQ_SS_SLEW %0d: the TOB start ended with power good %0d: %s", slews[i],
                        tob.pgood, rm_text(tob)));
-    tb_check(rm_abs(tob.worst_v) <= rm_abs(linear.worst_v) + RmTrackMarginV,
+    tb_check(rm_abs(tob.worst_v) <= rm_abs(linear.worst_v) + RmStartMarginV,
              $sformatf("SEQ_SS_SLEW %0d: TOB tracking %0.2f mV against %0.2f mV in LINEAR",
                        slews[i], 1000.0 * tob.worst_v, 1000.0 * linear.worst_v));
   end
