@@ -328,6 +328,13 @@ module tb_top;
   `include "tests/tob_window_bound.svh"
   `include "tests/tob_reference.svh"
   `include "ag_window_check.svh"
+  `include "tests/comp_saturation.svh"
+  `include "tests/tob_reference_moves.svh"
+  `include "tests/false_trip_removal_step.svh"
+  `include "tests/dead_time_balance.svh"
+  `include "tests/evcap_arm_read.svh"
+  `include "tests/rotation_in_event.svh"
+  `include "tests/tdet_window_commit.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -529,6 +536,17 @@ module tb_top;
   `TB_TEST("tob_hold_drift_release", test_tob_hold_drift_release())
   `TB_TEST("tob_window_provisional", test_tob_window_provisional())
   `TB_TEST("tob_provisional_order", test_tob_provisional_order())
+  `TB_TEST("comp_clamp_release_110a", test_comp_clamp_release(110.0, "comp_clamp_release_110a"))
+  `TB_TEST("comp_clamp_release_90a", test_comp_clamp_release(90.0, "comp_clamp_release_90a"))
+  `TB_TEST("comp_reference_jump", test_comp_reference_jump())
+  `TB_TEST("tob_soft_start_quiet", test_tob_quiet_starts())
+  `TB_TEST("tob_fast_ramp_quiet", test_tob_quiet_ramps())
+  `TB_TEST("false_trip_step_in_removal", test_false_trip_step_in_removal())
+  `TB_TEST("dead_time_balance_wide", test_dead_time_balance(dt_wide_dead(), "dead_time_balance_wide"))
+  `TB_TEST("dead_time_balance_low_vout", test_dead_time_balance(dt_low_vout(), "dead_time_balance_low_vout"))
+  `TB_TEST("evcap_cap_arm_read", test_evcap_cap_arm_read())
+  `TB_TEST("rotation_in_event", test_rotation_in_event())
+  `TB_TEST("tdet_window_commit", test_tdet_window_commit())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
