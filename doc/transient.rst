@@ -357,6 +357,16 @@ the sample is a return when::
 
   |d| >= m  and  |d + di_cur| <= m.
 
+An equal outlier pair moves the code away for two samples, and the observer
+reads its first jump exactly as it reads a return. The pair's jump back follows
+within two valid samples as a change of about the trip's own step, so a return
+counts only when neither of the next two valid samples (taken by the fit or
+not) has::
+
+  |d| >= m  and  |d - di_cur| <= m.
+
+A ``chk`` that comes before both of them have passed takes the return as one.
+
 The fit reads a return as a step of its own and misses both loads, so the
 comparison above exceeds its margin. Where it does for a fit that holds a
 return, the load at the end of the fit is the one before the trip, and

@@ -78,13 +78,13 @@ static struct {
   i64 fit_z[TDET_FIT_MAX];
   int fit_i_load[2]; /* observer at the first two samples of the fit */
   int fit_returned;  /* the fit took a sample that jumped back by the trip's step */
+  int back_wait;     /* valid samples until that return is confirmed */
 
   /* chk waiting for its beat */
   int chk_pending;
   int chk_wait;
   int chk_di_cap;
   int chk_di_fit;
-  int chk_returned;
   int last_di_fit; /* di_fit of the latest chk */
 
   /* second step */
@@ -387,8 +387,26 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.last_di_fit = st.chk_di_fit;
     out->plaus_margin = abs(st.chk_di_cap - st.chk_di_fit) - allowed;
     out->plaus_fault = out->plaus_margin > 0;
-    if (out->plaus_fault && st.chk_returned) out->di_cap = 0;
+    if (out->plaus_fault && (st.fit_returned || st.back_wait > 0)) out->di_cap = 0;
     if (out->plaus_fault) st.sec_hold_fault = 1;
+  }
+
+  /* RETURN */
+  /* An equal outlier pair jumps back within two valid samples by the trip's
+     own step, so a return waits two valid samples for that jump. */
+  int back = st.i_load - st.hist[1];
+  int back_margin =
+      cfg.plaus_abs + (int)floor_div((i64)cfg.plaus_rel * abs(st.fit_di_cur), 256);
+  int back_large = abs(back) >= back_margin;
+  int back_open = st.back_wait > 0;
+  if (fit_trip) {
+    st.back_wait = 0;
+  } else if (back_open) {
+    if (back_large && abs(back - st.fit_di_cur) <= back_margin) {
+      st.back_wait = 0;
+    } else if (--st.back_wait == 0) {
+      st.fit_returned = 1;
+    }
   }
 
   /* CAPACITOR FIT */
@@ -408,12 +426,8 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       }
       if (st.fit_n < 2) st.fit_i_load[st.fit_n] = st.i_load;
 
-      /* RETURN */
-      int back = st.i_load - st.hist[1];
-      int back_margin =
-          cfg.plaus_abs + (int)floor_div((i64)cfg.plaus_rel * abs(st.fit_di_cur), 256);
-      if (abs(back) >= back_margin && abs(back + st.fit_di_cur) <= back_margin)
-        st.fit_returned = 1;
+      if (!back_open && back_large && abs(back + st.fit_di_cur) <= back_margin)
+        st.back_wait = 2;
       st.fit_last_ts = in->ts;
       st.fit_last_isum = in->isum;
       st.fit_t[st.fit_n] = ts_diff(in->ts, st.fit_first_ts);
@@ -456,7 +470,6 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.chk_wait = TDET_CHK_DELAY;
     st.chk_di_cap = sat((i64)quotient - st.fit_i_base, TDET_ISUM_MAX);
     st.chk_di_fit = fit_di_fit();
-    st.chk_returned = st.fit_returned;
     st.sec_hold_chk = 1;
   }
 

@@ -659,20 +659,30 @@ module ag_tdet
 
   // RETURN
   // The observer's change on a sample the fit takes is registered and judged
-  // a clock later, so the compares stay off the observer's path.
+  // a clock later, so the compares stay off the observer's path. A jump of an
+  // equal outlier pair comes back within two valid samples, as the change of
+  // the fit's own step, so a return counts only once two valid samples have
+  // passed without that jump back.
   typedef logic signed [ISumW+2:0] back_t;
 
   localparam int unsigned RelW = ISumW + 8;
+  localparam logic [1:0] BackHold = 2'd2;  // valid samples that confirm a return
 
   logic  [ISumW-1:0] back_abs;
   logic  [ RelW-9:0] back_rel;  // above 1/256
   back_t             back_margin_q;  // plausibility margin of the fit's own trip
   back_t             back_floor_q;  // its negative
   logic              back_take_q;
+  logic              back_valid_q;
   back_t             back_diff_q;  // i_load less that of the valid sample before
   back_t             back_gap;
+  back_t             back_undo_gap;
+  logic              back_large;
   logic              back_hit;
-  logic              returned_q;  // the running fit holds a return
+  logic              back_undo;
+  logic  [      1:0] back_wait_q;  // valid samples until a return is confirmed
+  logic              returned_q;  // the running fit holds a confirmed return
+  logic              return_seen;  // a return, confirmed or still waiting
 
   assign back_abs = fit_cur_q[ISumW-1] ? ISumW'(-fit_cur_q) : ISumW'(fit_cur_q);
   assign back_rel = (RelW - 8)'((RelW'(cfg_i.plaus_rel) * RelW'(back_abs)) >> 8);
@@ -684,22 +694,38 @@ module ag_tdet
   end
 
   assign back_gap = back_diff_q + back_t'(fit_cur_q);
-  assign back_hit = (back_diff_q >= back_margin_q || back_diff_q <= back_floor_q) &&
-      back_gap <= back_margin_q && back_gap >= back_floor_q;
+  assign back_undo_gap = back_diff_q - back_t'(fit_cur_q);
+  assign back_large = back_diff_q >= back_margin_q || back_diff_q <= back_floor_q;
+  assign back_hit = back_large && back_gap <= back_margin_q && back_gap >= back_floor_q;
+  assign back_undo = back_large && back_undo_gap <= back_margin_q && back_undo_gap >= back_floor_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      back_take_q <= 1'b0;
-      returned_q  <= 1'b0;
+      back_take_q  <= 1'b0;
+      back_valid_q <= 1'b0;
+      back_wait_q  <= '0;
+      returned_q   <= 1'b0;
     end else begin
-      back_take_q <= fit_join && !fit_start;
+      back_take_q  <= fit_join && !fit_start;
+      back_valid_q <= ok_s2_q && !fit_start;
       if (fit_start) begin
-        returned_q <= 1'b0;
+        back_wait_q <= '0;
+        returned_q  <= 1'b0;
+      end else if (back_valid_q && back_wait_q != '0) begin
+        if (back_undo) begin
+          back_wait_q <= '0;
+        end else begin
+          back_wait_q <= back_wait_q - 2'd1;
+          if (back_wait_q == 2'd1) returned_q <= 1'b1;
+        end
       end else if (back_take_q && back_hit) begin
-        returned_q <= 1'b1;
+        back_wait_q <= BackHold;
       end
     end
   end
+
+  // A chk that comes before the return is confirmed takes it as one
+  assign return_seen = returned_q || back_wait_q != '0;
 
   // OUTPUT
   tdet_t tdet_d;
@@ -720,7 +746,7 @@ module ag_tdet
       tdet_d.i_load      = ok_s2_q ? i_load : '0;
       tdet_d.trip        = trip;
       tdet_d.chk         = chk;
-      tdet_d.di_cap      = (chk && !(returned_q && plaus_fault)) ? di_cap : '0;
+      tdet_d.di_cap      = (chk && !(return_seen && plaus_fault)) ? di_cap : '0;
       tdet_d.plaus_fault = fault;
       tdet_d.second      = second;
       tdet_d.di_second   = second ? sat_current(wide_i_t'(i_load) - wide_i_t'(i_base_q)) : '0;
@@ -792,5 +818,6 @@ module ag_tdet
   `AG_COVER(TripAfterFalse_C, fit_start && stale_q != '0)
   `AG_COVER(Return_C, back_take_q && back_hit)
   `AG_COVER(ReturnFault_C, chk && plaus_fault && returned_q)
+  `AG_COVER(ReturnUndone_C, back_valid_q && back_wait_q != '0 && back_undo)
 
 endmodule

@@ -1410,6 +1410,54 @@ module tb_tdet;
     direct = 1'b0;
   endtask
 
+  // EQUAL PAIR INSIDE THE FIT
+  // A code offset held through the fit, with the code back at the level for
+  // two samples of the fit. The pair's jump back is not a return, so a fit
+  // that faults keeps its own di_cap.
+  task automatic run_return_pair();
+    int sizes[2] = '{60, 120};
+    int slots[3] = '{3, 8, 13};
+
+    vref = vcode_t'(2000);
+    vout_direct = '0;
+    isum_direct = '0;
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b1;
+    repeat (6) @(posedge clk);
+
+    foreach (sizes[i]) begin
+      foreach (slots[j]) begin
+        for (int sign = 1; sign >= -1; sign -= 2) begin
+          int trips_before, chks_before;
+          trips_before = trips;
+          chks_before = chks;
+          for (int k = 0; k < 24; k++) direct_beat(quiet_code(k), 1'b1, 1050);
+          // the trip pair and the trip's next sample come before the fit
+          for (int k = 0; k < 48; k++) begin
+            if (k == slots[j] + 2 || k == slots[j] + 3) direct_beat(quiet_code(k), 1'b1, 1050);
+            else direct_beat(2000 - sign * sizes[i], 1'b1, 1050);
+          end
+          for (int k = 0; k < 40; k++) direct_beat(quiet_code(k + 3), 1'b1, 1050);
+          $display("pair case: offset %0d LSB, pair at fit sample %0d, %0d trips, %0d chks, last di_cap %0d, plaus_fault %b",
+                   sign * sizes[i], slots[j], trips - trips_before, chks - chks_before,
+                   last_chk_di_cap, last_chk_fault);
+          if (chks - chks_before < 1)
+            intent($sformatf("offset %0d LSB, pair at fit sample %0d: no chk", sign * sizes[i],
+                             slots[j]));
+          else if (last_chk_fault && last_chk_di_cap == 0)
+            intent($sformatf("offset %0d LSB, pair at fit sample %0d: the pair was read as a return (fault with di_cap 0)",
+                             sign * sizes[i], slots[j]));
+        end
+      end
+    end
+
+    repeat (SamplePeriod) @(posedge clk);
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tdet_steps";
@@ -1463,6 +1511,7 @@ module tb_tdet;
       "tdet_event_rules": run_event_rules();
       "tdet_false_trip": run_false_trip();
       "tdet_return": run_return();
+      "tdet_return_pair": run_return_pair();
       "tdet_plaus", "tdet_plaus_far", "tdet_plaus_small": run_plaus();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
