@@ -1091,14 +1091,22 @@ for its high side.
 The solver answers this request twice. Its early result (``early_i``) carries
 the unlimited instants ``CbsEarlyLatency`` clocks after the request, and the
 full result follows ``CbsLatency`` clocks after it. Both count their first
-instant ``t_first`` from the provisional's takeover, so the first interval that
-the DPWM is given is the result's minus what the provisional has already run::
+instant ``t_first`` from the provisional's takeover, so a first interval of
+the provisional's own side is given to the DPWM less what the provisional has
+already run::
 
   first = t_first - (L - dead_lh)   (step up)
   first = t_first - L               (release)
 
 with ``L = CbsEarlyLatency`` for the early result and ``L = CbsLatency`` for
-the full one. The early result sets only where the provisional's first interval
+the full one. A full result whose first interval is of the other side plans
+from a state without the provisional's current, so that interval is given in
+full after the clocks that take the provisional's current off::
+
+  first = t_first + E
+
+with ``E`` the added count of the removal (Fallback during the override),
+counted four clocks ahead and truncated to ticks. The early result sets only where the provisional's first interval
 ends. It is loaded with its second instant and no hold, and the full result
 replaces it when it comes. An early result of the other order or with
 ``radicand_neg`` is ignored, and the provisional runs on until the full result.
@@ -1112,7 +1120,9 @@ the full result's second interval is shortened by the clocks that lie past its
 own first instant, so that its end stays where the result put it. An early
 result whose first interval is covered is loaded the same way. The sequencer
 also asks for a re-solve when the first full result's order differs from the
-provisional's. The re-solves of the first interval then follow as for any
+provisional's. When the override ends before that re-solve has been asked
+for, a fresh solve opens as after a second step (Second step after the
+override). The re-solves of the first interval then follow as for any
 result. The kind of interval does not change when a result replaces the
 provisional, so their projection counts the provisional as part of the running
 interval.
@@ -1293,13 +1303,15 @@ Second step after the override
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A second step can come too late for a re-solve. When the override ends while
-the re-solve of a ``second`` still waits, or a ``second`` comes in the settle
-phase, the sequencer opens the run again:
+the re-solve of a ``second`` or of a first result of the other order
+(Provisional override) still waits, or a ``second`` comes in the settle phase,
+the sequencer opens the run again:
 
 - ``freeze_o`` rises again and a new pre-event duty is taken,
 - a fresh solve is requested from the next usable sample (the ``second`` beat
   itself in the settle phase) with ``CbsSegFree``, as at a trip,
-- ``trip_ts`` is kept and the record's ``second`` bit is set,
+- ``trip_ts`` is kept, and after a second step the record's ``second`` bit is
+  set,
 - the settle count restarts, and the timeout keeps running from the trip.
 
 This needs an event without a fallback or with ``FallbackSaturated`` only.
@@ -1355,6 +1367,12 @@ is counted four clocks ahead. The event hands back when that interval ends.
 When the smaller count is zero or negative the override is aborted and the
 event hands back at once.
 
+While the removal runs, every usable beat whose distance count comes through
+loads the removal again with the smaller count of that clock, until the
+timeout. A count of zero or below aborts it there and the event hands back. The
+removal thus ends where the beats during it put the summed current, because the
+load mean at the fallback can read a few A off the load.
+
 A plausibility fault says that the observer and the capacitor fit disagree.
 Taken in the trip's direction, the fit is kept unless it lies more than
 107 current LSB (10 A, the reset ``TDET_PLAUS.ABS``) past the load before the
@@ -1374,7 +1392,9 @@ in one case). With the fit kept, the override is landed instead of removed:
   the path of the request,
 - the result starts a new first interval outside the second part, so that
   interval is re-solved on every usable sample,
-- later ``chk`` beats and low-side refreshes no longer change ``i_work``.
+- later ``chk`` beats and low-side refreshes no longer change ``i_work``, which
+  follows the held load mean instead where the summed current meets it
+  (below).
 
 The pre-trip mean is the load mean at the first sample of the trip's pair,
 the mean of the eight usable samples before the pair, where ``i_base`` takes
@@ -1386,6 +1406,17 @@ it lies past it against the trip, because after a code offset has ended the
 observer reads the jump back as a load change and its mean falls past the
 load.
 
+With a wrong programmed C_eff or ESR the observer and the fit both take part
+of the capacitor current for load, by an error that grows with the distance
+between the summed current and the load. For a term off by up to a factor of
+two the error of the load mean is at most the distance between the summed
+current and that mean. So after a landing, every usable beat that follows a
+usable beat whose summed current lay within 107 current LSB (10 A) of the held
+load mean sets ``i_work`` to that mean and takes ``i_work - i_base`` as the
+estimate used, as a refresh does.
+An outlier pair or the end of a code offset disturbs the mean for the eight
+samples after it, where the summed current does not meet it.
+
 The sequence then ends and hands back as usual. A removal alone would hand back
 with the charge the override added still on the output, about 40 mV after an
 override that added 70 A for 13 samples, and the compensator's restart from a
@@ -1393,7 +1424,8 @@ zero error history would turn that into a swing of several hundred mV. With the
 fit rejected, the removal follows against the observed load, as above.
 
 After a kept fit or a false trip, the distance count is taken against a
-reference load from the fault's beat on: the landing's ``i_work``, or
+reference load from the fault's beat on: the landing's ``i_work``, also as it
+follows the held mean, or
 ``i_base`` after a false trip (no load change). The counts of earlier beats are
 dropped. After a false trip the override is aborted in the clock of the fault,
 and in every clock of a wait of six clocks, after which the removal is loaded,
@@ -1550,8 +1582,9 @@ At the close ``evt_o.valid`` is high for one clock with the record:
    * - ``fallback``
      - first reason recorded, ``FallbackNone`` for a clean event
    * - ``di_est``
-     - the last estimate used (``di_cur``, ``i_work - i_base`` after ``chk``
-       or a refresh, or ``di_second``), 0 for a fallback at the trip
+     - the last estimate used (``di_cur``, ``i_work - i_base`` after ``chk``,
+       a refresh or a landing's move, or ``di_second``), 0 for a fallback at
+       the trip
    * - ``t_on``, ``t_off``, ``t_hold``
      - clocks in which the DPWM's override ran its high-side, low-side and hold
        intervals during the event, saturated at 8191

@@ -182,10 +182,12 @@ module ag_cbs_seq
 
   // WORKING LOAD AND LANDING
   // The working load follows the load mean on a chk or refresh, unless a
-  // fault or a false trip has discredited the observed load.
+  // fault or a false trip has discredited the observed load. A landed
+  // working load follows the held mean where the summed current meets it.
   logic         take_mean;
   logic         ref_hold;
   logic         fit_ok;
+  logic         land_follow;
   logic         land;
   isum_val_t    land_load;
   excess_pick_e land_pick;
@@ -195,7 +197,7 @@ module ag_cbs_seq
   isum_val_t    i_work_next;
   logic         pre_take;
 
-  assign take_mean = (chk_ok || refresh) && !ref_hold;
+  assign take_mean = ((chk_ok || refresh) && !ref_hold) || land_follow;
   assign pre_take  = state == EvtIdle && sample_ok && !accept;
 
   ag_cbs_seq_land u_land (
@@ -209,10 +211,14 @@ module ag_cbs_seq
       .di_cap_i     (tdet_i.di_cap),
       .chk_bad_i    (chk_bad),
       .take_mean_i  (take_mean),
+      .landed_i     (ref_hold),
+      .sample_i     (sample_ok),
+      .isum_i       (tdet_i.isum),
       .second_beat_i(second_beat),
       .trip_base_i  (tdet_i.i_base),
       .di_second_i  (tdet_i.di_second),
       .fit_ok_o     (fit_ok),
+      .follow_o     (land_follow),
       .land_o       (land),
       .land_load_o  (land_load),
       .land_pick_o  (land_pick),
@@ -224,6 +230,8 @@ module ag_cbs_seq
 
   // ADDED CURRENT AND REMOVAL
   tick_t        excess_ticks;
+  logic         excess_fresh;
+  tick_t        added_ticks;
   logic         excess;
   logic         excess_clear;
   logic         rebase;
@@ -261,6 +269,8 @@ module ag_cbs_seq
       .dir_up_i      (dir_up),
       .i_base_i      (i_base),
       .load_mean_i   (load_mean),
+      .follow_i      (take_mean),
+      .land_mean_i   (land_mean),
       .excess_ticks_i(excess_ticks),
       .rebase_o      (rebase),
       .ref_hold_o    (ref_hold),
@@ -289,7 +299,9 @@ module ag_cbs_seq
       .land_mean_i     (land_mean),
       .pre_mean_i      (pre_mean),
       .fit_step_i      (tdet_i.di_cap),
-      .ticks_o         (excess_ticks)
+      .ticks_o         (excess_ticks),
+      .fresh_o         (excess_fresh),
+      .added_ticks_o   (added_ticks)
   );
 
   // SOLVER REQUESTS AND RESULTS
@@ -333,6 +345,7 @@ module ag_cbs_seq
       .provisional_i     (provisional),
       .early_loaded_i    (early_loaded),
       .trim_i            (trim),
+      .added_ticks_i     (added_ticks),
       .i_work_i          (i_work),
       .pending_i         (pending),
       .take_mean_i       (take_mean),
@@ -393,7 +406,7 @@ module ag_cbs_seq
       .chk_bad_i         (chk_bad),
       .second_beat_i     (second_beat),
       .false_beat_i      (false_beat),
-      .refresh_i         (refresh),
+      .refresh_i         (refresh || land_follow),
       .i_trip_i          (i_trip),
       .headroom_low_i    (headroom_low),
       .band_duty_i       (band_duty),
@@ -405,6 +418,7 @@ module ag_cbs_seq
       .i_work_next_i     (i_work_next),
       .excess_i          (excess),
       .removal_i         (removal),
+      .removal_fresh_i   (excess_fresh),
       .track_cut_end_i   (track_cut_end),
       .load_trigger_i    (load_trigger),
       .resolve_due_i     (resolve_due),

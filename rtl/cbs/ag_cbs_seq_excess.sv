@@ -20,7 +20,9 @@ module ag_cbs_seq_excess
     input isum_val_t land_mean_i,
     input isum_val_t pre_mean_i,
     input isum_val_t fit_step_i,  // fit's step from base_i
-    output tick_t ticks_o  // low-side ticks after a step up, high-side after a release
+    output tick_t ticks_o,  // low-side ticks after a step up, high-side after a release
+    output logic fresh_o,  // ticks_o has taken a new beat
+    output tick_t added_ticks_o  // the added count alone, in the same ticks
 );
 
   `include "ag_assert.svh"
@@ -242,11 +244,23 @@ module ag_cbs_seq_excess
   // more than the override added nor leaves less than the observed load.
   excess_t                  smaller_q;
   excess_t                  ahead;
+  excess_t                  added_ahead;
   logic signed [WholeW-1:0] whole;
+  logic signed [WholeW-1:0] added_whole;
   tick_t                    ticks_q;
+  tick_t                    added_ticks_q;
+  logic        [       2:0] fresh_q;  // a beat's count on its way to ticks_q
 
   assign ahead = sat_math#(ExcessW)::add(smaller_q, step_q <<< LeadShift);
   assign whole = ahead[ExcessW-1:RatioFracW];
+  assign added_ahead = sat_math#(ExcessW)::add(added_q, step_q <<< LeadShift);
+  assign added_whole = added_ahead[ExcessW-1:RatioFracW];
+
+  function automatic tick_t ticks_sat(input logic signed [WholeW-1:0] value);
+    if (value <= 0) return '0;
+    if (value[WholeW-1:TickW] != '0) return '1;
+    return value[TickW-1:0];
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,6 +286,8 @@ module ag_cbs_seq_excess
       above_q       <= ExcessMax;
       smaller_q     <= '0;
       ticks_q       <= '0;
+      added_ticks_q <= '0;
+      fresh_q       <= '0;
     end else begin
       step_q        <= step;
       added_q       <= added_d;
@@ -294,17 +310,15 @@ module ag_cbs_seq_excess
       beat_c_q      <= beat_b_q && !clear_i && !rebase_i;
       above_q       <= above_d;
       smaller_q     <= (above_q < added_q) ? above_q : added_q;
-      if (clear_i || whole <= 0) begin
-        ticks_q <= '0;
-      end else if (whole[WholeW-1:TickW] != '0) begin
-        ticks_q <= '1;
-      end else begin
-        ticks_q <= whole[TickW-1:0];
-      end
+      ticks_q       <= clear_i ? '0 : ticks_sat(whole);
+      added_ticks_q <= clear_i ? '0 : ticks_sat(added_whole);
+      fresh_q       <= (clear_i || rebase_i) ? '0 : {fresh_q[1:0], beat_c_q};
     end
   end
 
   assign ticks_o = ticks_q;
+  assign fresh_o = fresh_q[2];
+  assign added_ticks_o = added_ticks_q;
 
   // Fields the removal does not use, and the fraction it truncates
   logic unused_terms;
@@ -314,7 +328,7 @@ module ag_cbs_seq_excess
                           override_state_i.high, override_state_i.hold,
                           override_state_i.release_edge, override_state_i.first,
                           override_state_i.last, override_state_i.remain,
-                          ahead[RatioFracW-1:0]};
+                          ahead[RatioFracW-1:0], added_ahead[RatioFracW-1:0]};
 
   // CHECKS
   `AG_ASSERT_NEVER(HighAndLow, run_high && run_low)

@@ -34,6 +34,7 @@ module ag_cbs_seq_fsm
     input  isum_val_t                   i_work_next_i,
     input  logic                        excess_i,
     input  override_t                   removal_i,
+    input  logic                        removal_fresh_i,     // removal_i has taken a new beat
     input  logic                        track_cut_end_i,
     input  logic                        load_trigger_i,
     input  logic                        resolve_due_i,
@@ -131,6 +132,8 @@ module ag_cbs_seq_fsm
   logic                       pending_d;
   logic                       pending_second_q;  // the waiting re-solve follows a second step
   logic                       pending_second_d;
+  logic                       pending_order_q;  // the waiting re-solve follows a change of order
+  logic                       pending_order_d;
   logic                       solve_wait_q;  // a fresh solve waits for the next usable sample
   logic                       solve_wait_d;
   logic                       provisional_q;  // the first result replaces a provisional interval
@@ -199,6 +202,7 @@ module ag_cbs_seq_fsm
     close_after_d    = close_after_q;
     pending_d        = pending_q;
     pending_second_d = pending_second_q;
+    pending_order_d  = pending_order_q;
     solve_wait_d     = solve_wait_q;
     provisional_d    = provisional_q;
     early_loaded_d   = early_loaded_q;
@@ -235,6 +239,7 @@ module ag_cbs_seq_fsm
           close_after_d    = 1'b0;
           pending_d        = 1'b0;
           pending_second_d = 1'b0;
+          pending_order_d  = 1'b0;
           solve_wait_d     = 1'b0;
           provisional_d    = 1'b0;
           early_loaded_d   = 1'b0;
@@ -346,6 +351,7 @@ module ag_cbs_seq_fsm
                 if (provisional_q && (first_short_i || sol_i.high_first != dir_up_q)) begin
                   pending_d = 1'b1;
                 end
+                if (provisional_q && sol_i.high_first != dir_up_q) pending_order_d = 1'b1;
               end
               provisional_d = 1'b0;
             end else if (early_load_i) begin
@@ -384,10 +390,11 @@ module ag_cbs_seq_fsm
             if (sol_i.cut && fallback_d == FallbackNone) fallback_d = FallbackSaturated;
           end
 
-          // End of the override. A second step that is still waiting for its
-          // re-solve opens a fresh solve, any other waiting trigger is dropped.
+          // End of the override. A second step or a change of order that is
+          // still waiting for its re-solve opens a fresh solve, any other
+          // waiting trigger is dropped.
           if (state_q == EvtRun && state_d == EvtRun && !track_busy && !override_q.load) begin
-            if (pending_second_d && reenter_ok) begin
+            if ((pending_second_d || pending_order_d) && reenter_ok) begin
               duty_hold_d  = pre_duty_i;
               solve_wait_d = 1'b1;
               state_d      = EvtSolve;
@@ -396,6 +403,7 @@ module ag_cbs_seq_fsm
             end
             pending_d        = 1'b0;
             pending_second_d = 1'b0;
+            pending_order_d  = 1'b0;
           end
 
           // re-solve from this sample
@@ -405,6 +413,7 @@ module ag_cbs_seq_fsm
             req_trigger      = !track_first || pending_q || load_trigger_i || second_beat_i;
             pending_d        = 1'b0;
             pending_second_d = 1'b0;
+            pending_order_d  = 1'b0;
           end
 
           // fresh solve after a second step
@@ -441,8 +450,14 @@ module ag_cbs_seq_fsm
             i_work_d = i_work_next_i;
             second_d = 1'b1;
           end
+
+          // The removal is corrected from the distance of every beat that
+          // comes through while it runs, until the timeout.
           if (!track_busy && !override_q.load) begin
             state_d = EvtHandback;
+          end else if (removal_fresh_i && !timeout) begin
+            override_d = removal_i;
+            if (!excess_i) state_d = EvtHandback;
           end
         end
       end
@@ -553,6 +568,7 @@ module ag_cbs_seq_fsm
       close_after_q    <= 1'b0;
       pending_q        <= 1'b0;
       pending_second_q <= 1'b0;
+      pending_order_q  <= 1'b0;
       solve_wait_q     <= 1'b0;
       provisional_q    <= 1'b0;
       early_loaded_q   <= 1'b0;
@@ -579,6 +595,7 @@ module ag_cbs_seq_fsm
       close_after_q    <= close_after_d;
       pending_q        <= pending_d;
       pending_second_q <= pending_second_d;
+      pending_order_q  <= pending_order_d;
       solve_wait_q     <= solve_wait_d;
       provisional_q    <= provisional_d;
       early_loaded_q   <= early_loaded_d;
@@ -686,6 +703,8 @@ module ag_cbs_seq_fsm
   `AG_COVER(CoverProvisionalCovered, load_result && provisional_q && first_short_i)
   `AG_COVER(CoverRemoval, state_q != EvtRemove && state_d == EvtRemove)
   `AG_COVER(CoverFalseTrip, state_q != EvtRemove && state_d == EvtRemove && false_beat_i)
+  `AG_COVER(CoverRemovalCorrected, state_q == EvtRemove && wait_q == '0 && override_d.load)
+  `AG_COVER(CoverReenterAfterOrder, state_q == EvtRun && state_d == EvtSolve && pending_order_q)
   `AG_COVER(CoverWaitedRemoval, state_q == EvtRemove && wait_q == WaitW'(1) && override_d.load)
   `AG_COVER(CoverReenterFromSettle, state_q == EvtSettle && state_d == EvtSolve)
   `AG_COVER(CoverReenterFromRun, state_q == EvtRun && state_d == EvtSolve)

@@ -12,10 +12,14 @@ module ag_cbs_seq_land
     input  isum_val_t    di_cap_i,       // capacitor fit of the step, with chk
     input  logic         chk_bad_i,
     input  logic         take_mean_i,    // the working load follows the load mean
+    input  logic         landed_i,       // the override has landed
+    input  logic         sample_i,       // usable beat
+    input  isum_val_t    isum_i,         // its summed current
     input  logic         second_beat_i,
     input  isum_val_t    trip_base_i,    // the detector's base load, with a second step
     input  isum_val_t    di_second_i,
     output logic         fit_ok_o,
+    output logic         follow_o,       // a landed working load moves to the held mean
     output logic         land_o,
     output isum_val_t    land_load_o,
     output excess_pick_e land_pick_o,
@@ -184,10 +188,34 @@ module ag_cbs_seq_land
   end
 
   assign land_mean_o = land_mean_q;
-  assign pre_mean_o = pre_mean_q;
+  assign pre_mean_o  = pre_mean_q;
+
+  // TARGET CHECK AFTER A LANDING
+  // With a wrong ESR or C_eff the observer takes part of the capacitor current
+  // for load, by an error that grows with the distance between the summed
+  // current and the load. A landed working load therefore moves to the held
+  // mean only on a beat after one whose sum lay within FitMargin of it. The
+  // sum is registered first to keep the compare off the request path.
+  isum_val_t  sum_q;
+  wide_load_t sum_gap;
+  logic       agree_q;
+
+  assign sum_gap = wide_load_t'(sum_q) - land_wide;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q   <= '0;
+      agree_q <= 1'b0;
+    end else begin
+      if (sample_i) sum_q <= isum_i;
+      agree_q <= sum_gap <= wide_load_t'(FitMargin) && sum_gap >= -wide_load_t'(FitMargin);
+    end
+  end
+
+  assign follow_o = landed_i && sample_i && agree_q;
 
   assign fit_ok_o = !fit_short;
-  assign land_o = chk_bad_i && fit_ok_o;
+  assign land_o   = chk_bad_i && fit_ok_o;
 
   // ESTIMATE FROM THE NEXT WORKING LOAD
   // Every candidate of i_work_next is taken against i_base ahead of the
@@ -215,7 +243,7 @@ module ag_cbs_seq_land
     if (land_o) begin
       est_next_o = land_est;
     end else if (take_mean_i) begin
-      est_next_o = mean_est;
+      est_next_o = landed_i ? held_est : mean_est;
     end else begin
       est_next_o = work_est;
     end
@@ -225,7 +253,7 @@ module ag_cbs_seq_land
     if (second_beat_i) begin
       i_work_next_o = sat_math#(ISumW)::add(trip_base_i, di_second_i);
     end else if (take_mean_i) begin
-      i_work_next_o = load_mean_i;
+      i_work_next_o = landed_i ? land_mean_q : load_mean_i;
     end else begin
       i_work_next_o = i_work_i;
     end

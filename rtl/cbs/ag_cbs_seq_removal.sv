@@ -16,6 +16,8 @@ module ag_cbs_seq_removal
     input  logic         dir_up_i,
     input  isum_val_t    i_base_i,        // load before the event
     input  isum_val_t    load_mean_i,
+    input  logic         follow_i,        // a landed working load moves to land_mean_i
+    input  isum_val_t    land_mean_i,
     input  tick_t        excess_ticks_i,
     output logic         rebase_o,
     output logic         ref_hold_o,
@@ -32,7 +34,8 @@ module ag_cbs_seq_removal
   // REMOVAL REFERENCE
   // A plausibility fault whose fit is kept, or a false trip, discredits the
   // observed load, so from that beat on the surplus is taken against the
-  // fit's load or, after a false trip, against the load before the event.
+  // fit's load or, after a false trip, against the load before the event. A
+  // landing's load then follows the held load mean at each refresh.
   logic       rebase;
   isum_val_t  ref_now;
   logic       ref_hold_q;
@@ -75,6 +78,8 @@ module ag_cbs_seq_removal
     end else if (rebase) begin
       ref_hold_q <= 1'b1;
       ref_q      <= ref_now;
+    end else if (ref_hold_q && follow_i) begin
+      ref_q <= land_mean_i;
     end
   end
 

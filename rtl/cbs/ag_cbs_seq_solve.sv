@@ -23,6 +23,7 @@ module ag_cbs_seq_solve
     input  logic                        provisional_i,
     input  logic                        early_loaded_i,
     input  logic signed     [TickW+1:0] trim_i,
+    input  tick_t                       added_ticks_i,       // added count, in ticks
     input  isum_val_t                   i_work_i,
     input  logic                        pending_i,
     input  logic                        take_mean_i,
@@ -240,18 +241,23 @@ module ag_cbs_seq_solve
   assign early_on_after_dead = sat_math#(TickW)::add_unsigned(early_i.t_on, tick_t'(dead_lh_i));
 
   // FIRST RESULT AFTER A PROVISIONAL
-  // The first solve plans from the provisional's own takeover, so the first
-  // interval it returns already began with the provisional. The DPWM is given
-  // only what is left of it, and nothing when the provisional has run longer.
+  // The first solve plans from the provisional's own takeover, so a first
+  // interval of the provisional's side already began with the provisional.
+  // The DPWM is given only what is left of it, and nothing when the
+  // provisional has run longer. A first interval of the other side is given
+  // in full after the clocks that take off the current the provisional added.
   tick_t sol_first;
+  logic  same_order;
   trim_t first_rest;
   tick_t first_len;
   logic  first_short;
   tick_t load_on;
   tick_t load_off;
 
-  assign sol_first   = sol_i.high_first ? sol_i.t_on : sol_i.t_off;
-  assign first_rest  = trim_t'({2'b00, sol_first}) - trim_i;
+  assign sol_first = sol_i.high_first ? sol_i.t_on : sol_i.t_off;
+  assign same_order = sol_i.high_first == dir_up_i;
+  assign first_rest  = same_order ? trim_t'({2'b00, sol_first}) - trim_i
+      : trim_t'({2'b00, sol_first}) + trim_t'({2'b00, added_ticks_i});
   assign first_short = first_rest <= 0;
 
   // When an early result has already ended the first interval, the DPWM runs
@@ -279,7 +285,7 @@ module ag_cbs_seq_solve
     end
 
     second_len = sol_i.high_first ? sol_i.t_off : load_on_rise;
-    if (first_short && second_running) second_len = trim_sat(end_rest);
+    if (first_short && same_order && second_running) second_len = trim_sat(end_rest);
 
     load_on  = load_on_rise;
     load_off = sol_i.t_off;

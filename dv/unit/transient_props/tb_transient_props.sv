@@ -499,6 +499,139 @@ module tb_transient_props;
     end
   endtask
 
+  // DIRECTED EVENTS
+  // The default plant's slope terms: m1 / m2 is 11 on eight phases.
+  task automatic seq_setup();
+    reg_word_t words[4] = '{reg_word_t'(ModeTob), reg_word_t'(200),
+                            reg_word_t'({8'd0, 8'd4, 4'd0, 12'd60}), reg_word_t'(0)};
+    shadow_idx_e where[4] = '{ShMode, ShCbsTimeout, ShCbsSettle, ShCbsHeadroom};
+    foreach (words[i]) begin
+      @(negedge clk);
+      shadow_write = 1'b1;
+      shadow_index = where[i];
+      shadow_wdata = words[i];
+    end
+    @(negedge clk);
+    shadow_write = 1'b0;
+    commit_req   = 1'b1;
+    @(negedge clk);
+    commit_req = 1'b0;
+    wrap = 1'b1;
+    @(negedge clk);
+    wrap = 1'b0;
+    enable = 1'b1;
+    run = 1'b1;
+    terms = '0;
+    terms.valid = 1'b1;
+    terms.slope_up = slope_t'(12047);
+    terms.slope_down = slope_t'(1095);
+    terms.inv_m1 = InvMW'(44564);
+    terms.inv_m2 = InvMW'(490860);
+    // 12 V in, for the headroom
+    repeat (4) begin
+      @(negedge clk);
+      vin = '0;
+      vin.beat = 1'b1;
+      vin.ok = 1'b1;
+      vin.code = vincode_t'(3000);
+      @(negedge clk);
+      vin.beat = 1'b0;
+    end
+    repeat (16) @(negedge clk);
+  endtask
+
+  // One detector beat, then the clocks up to the next one
+  task automatic seq_beat(input int code, input int isum, input int i_load, input bit trip,
+                          input bit dir_up, input int ts_low);
+    @(negedge clk);
+    tdet = '0;
+    tdet.beat = 1'b1;
+    tdet.ok = 1'b1;
+    tdet.code = vcode_t'(code);
+    tdet.ts = ts_t'((int'(now) & ~3) | ts_low);
+    tdet.win_ok = 1'b1;
+    tdet.isum = isum_val_t'(isum);
+    tdet.isum_ok = 1'b1;
+    tdet.i_load = isum_val_t'(i_load);
+    tdet.trip = trip;
+    tdet.dir_up = dir_up;
+    tdet.trip_ts = tdet.ts - ts_t'(8);
+    tdet.i_base = isum_val_t'(1000);
+    tdet.di_cur = isum_val_t'(dir_up ? 100 : -100);
+    @(negedge clk);
+    tdet = '0;
+    repeat (BeatSpacing - 2) @(negedge clk);
+  endtask
+
+  // A step-up trip whose first result comes low first: the low side must take
+  // off the provisional's current before its own interval.
+  task automatic run_order_change();
+    int unsigned loaded_off;
+    int unsigned result_off;
+    bit seen;
+    seq_setup();
+    seen = 1'b0;
+    fork
+      begin
+        // the stand-in gives low first for an even ts, t_off from the code
+        seq_beat(1556, 1050, 1000, 1'b1, 1'b1, 0);
+        repeat (40) seq_beat(1556, 1050, 1000, 1'b0, 1'b0, 1);
+      end
+      begin
+        do @(negedge clk);
+        while (!(u_transient.u_seq.u_fsm.load_result && u_transient.u_seq.u_fsm.provisional_q));
+        seen = 1'b1;
+        result_off = int'(sol.t_off);
+        loaded_off = int'(u_transient.u_seq.u_fsm.override_d.t_off);
+      end
+    join_any
+    disable fork;
+    if (!seen) begin
+      $error("%s: no first result was loaded", test_name);
+    end else begin
+      $display("%s: low-first result t_off %0d, loaded t_off %0d", test_name, result_off,
+               loaded_off);
+      if (loaded_off <= result_off + 100)
+        $error("%s: the loaded low side (%0d) does not take off the provisional's current",
+               test_name, loaded_off);
+    end
+  endtask
+
+  // An OC cut during a step up's override, with beats during the removal that
+  // put the summed current further from the load than the count at the cut.
+  task automatic run_removal_beats();
+    int unsigned reloads;
+    bit removing;
+    seq_setup();
+    reloads = 0;
+    removing = 1'b0;
+    fork
+      begin
+        // high first with a t_on of 255 from the stand-in
+        seq_beat(1556, 1279, 1000, 1'b1, 1'b1, 1);
+        repeat (8) seq_beat(1556, 1279, 1000, 1'b0, 1'b0, 1);
+        @(negedge clk);
+        oc_cut = phase_mask_t'(1);
+        @(negedge clk);
+        oc_cut = '0;
+        repeat (40) seq_beat(1556, 1700, 1000, 1'b0, 1'b0, 1);
+      end
+      begin
+        forever begin
+          @(negedge clk);
+          if (u_transient.u_seq.u_fsm.state_q == EvtRemove && u_transient.u_seq.u_fsm.wait_q == '0
+              && u_transient.u_seq.u_fsm.override_d.load && removing)
+            reloads++;
+          if (u_transient.u_seq.u_fsm.state_q == EvtRemove) removing = 1'b1;
+        end
+      end
+    join_any
+    disable fork;
+    $display("%s: removal loaded again %0d times from the beats during it", test_name, reloads);
+    if (!removing) $error("%s: the OC cut started no removal", test_name);
+    else if (reloads == 0) $error("%s: the beats during the removal never corrected it", test_name);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "props_transient";
@@ -516,6 +649,8 @@ module tb_transient_props;
       "props_transient": run_transient();
       "props_evcap_log": run_log();
       "props_capture":   run_capture();
+      "props_order_change": run_order_change();
+      "props_removal_beats": run_removal_beats();
       default:           $fatal(1, "unknown test %s", test_name);
     endcase
 
