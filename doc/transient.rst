@@ -359,11 +359,11 @@ the sample is a return when::
 
 An equal outlier pair moves the code away for two samples, and the observer
 reads its first jump exactly as it reads a return. The pair's jump back follows
-within two valid samples as a change of about the trip's own step, so a return
+within two valid samples, so with ``d_r`` the change of the return, a return
 counts only when neither of the next two valid samples (taken by the fit or
 not) has::
 
-  |d| >= m  and  |d - di_cur| <= m.
+  |d| >= m  and  |d + d_r| <= m.
 
 A ``chk`` that comes before both of them have passed takes the return as one.
 

@@ -79,6 +79,7 @@ static struct {
   int fit_i_load[2]; /* observer at the first two samples of the fit */
   int fit_returned;  /* the fit took a sample that jumped back by the trip's step */
   int back_wait;     /* valid samples until that return is confirmed */
+  int back_jump;     /* the change of that return */
 
   /* chk waiting for its beat */
   int chk_pending;
@@ -392,8 +393,8 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   }
 
   /* RETURN */
-  /* An equal outlier pair jumps back within two valid samples by the trip's
-     own step, so a return waits two valid samples for that jump. */
+  /* An equal outlier pair jumps back within two valid samples, so a return
+     waits two valid samples for a change that cancels it. */
   int back = st.i_load - st.hist[1];
   int back_margin =
       cfg.plaus_abs + (int)floor_div((i64)cfg.plaus_rel * abs(st.fit_di_cur), 256);
@@ -402,7 +403,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   if (fit_trip) {
     st.back_wait = 0;
   } else if (back_open) {
-    if (back_large && abs(back - st.fit_di_cur) <= back_margin) {
+    if (back_large && abs(back + st.back_jump) <= back_margin) {
       st.back_wait = 0;
     } else if (--st.back_wait == 0) {
       st.fit_returned = 1;
@@ -426,8 +427,10 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       }
       if (st.fit_n < 2) st.fit_i_load[st.fit_n] = st.i_load;
 
-      if (!back_open && back_large && abs(back + st.fit_di_cur) <= back_margin)
+      if (!back_open && back_large && abs(back + st.fit_di_cur) <= back_margin) {
         st.back_wait = 2;
+        st.back_jump = back;
+      }
       st.fit_last_ts = in->ts;
       st.fit_last_isum = in->isum;
       st.fit_t[st.fit_n] = ts_diff(in->ts, st.fit_first_ts);

@@ -660,9 +660,8 @@ module ag_tdet
   // RETURN
   // The observer's change on a sample the fit takes is registered and judged
   // a clock later, so the compares stay off the observer's path. A jump of an
-  // equal outlier pair comes back within two valid samples, as the change of
-  // the fit's own step, so a return counts only once two valid samples have
-  // passed without that jump back.
+  // equal outlier pair comes back within two valid samples, so a return counts
+  // only once two valid samples have passed without a change that cancels it.
   typedef logic signed [ISumW+2:0] back_t;
 
   localparam int unsigned RelW = ISumW + 8;
@@ -677,6 +676,7 @@ module ag_tdet
   back_t             back_diff_q;  // i_load less that of the valid sample before
   back_t             back_gap;
   back_t             back_undo_gap;
+  back_t             back_jump_q;  // the change of the waiting return
   logic              back_large;
   logic              back_hit;
   logic              back_undo;
@@ -694,7 +694,7 @@ module ag_tdet
   end
 
   assign back_gap = back_diff_q + back_t'(fit_cur_q);
-  assign back_undo_gap = back_diff_q - back_t'(fit_cur_q);
+  assign back_undo_gap = back_diff_q + back_jump_q;
   assign back_large = back_diff_q >= back_margin_q || back_diff_q <= back_floor_q;
   assign back_hit = back_large && back_gap <= back_margin_q && back_gap >= back_floor_q;
   assign back_undo = back_large && back_undo_gap <= back_margin_q && back_undo_gap >= back_floor_q;
@@ -704,6 +704,7 @@ module ag_tdet
       back_take_q  <= 1'b0;
       back_valid_q <= 1'b0;
       back_wait_q  <= '0;
+      back_jump_q  <= '0;
       returned_q   <= 1'b0;
     end else begin
       back_take_q  <= fit_join && !fit_start;
@@ -720,6 +721,7 @@ module ag_tdet
         end
       end else if (back_take_q && back_hit) begin
         back_wait_q <= BackHold;
+        back_jump_q <= back_diff_q;
       end
     end
   end
