@@ -1371,7 +1371,10 @@ While the removal runs, every usable beat whose distance count comes through
 loads the removal again with the smaller count of that clock, until the
 timeout. A count of zero or below aborts it there and the event hands back. The
 removal thus ends where the beats during it put the summed current, because the
-load mean at the fallback can read a few A off the load.
+load mean at the fallback can read a few A off the load. The removal after a
+plausibility fault is loaded once, because the fault has put the observer in
+doubt, and a wrong ESR can throw its mean far past the load while the removal
+runs.
 
 A plausibility fault says that the observer and the capacitor fit disagree.
 Taken in the trip's direction, the fit is kept unless it lies more than

@@ -452,10 +452,11 @@ module ag_cbs_seq_fsm
           end
 
           // The removal is corrected from the distance of every beat that
-          // comes through while it runs, until the timeout.
+          // comes through while it runs, until the timeout. After a
+          // plausibility fault the observer is in doubt, and it is not.
           if (!track_busy && !override_q.load) begin
             state_d = EvtHandback;
-          end else if (removal_fresh_i && !timeout) begin
+          end else if (removal_fresh_i && !timeout && fallback_q != FallbackPlausibility) begin
             override_d = removal_i;
             if (!excess_i) state_d = EvtHandback;
           end
