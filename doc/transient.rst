@@ -877,6 +877,11 @@ four partial products that the subtraction for ``delta'`` adds in, and
 ``s tau^2`` is formed as ``s`` times ``tau^2``. The widest
 product formed in one clock is the end instant times ``1 / T``, 21 by 21 bits.
 
+The sum of the offsets in current for ``o_mean`` is taken in stage 7 from the
+ripple products, beside the offsets themselves, in carry-save form with the
+two halves of its last add registered apart. Its product by ``1 / N`` is then
+formed from registered part products in stages 8 and 9.
+
 Carrier phases are kept in cycles, as fractions of ``T``, so that the modulo
 of every position is the dropping of the integer part. The offsets are kept
 divided by ``(m1 + m2) T``, which leaves ``(1 - D) w - D (1 - D) / 2`` or
@@ -916,8 +921,8 @@ would delay the unlimited instants by nine clocks.
    * - 4 to 9
      - ``s tau^2`` (4), ``Q'`` summed (5) and saturated (6), ``delta'^2`` (6);
        carrier phases at the origin and the takeover (4), ripple products (5
-       and 6), offsets normalized and in current (7), their extremes and
-       their mean (8 and 9)
+       and 6), offsets normalized and in current and their sum (7), their
+       extremes and their mean (8 and 9)
    * - 7 to 9
      - ``k Q'`` and ``D delta'^2``
    * - 10 and 11

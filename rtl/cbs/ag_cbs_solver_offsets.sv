@@ -52,7 +52,7 @@ module ag_cbs_solver_offsets
   localparam int unsigned KtProdW = CycW + 1 + MtW + 1;  // Q.28
   localparam int unsigned SumW = CurW + 3;  // signed Q20.12, eight offsets
   localparam int unsigned RecipW = 17;  // 2^16 / N
-  localparam int unsigned MeanProdW = SumW + RecipW + 1;
+  localparam int unsigned MeanProdW = SumW + RecipW;
 
   typedef logic [CycW-1:0] cyc_t;
   typedef logic signed [EW-1:0] e_t;
@@ -321,7 +321,6 @@ module ag_cbs_solver_offsets
   e_t   [NumPhases-1:0] for_max_g_q;
   e_t   [NumPhases-1:0] for_min_g_q;
   cur_t [NumPhases-1:0] current_g_q;
-  phase_mask_t take_g_q;
   logic none_g_q;
 
   always_ff @(posedge clk_i) begin
@@ -332,7 +331,6 @@ module ag_cbs_solver_offsets
       current_g_q[p] <= high_f_q[p] ? cur_t'(cur_prod[p] >>> 16) - half_cur :
           half_cur - cur_t'(cur_prod[p] >>> 16);
     end
-    take_g_q <= take_f;
     none_g_q <= take_f == '0;
   end
 
@@ -409,12 +407,99 @@ module ag_cbs_solver_offsets
     o_min_i_q  <= none_h_q ? '0 : current_h_q[min_pick.index];
   end
 
-  // STAGES 8 AND 9: MEAN OFFSET
+  // STAGES 7 TO 9: MEAN OFFSET
   // The sampled sum already holds the offsets of the phases, so the window of
   // the sum moves by their sum over N. It cancels only where the carriers
   // interleave evenly, and at one phase it is that phase's own offset.
   typedef logic signed [SumW-1:0] sum_t;
+  typedef logic [SumW-1:0] word_t;
   typedef logic [RecipW-1:0] recip_t;
+
+  localparam int unsigned Terms = 2 * NumPhases + 1;
+  localparam int unsigned SumLowW = 16;
+  localparam int unsigned SumHighW = SumW - SumLowW;
+  localparam int unsigned RecipLowW = 8;
+  localparam int unsigned RecipHighW = RecipW - RecipLowW;
+
+  function automatic logic [1:0][SumW-1:0] compress(word_t a, word_t b, word_t c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  // Term selects, stage 6
+  phase_mask_t take_e_q;
+  phase_mask_t keep_high_f_q;
+  phase_mask_t keep_low_f_q;
+  logic [3:0] taken_f_q;
+
+  always_ff @(posedge clk_i) begin
+    take_e_q      <= take_d_q;
+    keep_high_f_q <= take_e_q & high_e_q;
+    keep_low_f_q  <= take_e_q & ~high_e_q;
+    taken_f_q     <= 4'($countones(take_e_q));
+  end
+
+  // The sum is formed in stage 7 beside the offsets in current, from the same
+  // products, so that the product by 1 / N gets stages 8 and 9. A term c - h
+  // is taken as c + ~h + 1 and h - c as ~c + h + 1. All terms are reduced in
+  // carry-save form, and the two halves of the last add are registered apart,
+  // the carry of the low half staying in its top bit.
+  word_t cur_term[NumPhases];
+  word_t half_term;
+  word_t level0[Terms];
+  word_t level1[12];
+  word_t level2[8];
+  word_t level3[6];
+  word_t level4[4];
+  word_t level5[3];
+  word_t level6[2];
+
+  assign half_term = word_t'(sum_t'(half_cur));
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      cur_term[p]   = word_t'(sum_t'(cur_t'(cur_prod[p] >>> 16)));
+      level0[2*p]   = ({SumW{keep_high_f_q[p]}} & cur_term[p]) |
+          ({SumW{keep_low_f_q[p]}} & ~cur_term[p]);
+      level0[2*p+1] = ({SumW{keep_high_f_q[p]}} & ~half_term) |
+          ({SumW{keep_low_f_q[p]}} & half_term);
+    end
+    level0[Terms-1] = word_t'(taken_f_q);
+
+    for (int i = 0; i < 5; i++) begin
+      {level1[2*i+1], level1[2*i]} = compress(level0[3*i], level0[3*i+1], level0[3*i+2]);
+    end
+    level1[10] = level0[15];
+    level1[11] = level0[16];
+
+    for (int i = 0; i < 4; i++) begin
+      {level2[2*i+1], level2[2*i]} = compress(level1[3*i], level1[3*i+1], level1[3*i+2]);
+    end
+
+    for (int i = 0; i < 2; i++) begin
+      {level3[2*i+1], level3[2*i]} = compress(level2[3*i], level2[3*i+1], level2[3*i+2]);
+    end
+    level3[4] = level2[6];
+    level3[5] = level2[7];
+
+    for (int i = 0; i < 2; i++) begin
+      {level4[2*i+1], level4[2*i]} = compress(level3[3*i], level3[3*i+1], level3[3*i+2]);
+    end
+
+    {level5[1], level5[0]} = compress(level4[0], level4[1], level4[2]);
+    level5[2] = level4[3];
+
+    {level6[1], level6[0]} = compress(level5[0], level5[1], level5[2]);
+  end
+
+  // The sum is sum_high_g_q 2^16 + sum_low_g_q. The offsets in current are below 2^29
+  // in magnitude, so the high half keeps its sign without the low carry.
+  logic [SumLowW:0] sum_low_g_q;
+  logic signed [SumHighW-1:0] sum_high_g_q;
+
+  always_ff @(posedge clk_i) begin
+    sum_low_g_q  <= (SumLowW + 1)'(level6[0][SumLowW-1:0]) + (SumLowW + 1)'(level6[1][SumLowW-1:0]);
+    sum_high_g_q <= level6[0][SumW-1:SumLowW] + level6[1][SumW-1:SumLowW];
+  end
 
   recip_t recip;
 
@@ -432,31 +517,43 @@ module ag_cbs_solver_offsets
     endcase
   end
 
-  recip_t recip_h;
-  sum_t sum_h_q;
-  logic signed [MeanProdW-1:0] mean_prod;
-  cur_t o_mean_i_q;
+  recip_t recip_g;
 
   ag_cbs_solver_delay #(
       .Width(RecipW),
-      .Depth(7)
+      .Depth(6)
   ) u_delay_recip (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i(recip),
-      .data_o(recip_h)
+      .data_o(recip_g)
   );
 
+  // Part products of the sum and 1 / N
+  logic [RecipLowW-1:0] recip_low;
+  logic signed [RecipHighW:0] recip_high;
+
+  assign recip_low  = recip_g[RecipLowW-1:0];
+  assign recip_high = $signed({1'b0, recip_g[RecipW-1:RecipLowW]});
+
+  logic [SumLowW+RecipLowW:0] low_low_h_q;
+  logic signed [SumLowW+RecipHighW+1:0] low_high_h_q;
+  logic signed [SumHighW+RecipLowW:0] high_low_h_q;
+  logic signed [SumHighW+RecipHighW:0] high_high_h_q;
+
   always_ff @(posedge clk_i) begin
-    sum_t total;
-    total = '0;
-    for (int p = 0; p < NumPhases; p++) begin
-      if (take_g_q[p]) total += sum_t'(current_g_q[p]);
-    end
-    sum_h_q <= total;
+    low_low_h_q   <= sum_low_g_q * recip_low;
+    low_high_h_q  <= $signed({1'b0, sum_low_g_q}) * recip_high;
+    high_low_h_q  <= sum_high_g_q * $signed({1'b0, recip_low});
+    high_high_h_q <= sum_high_g_q * recip_high;
   end
 
-  assign mean_prod = MeanProdW'(sum_h_q) * $signed({1'b0, recip_h});
+  logic signed [MeanProdW-1:0] mean_prod;
+  cur_t o_mean_i_q;
+
+  assign mean_prod = MeanProdW'($signed({1'b0, low_low_h_q})) +
+      (MeanProdW'(low_high_h_q) <<< RecipLowW) + (MeanProdW'(high_low_h_q) <<< SumLowW) +
+      (MeanProdW'(high_high_h_q) <<< (SumLowW + RecipLowW));
 
   always_ff @(posedge clk_i) begin
     o_mean_i_q <= cur_t'(mean_prod >>> (RecipW - 1));
