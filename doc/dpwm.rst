@@ -433,10 +433,15 @@ the earliest, and each interval loses its dead time at the start. A high side
 already on at the load still keeps its minimum on-time.
 
 During the hold, phase p asks for the high side while its own carrier is below
-``max(floor(hold_duty * P / 2^16) - C[p], 0)``, with the period in force when
-the load was seen and the phase's dead-time compensation of the cycle, and for
-the low side otherwise. The hold duty therefore goes through the same
-compensation as the modulator's. The hold is not dithered.
+``max(K_h[p] - C[p], 0)``, with the phase's dead-time compensation of the cycle,
+and for the low side otherwise. The hold's on-time
+``T_h = floor(hold_duty * P / 2^12)`` has 4 fraction bits and uses the period
+in force when the load was seen. ``K_h[p]`` is ``T_h >> 4`` plus a carry that
+each phase forms at every carrier start by the rule of the modulator's dither,
+from a 4-bit hold accumulator of its own. The accumulator moves in and outside
+a hold and is cleared with dither off. The hold duty therefore goes through the
+same dither and compensation as the modulator's, and a long hold keeps the mean
+on-time of the modulator at that duty.
 
 The override reports its progress in ``override_state_o`` in every cycle, from
 its own registers:

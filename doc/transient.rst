@@ -739,7 +739,9 @@ held duty carries the low-to-high dead time that every pulse loses and the
 conduction drop of the pre-event load, and the conduction slope moves it to
 the working load, so each phase holds its level. A hold at ``duty_ff`` would
 lose ``dead_lh`` ticks of every pulse and drift by that many ticks of the
-high-side slope a phase in every period.
+high-side slope a phase in every period. For the same reason the DPWM dithers
+the hold's on-time as it does the modulator's (DPWM, Override). Cut to whole
+ticks, the hold would run up to one tick a period short of the preset duty.
 
 The bound uses the ripple of the steady carrier, not the sensed phase
 currents, so a balance error between the phases is not seen, and the offsets

@@ -134,7 +134,7 @@ module ag_transient_formal
   logic    override_high;
   logic    override_hold;
   logic    override_release;
-  period_t hold_ticks;
+  ontime_t hold_time;
   cbs_seg_e override_seg;
   logic    override_first;
   logic    override_last;
@@ -149,7 +149,7 @@ module ag_transient_formal
       .high_o      (override_high),
       .hold_o      (override_hold),
       .release_o   (override_release),
-      .hold_ticks_o(hold_ticks),
+      .hold_time_o (hold_time),
       .seg_o       (override_seg),
       .first_o     (override_first),
       .last_o      (override_last),
@@ -171,6 +171,6 @@ module ag_transient_formal
 
   assign unused_outputs = ^{shadow, pending, apply, cfg_plant, cfg_dpwm, cfg_comp, cfg_pm, cfg_seq,
                             cfg_prot, cfg_sense, cfg_tdet, cfg_pest, vin_code, freeze, preset,
-                            preset_duty, i_work, hold_ticks};
+                            preset_duty, i_work, hold_time};
 
 endmodule

@@ -55,26 +55,26 @@ module ag_dpwm
   logic     override_high;
   logic     override_hold;
   logic     override_release;
-  period_t  hold_ticks;
+  ontime_t  hold_time;
   cbs_seg_e override_seg;
   logic     override_first;
   logic     override_last;
   tick_t    override_remain;
 
   ag_dpwm_override u_override (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .override_i  (override_i),
-      .period_i    (period),
-      .busy_o      (override_busy),
-      .high_o      (override_high),
-      .hold_o      (override_hold),
-      .release_o   (override_release),
-      .hold_ticks_o(hold_ticks),
-      .seg_o       (override_seg),
-      .first_o     (override_first),
-      .last_o      (override_last),
-      .remain_o    (override_remain)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .override_i (override_i),
+      .period_i   (period),
+      .busy_o     (override_busy),
+      .high_o     (override_high),
+      .hold_o     (override_hold),
+      .release_o  (override_release),
+      .hold_time_o(hold_time),
+      .seg_o      (override_seg),
+      .first_o    (override_first),
+      .last_o     (override_last),
+      .remain_o   (override_remain)
   );
 
   // DEAD-TIME COMPENSATION
@@ -133,7 +133,7 @@ module ag_dpwm
         .enable_i      (phase_enable[p]),
         .release_i     (override_release),
         .min_on_i      (cfg_i.min_on),
-        .hold_ticks_i  (hold_ticks),
+        .hold_time_i   (hold_time),
         .dead_comp_i   (dead_comp[p]),
         .high_o        (modulator_high[p]),
         .hold_high_o   (hold_high[p])

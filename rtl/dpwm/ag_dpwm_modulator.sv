@@ -11,7 +11,7 @@ module ag_dpwm_modulator
     input  logic                   enable_i,
     input  logic                   release_i,       // override ends at this edge
     input  logic    [MinTimeW-1:0] min_on_i,
-    input  period_t                hold_ticks_i,
+    input  ontime_t                hold_time_i,
     input  logic    [     DeadW:0] dead_comp_i,     // dead time the current hands to the high side
     output logic                   high_o,
     output logic                   hold_high_o
@@ -159,9 +159,32 @@ module ag_dpwm_modulator
     end
   end
 
+  // HOLD DITHER
+  // A hold can last thousands of ticks, so its on-time fraction is dithered
+  // like the modulator's, by an accumulator of its own that moves at every
+  // carrier start. A truncated hold ran up to a tick a cycle short of the
+  // modulator at the same duty.
+  logic        [OnTimeFracW-1:0] hold_acc_q;
+  logic                          hold_carry_q;
+  dither_sum_t                   hold_sum;
+  carrier_t                      hold_ticks;
+
+  assign hold_sum   = dither_sum_t'(hold_acc_q) + dither_sum_t'(hold_time_i[OnTimeFracW-1:0]);
+  assign hold_ticks = carrier_t'(hold_time_i[OnTimeW-1:OnTimeFracW]) + carrier_t'(hold_carry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_acc_q   <= '0;
+      hold_carry_q <= 1'b0;
+    end else if (cstart_next_i) begin
+      hold_acc_q   <= dither_en_i ? hold_sum[OnTimeFracW-1:0] : '0;
+      hold_carry_q <= dither_en_i & hold_sum[OnTimeFracW];
+    end
+  end
+
   // REQUESTS
   assign high_o      = armed_q & (carrier_q < on_ticks_q);
-  assign hold_high_o = carrier_q < less_comp(carrier_t'(hold_ticks_i), carrier_t'(dead_comp_i));
+  assign hold_high_o = carrier_q < less_comp(hold_ticks, carrier_t'(dead_comp_i));
 
   // CHECKS
   `AG_ASSERT_NEVER(CarrierOverflow, armed_q && (carrier_q == CarrierTop))

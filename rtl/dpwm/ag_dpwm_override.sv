@@ -7,14 +7,14 @@ module ag_dpwm_override
     input  override_t override_i,
     input  period_t   period_i,
     output logic      busy_o,
-    output logic      high_o,        // on interval
-    output logic      hold_o,        // hold interval, each phase on its own carrier
-    output logic      release_o,     // the sequence ends at this edge
-    output period_t   hold_ticks_o,
-    output cbs_seg_e  seg_o,         // kind of the running interval
-    output logic      first_o,       // the running interval is the first of the sequence
-    output logic      last_o,        // the running interval is the last of the sequence
-    output tick_t     remain_o       // clocks of the running interval from this one on
+    output logic      high_o,       // on interval
+    output logic      hold_o,       // hold interval, each phase on its own carrier
+    output logic      release_o,    // the sequence ends at this edge
+    output ontime_t   hold_time_o,
+    output cbs_seg_e  seg_o,        // kind of the running interval
+    output logic      first_o,      // the running interval is the first of the sequence
+    output logic      last_o,       // the running interval is the last of the sequence
+    output tick_t     remain_o      // clocks of the running interval from this one on
 );
 
   `include "ag_assert.svh"
@@ -35,7 +35,7 @@ module ag_dpwm_override
   logic                        high_first_q;
   tick_t                       hold_len_q;
   tick_t                       last_len_q;
-  period_t                     hold_ticks_q;
+  ontime_t                     hold_time_q;  // ticks with 4 fraction bits
 
   // LOAD
   tick_t                       load_first_len;
@@ -91,7 +91,7 @@ module ag_dpwm_override
       high_first_q <= 1'b0;
       hold_len_q   <= '0;
       last_len_q   <= '0;
-      hold_ticks_q <= '0;
+      hold_time_q  <= '0;
     end else begin
       segment_q <= segment_d;
       remain_q  <= remain_d;
@@ -99,7 +99,7 @@ module ag_dpwm_override
         high_first_q <= override_i.high_first;
         hold_len_q   <= override_i.t_hold;
         last_len_q   <= load_last_len;
-        hold_ticks_q <= period_t'(hold_product >> DutyW);
+        hold_time_q  <= ontime_t'(hold_product >> (DutyW - OnTimeFracW));
       end
     end
   end
@@ -109,7 +109,7 @@ module ag_dpwm_override
   assign release_o = busy_o && segment_d == SegIdle;
   assign high_o       = (segment_q == SegFirst && high_first_q) || (segment_q == SegLast && !high_first_q);
   assign hold_o = segment_q == SegHold;
-  assign hold_ticks_o = hold_ticks_q;
+  assign hold_time_o = hold_time_q;
   assign first_o = segment_q == SegFirst;
   assign last_o = segment_q == SegLast;
   assign remain_o = remain_q;

@@ -486,6 +486,7 @@ module tb_dpwm;
       "dpwm_commit":     test_commit();
       "dpwm_late_add":   test_late_add();
       "dpwm_join":       test_join();
+      "dpwm_hold_dither": test_hold_dither();
       default:           $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -85,7 +85,9 @@ module tb_dpwm_model
   kind_e seq_kind[3];
   int seq_left[3];
   int seq_place[3];  // 0 first, 1 hold, 2 last of the loaded order
-  int hold_ticks;
+  int hold_time;  // ticks with 4 fraction bits
+  int hold_acc[NumPhases];
+  int hold_carry[NumPhases];
 
   // REQUESTS THIS CYCLE
   gate_t [NumPhases-1:0] request;
@@ -97,7 +99,8 @@ module tb_dpwm_model
       enabled = run_i && active_i[p];
       if (seq_count != 0) begin
         high = seq_kind[0] == KindHigh
-            || (seq_kind[0] == KindHold && carrier[p] < less_comp(hold_ticks, dead_comp[p]));
+            || (seq_kind[0] == KindHold
+                && carrier[p] < less_comp(hold_time / 16 + hold_carry[p], dead_comp[p]));
       end else begin
         high = armed[p] && carrier[p] < on_ticks[p];
       end
@@ -178,7 +181,9 @@ module tb_dpwm_model
       master          <= PeriodMin - CaptureLead;
       period          <= PeriodMin;
       captured_period <= PeriodMin;
-      hold_ticks      <= 0;
+      hold_time       <= 0;
+      hold_acc        <= '{default: 0};
+      hold_carry      <= '{default: 0};
       seq_count       <= 0;
       ripple_duty     <= 0;
       ripple_period   <= 0;
@@ -294,7 +299,7 @@ module tb_dpwm_model
             count++;
           end
         end
-        hold_ticks <= int'(override_i.hold_duty) * period / 65536;
+        hold_time <= int'(override_i.hold_duty) * period / 4096;
       end else if (busy_now) begin
         lengths[0]--;
         if (lengths[0] == 0) begin
@@ -321,6 +326,13 @@ module tb_dpwm_model
         next_carrier = cstart_next ? 0 : (carrier[p] == CarrierTop ? CarrierTop : carrier[p] + 1);
         next_ticks   = on_ticks[p];
         if (cstart_next) begin
+          if (cfg_i.dither_en) begin
+            hold_acc[p]   <= (hold_acc[p] + hold_time % 16) % 16;
+            hold_carry[p] <= (hold_acc[p] + hold_time % 16) / 16;
+          end else begin
+            hold_acc[p]   <= 0;
+            hold_carry[p] <= 0;
+          end
           if (cfg_i.dither_en) begin
             sum = accumulator[p] + on_time[p] % 16;
             next_ticks = on_time[p] / 16 + sum / 16;

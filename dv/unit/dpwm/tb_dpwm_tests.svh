@@ -166,6 +166,47 @@
     end
   endtask
 
+  // HOLD DITHER
+  // A hold of many cycles keeps the dithered mean of the modulator at its
+  // duty, so 16 hold pulses sum to the on-time with its fraction.
+  task automatic test_hold_dither();
+    int period;
+    int dead;
+    int hold_time;
+    int value;
+
+    period     = random_range(167, 400);
+    cfg.period = period_t'(period);
+    cfg.min_on = 5;
+    dead       = at_least_one(int'(cfg.dead_lh));
+    for (int p = 0; p < NumPhases; p++) duty[p] = duty_t'(random_range('h3000, 'h6000));
+
+    for (int pass = 0; pass < 3; pass++) begin
+      cfg.dither_en = pass != 2;
+      value = random_range('h3000, 'h6000);
+      while (((value * period / 4096) % 16) != (pass == 1 ? 15 : 8)) value++;
+      hold_time = value * period / 4096;
+      wait_wraps(2);
+      pulse_load(1'b1, 0, 20 * period, 0, value);
+      step(period);
+      clear_logs();
+      step(18 * period);
+      if (!dut_busy) fail("hold ended early");
+
+      for (int p = 0; p < NumPhases; p++) begin
+        int total;
+        int expected;
+        total    = sum_of_pulses(p, 16) + 16 * dead;
+        expected = cfg.dither_en ? hold_time : 16 * (hold_time / 16);
+        if (total != expected) begin
+          fail($sformatf("phase %0d dither %0d: 16 hold pulses sum to %0d ticks, expected %0d", p,
+                         cfg.dither_en, total, expected));
+        end
+      end
+      wait_idle();
+    end
+  endtask
+
   // DEAD TIMES
   task automatic test_dead();
     int pairs[$];
