@@ -494,8 +494,11 @@ condition, and the solver behaves as with a window on the average current.
 
 The solver also gives an early result on ``early_o``, of the same type, valid
 for one clock exactly ``CbsEarlyLatency`` (24) clocks after the request. It
-carries the unlimited solution of that request as soon as its instants exist,
-so that a first interval shorter than the full latency can be ended on time:
+carries the first instants of that request as soon as they exist, so that a
+first interval shorter than the full latency can be ended on time. The limit
+test and the first ramp of the limited solution (Current window) are known by
+then, so a limited solution's early result ends its first interval at the
+window and holds there:
 
 .. list-table::
    :header-rows: 1
@@ -506,16 +509,21 @@ so that a first interval shorter than the full latency can be ended on time:
        ``takeover``
      - as in the full result
    * - ``t_on``, ``t_off``
-     - unlimited instants rounded to ticks and cut at ``CBS_TMAX``, or zero
-       with ``radicand_neg``
+     - instants rounded to ticks and cut at ``CBS_TMAX``, or zero with
+       ``radicand_neg``. The first is the limited solution's first ramp when
+       ``limited`` is set and the unlimited one otherwise, and the second is
+       the unlimited one.
    * - ``cut``
      - one of the two was cut at its maximum
-   * - ``t_hold``, ``limited``
-     - always zero
+   * - ``limited``
+     - the limit test of the full result, and zero with ``radicand_neg``
+   * - ``t_hold``
+     - ``T_HOLD_MAX`` with ``limited``, zero otherwise
 
-The early instants have not seen the current window, the hold, the minimum
-on-time rule of the second interval or the end condition, so ``t_on``,
-``t_off``, ``t_hold``, ``limited`` and ``cut`` can differ from the full result.
+The early instants have not seen the hold's length, the minimum on-time rule of
+the second interval or the end condition, so ``t_on``, ``t_off``, ``t_hold``
+and ``cut`` can differ from the full result. The hold of a limited early
+result only keeps the phases at the window until the full result comes.
 The full result of the same request always follows,
 ``CbsLatency - CbsEarlyLatency`` (23) clocks after the early one, and replaces
 it.
@@ -1132,7 +1140,7 @@ provisional as the head of the first interval. Its request carries
 for its high side.
 
 The solver answers this request twice. Its early result (``early_i``) carries
-the unlimited instants ``CbsEarlyLatency`` clocks after the request, and the
+the first instants ``CbsEarlyLatency`` clocks after the request, and the
 full result follows ``CbsLatency`` clocks after it. Both count their first
 instant ``t_first`` from the provisional's takeover, so the first interval that
 the DPWM is given is the result's minus what the provisional has already run::
@@ -1142,18 +1150,23 @@ the DPWM is given is the result's minus what the provisional has already run::
 
 with ``L = CbsEarlyLatency`` for the early result and ``L = CbsLatency`` for
 the full one. The early result sets only where the provisional's first interval
-ends. It is loaded with its second instant and no hold, and the full result
-replaces it when it comes. An early result of the other order or with
+ends. It is loaded with its second instant and its hold, and the full result
+replaces it when it comes. A limited early result therefore ends the
+provisional at the window's ramp bound and holds from there, so that the
+provisional and the early result stay within the window as the full result
+does. An early result of the other order or with
 ``radicand_neg`` is ignored, and the provisional runs on until the full result.
 Only the first request of an event has its early result used.
 
 A result whose first interval is covered already loads a first interval of
 zero, so the DPWM goes straight to its hold or second interval, and the
 sequencer asks for a re-solve from the next usable sample. When an early result
-has already ended the first interval, the DPWM is running the second one, and
-the full result's second interval is shortened by the clocks that lie past its
-own first instant, so that its end stays where the result put it. An early
-result whose first interval is covered is loaded the same way. The sequencer
+has already ended the first interval, the DPWM is running the second one or the
+hold, and the full result's hold, or its second interval when it has no hold,
+is shortened by the clocks that lie past its own first instant, so that its end
+stays where the result put it. An unlimited early result whose first interval
+is covered is loaded the same way, and a limited one goes straight to its
+hold. The sequencer
 also asks for a re-solve when the first full result's order differs from the
 provisional's. The re-solves of the first interval then follow as for any
 result. The kind of interval does not change when a result replaces the

@@ -338,10 +338,12 @@ module ag_cbs_seq
   logic  result_cut_hold;
   tick_t load_on;
   tick_t load_off;
+  tick_t load_hold;
   logic  first_short;
   logic  early_load;
   tick_t early_first;
   tick_t early_second;
+  tick_t early_hold;
   logic  load_trigger;
   logic  resolve_due;
   logic  resolve_fits;
@@ -397,10 +399,12 @@ module ag_cbs_seq
       .result_cut_hold_o (result_cut_hold),
       .load_on_o         (load_on),
       .load_off_o        (load_off),
+      .load_hold_o       (load_hold),
       .first_short_o     (first_short),
       .early_load_o      (early_load),
       .early_first_o     (early_first),
       .early_second_o    (early_second),
+      .early_hold_o      (early_hold),
       .load_trigger_o    (load_trigger),
       .resolve_due_o     (resolve_due),
       .resolve_fits_o    (resolve_fits)
@@ -454,10 +458,12 @@ module ag_cbs_seq
       .result_cut_hold_i (result_cut_hold),
       .load_on_i         (load_on),
       .load_off_i        (load_off),
+      .load_hold_i       (load_hold),
       .first_short_i     (first_short),
       .early_load_i      (early_load),
       .early_first_i     (early_first),
       .early_second_i    (early_second),
+      .early_hold_i      (early_hold),
       .hold_duty_i       (hold_duty_q),
       .state_o           (state),
       .state_d_o         (state_d),

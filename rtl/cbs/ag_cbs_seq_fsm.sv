@@ -48,10 +48,12 @@ module ag_cbs_seq_fsm
     input  logic                        result_cut_hold_i,
     input  tick_t                       load_on_i,
     input  tick_t                       load_off_i,
+    input  tick_t                       load_hold_i,
     input  logic                        first_short_i,
     input  logic                        early_load_i,
     input  tick_t                       early_first_i,
     input  tick_t                       early_second_i,
+    input  tick_t                       early_hold_i,
     input  duty_t                       hold_duty_i,         // duty of every phase in a hold
     output evt_state_e                  state_o,
     output evt_state_e                  state_d_o,
@@ -359,6 +361,7 @@ module ag_cbs_seq_fsm
               override_d.load       = 1'b1;
               override_d.high_first = dir_up_q;
               override_d.hold_duty  = hold_duty_i;
+              override_d.t_hold     = early_hold_i;
               if (dir_up_q) begin
                 override_d.t_on  = early_first_i;
                 override_d.t_off = early_second_i;
@@ -382,7 +385,7 @@ module ag_cbs_seq_fsm
             override_d.load       = 1'b1;
             override_d.high_first = sol_i.high_first;
             override_d.t_on       = load_on_i;
-            override_d.t_hold     = sol_i.t_hold;
+            override_d.t_hold     = load_hold_i;
             override_d.hold_duty  = hold_duty_i;
             override_d.t_off      = load_off_i;
             cut_on_d              = result_cut_on_i;
@@ -656,7 +659,7 @@ module ag_cbs_seq_fsm
   assign unused_fields = ^{tdet_i.beat, tdet_i.ok, tdet_i.ts, tdet_i.dev, tdet_i.slope,
                            tdet_i.isum, tdet_i.i_load, tdet_i.trip, tdet_i.chk, tdet_i.di_cap,
                            tdet_i.plaus_fault, tdet_i.second, tdet_i.false_trip, tdet_i.code,
-                           sol_i.valid, sol_i.t_on, sol_i.t_off, sol_i.hold_duty, sol_i.limited,
+                           sol_i.valid, sol_i.t_on, sol_i.t_hold, sol_i.t_off, sol_i.hold_duty, sol_i.limited,
                            sol_i.headroom_low, sol_i.takeover, override_state_i.release_edge,
                            override_state_i.last, override_state_i.remain};
 

@@ -52,10 +52,12 @@ module ag_cbs_seq_solve
     output logic                        result_cut_hold_o,
     output tick_t                       load_on_o,
     output tick_t                       load_off_o,
+    output tick_t                       load_hold_o,
     output logic                        first_short_o,
     output logic                        early_load_o,
     output tick_t                       early_first_o,
     output tick_t                       early_second_o,
+    output tick_t                       early_hold_o,
     output logic                        load_trigger_o,
     output logic                        resolve_due_o,
     output logic                        resolve_fits_o
@@ -256,18 +258,22 @@ module ag_cbs_seq_solve
   assign first_short = first_rest <= 0;
 
   // When an early result has already ended the first interval, the DPWM runs
-  // the second one, which is shortened so that the full result's end holds.
+  // the second one, or the hold of a limited result, which is shortened so
+  // that the full result's end holds.
   cbs_seg_e provisional_seg;
   logic second_running;
   tick_t sol_second;
   tick_t load_on_rise;
   trim_t end_rest;
+  trim_t hold_rest;
   tick_t second_len;
+  tick_t hold_len;
 
   assign provisional_seg = dir_up_i ? CbsSegHigh : CbsSegLow;
   assign second_running = early_loaded_i && track_busy && track_seg != provisional_seg;
   assign sol_second = sol_i.high_first ? sol_i.t_off : sol_i.t_on;
   assign end_rest = trim_t'({2'b00, sol_first}) + trim_t'({2'b00, sol_second}) - trim_i;
+  assign hold_rest = trim_t'({2'b00, sol_first}) + trim_t'({2'b00, sol_i.t_hold}) - trim_i;
   assign load_on_rise = rise_after_low ? on_after_dead : sol_i.t_on;
 
   always_comb begin
@@ -280,7 +286,9 @@ module ag_cbs_seq_solve
     end
 
     second_len = sol_i.high_first ? sol_i.t_off : load_on_rise;
-    if (first_short && second_running) second_len = trim_sat(end_rest);
+    hold_len   = sol_i.t_hold;
+    if (first_short && second_running && sol_i.t_hold != '0) hold_len = trim_sat(hold_rest);
+    else if (first_short && second_running) second_len = trim_sat(end_rest);
 
     load_on  = load_on_rise;
     load_off = sol_i.t_off;
@@ -296,12 +304,14 @@ module ag_cbs_seq_solve
 
   assign load_on_o     = load_on;
   assign load_off_o    = load_off;
+  assign load_hold_o   = provisional_i ? hold_len : sol_i.t_hold;
   assign first_short_o = first_short;
 
   // EARLY RESULT
-  // The unlimited instants of the first request come before the full result
-  // and only end the provisional's first interval. The full result replaces
-  // them, and an early result of the other order is left to it.
+  // The early instants of the first request come before the full result and
+  // only end the provisional's first interval, at the window's ramp bound
+  // when the solution is limited. The full result replaces them, and an early
+  // result of the other order is left to it.
   trim_t early_trim;
   trim_t early_rest;
   tick_t early_first;
@@ -318,11 +328,12 @@ module ag_cbs_seq_solve
 
   always_comb begin
     early_second = early_i.high_first ? early_i.t_off : early_rise ? early_on_after_dead : early_i.t_on;
-    if (early_rest <= 0) early_second = trim_sat(early_end_rest);
+    if (early_rest <= 0 && !early_i.limited) early_second = trim_sat(early_end_rest);
   end
 
   assign early_first_o  = trim_sat(early_rest);
   assign early_second_o = early_second;
+  assign early_hold_o   = early_i.t_hold;
 
   // SOLVER REQUEST
   always_comb begin
@@ -344,7 +355,7 @@ module ag_cbs_seq_solve
   logic unused_fields;
   assign unused_fields = ^{sol_i.hold_duty, sol_i.limited, sol_i.radicand_neg, sol_i.headroom_low,
                            sol_i.takeover,
-                           early_i.t_hold, early_i.hold_duty, early_i.limited, early_i.cut,
+                           early_i.hold_duty, early_i.cut,
                            early_i.headroom_low, early_i.takeover,
                            override_state_i.release_edge, override_state_i.high,
                            override_state_i.hold, inv_m1_i[InvMW-InvPartW-1:0]};

@@ -604,6 +604,7 @@ module ag_cbs_solver
       .second_free_i (second_free),
       .off_zero_i    (off_zero_s),
       .off_min_i     (off_min_s),
+      .first_window_i(first_limited),
       .first_lim_i   (first_lim),
       .hold_lim_i    (hold_lim),
       .second_lim_i  (second_lim),

@@ -27,6 +27,7 @@ module ag_cbs_solver_result
     input  logic signed [         TqW-1:0]        second_free_i,
     input  logic signed [         TqW-1:0]        off_zero_i,
     input  logic signed [         TqW-1:0]        off_min_i,
+    input  logic signed [         TqW-1:0]        first_window_i,  // first ramp of the limited solution
     // Stage 37
     input  logic signed [         TqW-1:0]        first_lim_i,
     input  logic signed [         TqW-1:0]        hold_lim_i,
@@ -88,6 +89,17 @@ module ag_cbs_solver_result
 
   logic high_u;
   logic rad_negative_u;
+  logic limited_u;
+
+  ag_cbs_solver_delay #(
+      .Width(1),
+      .Depth(StTicks - StTest)
+  ) u_delay_limited_early (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(limited_i),
+      .data_o(limited_u)
+  );
 
   ag_cbs_solver_delay #(
       .Width(2),
@@ -204,15 +216,19 @@ module ag_cbs_solver_result
   // EARLY RESULT
   // The unlimited instants go out as soon as they exist, so that a short
   // first interval can end before the full result arrives. They skip the
-  // minimum on-time rule, the window, the hold and the end condition.
+  // minimum on-time rule, the hold's length and the end condition. A limited
+  // solution's first ramp is already known, so its early result ends the
+  // first interval there and holds until the full result replaces it.
+  logic signed [TqW-1:0] first_early;
   logic [TickW:0] on_early;
   logic [TickW:0] off_early;
   logic none_early;
   logic over_on_early;
   logic over_off_early;
 
-  assign on_early = to_ticks((TqW + 1)'(high_u ? first_free_i : second_free_i));
-  assign off_early = to_ticks((TqW + 1)'(high_u ? second_free_i : first_free_i));
+  assign first_early = limited_u ? first_window_i : first_free_i;
+  assign on_early = to_ticks((TqW + 1)'(high_u ? first_early : second_free_i));
+  assign off_early = to_ticks((TqW + 1)'(high_u ? second_free_i : first_early));
   assign none_early = rad_negative_u || no_solution_u;
   assign over_on_early = on_early[TickW] || (on_early[TickW-1:0] > t_on_max_u);
   assign over_off_early = off_early[TickW] || (off_early[TickW-1:0] > t_off_max_u);
@@ -227,9 +243,9 @@ module ag_cbs_solver_result
       early_q.high_first   <= high_u;
       early_q.t_on         <= none_early ? '0 : over_on_early ? t_on_max_u : on_early[TickW-1:0];
       early_q.t_off        <= none_early ? '0 : over_off_early ? t_off_max_u : off_early[TickW-1:0];
-      early_q.t_hold       <= '0;
+      early_q.t_hold       <= (limited_u && !none_early) ? t_hold_max_u : '0;
       early_q.hold_duty    <= duty_u;
-      early_q.limited      <= 1'b0;
+      early_q.limited      <= limited_u && !none_early;
       early_q.cut          <= !none_early && (over_on_early || over_off_early);
       early_q.radicand_neg <= none_early;
       early_q.headroom_low <= headroom_low_u;

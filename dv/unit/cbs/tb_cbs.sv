@@ -135,6 +135,7 @@ module tb_cbs;
   vincode_t                    vin_code;
   cbs_req_t                    req;
   cbs_sol_t                    sol;
+  cbs_sol_t                    early;
   ts_t                         now;
   phase_mask_t                 cstart;
   phase_mask_t                 active;
@@ -168,6 +169,7 @@ module tb_cbs;
       .cstart_i  (cstart),
       .active_i  (active),
       .period_i  (period),
+      .early_o   (early),
       .sol_o     (sol)
   );
 
@@ -181,6 +183,7 @@ module tb_cbs;
   } pending_t;
 
   pending_t pending        [$];
+  cbs_sol_t earlies        [$];
   longint   cycle;
   int       errors;
   int       requests;
@@ -195,11 +198,41 @@ module tb_cbs;
     else if (errors == MaxReports + 1) $display("further errors are counted only");
   endfunction
 
+  // EARLY RESULT CHECK
+  // A limited solution's early result already ends its first interval at the
+  // window, as the full result does, and holds there. In the second half the
+  // minimum on-time rule can move a low-first result's first interval.
+  function automatic void check_early(cbs_sol_t first_look, logic second_half);
+    if (sol.radicand_neg) return;
+    if (first_look.limited !== sol.limited) begin
+      fail($sformatf("cycle %0d: early limited %b, result %b", cycle, first_look.limited,
+                     sol.limited));
+    end else if (sol.limited && first_look.high_first == sol.high_first && !second_half) begin
+      if (sol.high_first ? first_look.t_on != sol.t_on : first_look.t_off != sol.t_off) begin
+        fail($sformatf("cycle %0d: early first ramp %0d, result %0d", cycle,
+                       sol.high_first ? first_look.t_on : first_look.t_off,
+                       sol.high_first ? sol.t_on : sol.t_off));
+      end
+      if (first_look.t_hold == '0) fail($sformatf("cycle %0d: limited early result without a hold",
+                                                  cycle));
+    end
+  endfunction
+
   // RESULT CHECK
   // Every result is judged at the falling edge, where the registers are settled.
   task automatic check_result();
     pending_t expected;
+    cbs_sol_t first_look;
     int verdict;
+    if (early.valid === 1'b1) earlies.push_back(early);
+    if (sol.valid === 1'b1) begin
+      if (earlies.size() == 0) begin
+        fail($sformatf("cycle %0d: a result without an early result", cycle));
+      end else begin
+        first_look = earlies.pop_front();
+        if (pending.size() != 0) check_early(first_look, pending[0].req.second_half);
+      end
+    end
     if (sol.valid !== 1'b1) begin
       if (sol.valid !== 1'b0) fail($sformatf("cycle %0d: sol_o.valid is %b", cycle, sol.valid));
       if (pending.size() != 0 && pending[0].due < cycle) begin
@@ -413,6 +446,7 @@ module tb_cbs;
   task automatic reset(int clocks);
     rst_n = 1'b0;
     pending.delete();
+    earlies.delete();
     repeat (clocks) begin
       step();
       if (sol.valid !== 1'b0) fail("sol_o.valid not low in reset");
