@@ -182,8 +182,11 @@ cycle. With ``T`` taken from the cycle before the carrier start:
   Its carry adds one tick to ``K`` and its low 4 bits become the new ``a``.
 
 With a steady duty the carries over any 16 consecutive cycles number exactly
-``T & 15``, so the mean of ``K`` over those cycles is ``T / 16``. The
-accumulator only moves at carrier starts and ``dither_en`` is sampled there.
+``T & 15``, so the mean of ``K`` over those cycles is ``T / 16``. While the
+phase is enabled (see Requests) the accumulator only moves at carrier starts,
+and ``dither_en`` is sampled there. A phase that is not enabled holds it at 0,
+so every run of the converter and every join of a phase dithers from the same
+state as the first run after reset.
 
 Dead-time compensation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -553,6 +556,10 @@ that the tests measure are those of the uncompensated on-time.
    * - ``dpwm_dither``
      - Every on-time fraction with dither on, and with dither off. The sum of
        16 pulses against the on-time, and the mean against ``duty * P``.
+   * - ``dpwm_dither_restart``
+     - Runs of uneven length, each ended by ``run_i`` low, with a different
+       odd on-time fraction on every phase. After each restart the widths of
+       pulses 2 to 16 against the carries of an accumulator that starts at 0.
    * - ``dpwm_dead``
      - Dead times in both directions over their range, measured at every edge.
    * - ``dpwm_dead_comp``

@@ -60,7 +60,9 @@ module ag_dpwm_modulator
 
   assign dither_sum   = dither_sum_t'(dither_acc_q) + dither_sum_t'(on_time_q[OnTimeFracW-1:0]);
   assign dither_carry = dither_en_i & dither_sum[OnTimeFracW];
-  assign dither_acc_d = dither_en_i ? dither_sum[OnTimeFracW-1:0] : '0;
+  // A disabled phase holds the accumulator at zero, so every run dithers as
+  // the first one after reset.
+  assign dither_acc_d = (dither_en_i && enable_i) ? dither_sum[OnTimeFracW-1:0] : '0;
 
   // DEAD-TIME COMPENSATION
   carrier_t full_ticks;
@@ -115,6 +117,7 @@ module ag_dpwm_modulator
       on_ticks_q   <= on_ticks_d;
       skip_ticks_q <= skip_ticks_d;
     end else if (!enable_i) begin
+      dither_acc_q <= '0;
       skip_ticks_q <= '0;
     end
   end

@@ -476,6 +476,7 @@ module tb_dpwm;
     case (test_name)
       "dpwm_period":     test_period();
       "dpwm_dither":     test_dither();
+      "dpwm_dither_restart": test_dither_restart();
       "dpwm_dead":       test_dead();
       "dpwm_dead_comp":  test_dead_comp();
       "dpwm_random":     test_random();

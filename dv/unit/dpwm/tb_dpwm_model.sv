@@ -324,7 +324,7 @@ module tb_dpwm_model
           if (cfg_i.dither_en) begin
             sum = accumulator[p] + on_time[p] % 16;
             next_ticks = on_time[p] / 16 + sum / 16;
-            accumulator[p] <= sum % 16;
+            accumulator[p] <= (run_i && active_i[p]) ? sum % 16 : 0;
           end else begin
             next_ticks = on_time[p] / 16;
             accumulator[p] <= 0;
@@ -339,6 +339,7 @@ module tb_dpwm_model
             if (next_ticks < int'(cfg_i.min_on)) next_ticks = int'(cfg_i.min_on);
           end
         end else if (!(run_i && active_i[p])) begin
+          accumulator[p] <= 0;
           skipped[p] <= 0;
         end
         on_ticks[p] <= next_ticks;

@@ -166,6 +166,60 @@
     end
   endtask
 
+  // DITHER AFTER A RESTART
+  // Runs of uneven length leave the accumulators at different values when run
+  // falls. Every restart must then dither from zero, as after reset. The first
+  // pulse of a restart follows no low side, so its width is left out.
+  task automatic test_dither_restart();
+    int period;
+    int dead;
+    int whole[NumPhases];
+    int fraction[NumPhases];
+
+    period      = random_range(200, 667);
+    cfg.period  = period_t'(period);
+    cfg.min_on  = 5;
+    dead        = at_least_one(int'(cfg.dead_lh));
+    for (int p = 0; p < NumPhases; p++) begin
+      int value;
+      value = random_range('h3000, 'h6000);
+      while (((value * period / 4096) % 16) != 2 * p + 1) value++;
+      duty[p]     = duty_t'(value);
+      whole[p]    = (value * period / 4096) / 16;
+      fraction[p] = 2 * p + 1;
+    end
+    wait_wraps(2);
+
+    for (int restart = 0; restart < 3; restart++) begin
+      step(random_range(3, 11) * period + random_range(0, period - 1));
+      run = 1'b0;
+      step(random_range(1, 3) * period + random_range(0, period - 1));
+      clear_logs();
+      run = 1'b1;
+      step(18 * period);
+
+      for (int p = 0; p < NumPhases; p++) begin
+        int accumulator;
+        int summed;
+        accumulator = fraction[p];
+        summed = sum_of_pulses(p, 1);
+        for (int k = 2; k <= 16; k++) begin
+          int width;
+          int expected;
+          width = sum_of_pulses(p, k) - summed;
+          summed += width;
+          accumulator += fraction[p];
+          expected = whole[p] + accumulator / 16;
+          accumulator %= 16;
+          if (width + dead != expected) begin
+            fail($sformatf("restart %0d phase %0d pulse %0d: %0d ticks, %0d from a zero accumulator",
+                           restart, p, k, width + dead, expected));
+          end
+        end
+      end
+    end
+  endtask
+
   // DEAD TIMES
   task automatic test_dead();
     int pairs[$];
