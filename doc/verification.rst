@@ -766,7 +766,8 @@ the carrier start and last ``K - max(dead_lh, 1)`` cycles, where ``K`` is the
 whole on-time plus the dither carry. The accumulator value is not visible, so the
 checker keeps the set of the 16 values that are still consistent with the carries
 seen so far. Each pulse narrows the set, and a carry that fits no value is an
-error. A window is judged only when nothing else acts on the pulse: the phase is
+error. In every cycle in which a phase is not enabled the DPWM clears its
+accumulator, and the checker opens the set to all 16 values. A window is judged only when nothing else acts on the pulse: the phase is
 enabled and has its low side on at the carrier start, no kill, OC cut, low
 disable or override touches it, the period has been steady for two master
 cycles, and the pulse is clear of the minimum on-time and off-time.

@@ -183,9 +183,13 @@ module ag_ontime_check
                      whole > int'(cfg_i.dead_lh) + int'(cfg_i.min_on) + 2 &&
                      whole < clamp_period(cfg_i.period) - int'(cfg_i.min_off) - 2 &&
                      cycle + 1 + int'(cfg_i.dead_lh) - last_fall[p] > int'(cfg_i.min_off) + 1;
-          if (!run_i || !active_i[p]) states[p] = AllStates;
           armed[p] = 1'b1;
         end
+
+        // The DPWM clears the accumulator in every cycle in which the phase is
+        // not enabled. The set is opened rather than reset to zero, so that the
+        // clock of the clear against the carrier start does not matter.
+        if (!run_i || !active_i[p]) states[p] = AllStates;
 
         duty_q2[p] = duty_q1[p];
         duty_q1[p] = duty_i[p];
