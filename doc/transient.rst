@@ -1427,10 +1427,13 @@ While the removal runs, every usable beat whose distance count comes through
 loads the removal again with the smaller count of that clock, until the
 timeout. A count of zero or below aborts it there and the event hands back. The
 removal thus ends where the beats during it put the summed current, because the
-load mean at the fallback can read a few A off the load. The removal after a
-plausibility fault is loaded once, because the fault has put the observer in
-doubt, and a wrong ESR can throw its mean far past the load while the removal
-runs.
+load mean at the fallback can read a few A off the load. Only a beat strobed
+after the running interval began reloads it, because its clocks since the
+strobe are counted at the present rate. A sample strobed under a provisional's
+high side would read the provisional's current as already gone and end the
+removal at once. The removal after a plausibility fault is loaded once, because
+the fault has put the observer in doubt, and a wrong ESR can throw its mean far
+past the load while the removal runs.
 
 A plausibility fault says that the observer and the capacitor fit disagree.
 Taken in the trip's direction, the fit is kept unless it lies more than

@@ -170,6 +170,24 @@ module ag_cbs_seq_excess
 
   assign added_d = clear_i ? '0 : sat_math#(ExcessW)::add(added_q, step);
 
+  // RATE SINCE THE STROBE
+  // A beat's clocks since its strobe are counted at the present rate, which
+  // holds only where the override has run the same side since that strobe.
+  // A beat strobed before the last change still sets the distance, but it is
+  // not reported fresh, so a running removal is not loaded again from it. A
+  // sample taken under a provisional's high side would otherwise read the
+  // provisional's current as already gone.
+  short_age_t       steady_q;  // clocks the count has kept its present rate
+  short_age_t       steady_d;
+  short_age_t       age_short;
+  logic       [1:0] run_q;
+  logic             steady_a_q;
+  logic             steady_b_q;
+  logic             steady_c_q;
+
+  assign age_short = (age_i > ts_t'(AgeMax)) ? AgeMax : short_age_t'(age_i);
+  assign steady_d = ({run_high, run_low} != run_q) ? '0 : steady_q + short_age_t'(steady_q != AgeMax);
+
   // CURRENT ABOVE THE OBSERVED LOAD
   // After a real step the load has moved as well, and only the current above
   // the observed load is surplus. Each usable beat gives it from its own sum,
@@ -288,6 +306,11 @@ module ag_cbs_seq_excess
       ticks_q       <= '0;
       added_ticks_q <= '0;
       fresh_q       <= '0;
+      run_q         <= '0;
+      steady_q      <= '0;
+      steady_a_q    <= 1'b0;
+      steady_b_q    <= 1'b0;
+      steady_c_q    <= 1'b0;
     end else begin
       step_q        <= step;
       added_q       <= added_d;
@@ -300,7 +323,7 @@ module ag_cbs_seq_excess
       over_min_a_q  <= surplus(dir_up_i, isum_i, ISumMin);
       over_fit_a_q  <= fit_surplus(dir_up_i, isum_i, base_i, fit_step_i);
       pick_a_q      <= pick_i;
-      age_a_q       <= ((age_i > ts_t'(AgeMax)) ? AgeMax : short_age_t'(age_i)) + AgeLead;
+      age_a_q       <= age_short + AgeLead;
       beat_a_q      <= sample_i && !clear_i;
       over_b_q      <= OverProdW'(over_a) * $signed({1'b0, inv_removing});
       drift_b_q     <= DriftW'(step_q) * $signed({1'b0, age_a_q});
@@ -312,7 +335,12 @@ module ag_cbs_seq_excess
       smaller_q     <= (above_q < added_q) ? above_q : added_q;
       ticks_q       <= clear_i ? '0 : ticks_sat(whole);
       added_ticks_q <= clear_i ? '0 : ticks_sat(added_whole);
-      fresh_q       <= (clear_i || rebase_i) ? '0 : {fresh_q[1:0], beat_c_q};
+      fresh_q       <= (clear_i || rebase_i) ? '0 : {fresh_q[1:0], beat_c_q && steady_c_q};
+      run_q         <= {run_high, run_low};
+      steady_q      <= steady_d;
+      steady_a_q    <= age_short <= steady_q;
+      steady_b_q    <= steady_a_q;
+      steady_c_q    <= steady_b_q;
     end
   end
 
