@@ -221,6 +221,7 @@ module ag_cbs_seq
   // working load follows the held mean where the summed current meets it.
   logic         take_mean;
   logic         ref_hold;
+  logic         landed;
   logic         fit_ok;
   logic         land_follow;
   logic         land;
@@ -246,7 +247,7 @@ module ag_cbs_seq
       .di_cap_i     (tdet_i.di_cap),
       .chk_bad_i    (chk_bad),
       .take_mean_i  (take_mean),
-      .landed_i     (ref_hold),
+      .landed_i     (landed),
       .sample_i     (sample_ok),
       .isum_i       (tdet_i.isum),
       .second_beat_i(second_beat),
@@ -309,6 +310,7 @@ module ag_cbs_seq
       .excess_ticks_i(excess_ticks),
       .rebase_o      (rebase),
       .ref_hold_o    (ref_hold),
+      .landed_o      (landed),
       .excess_pick_o (excess_pick),
       .ref_o         (excess_ref),
       .excess_o      (excess),

@@ -21,6 +21,7 @@ module ag_cbs_seq_removal
     input  tick_t        excess_ticks_i,
     output logic         rebase_o,
     output logic         ref_hold_o,
+    output logic         landed_o,        // the reference is a landing's load
     output excess_pick_e excess_pick_o,
     output isum_val_t    ref_o,
     output logic         excess_o,        // the override has added current
@@ -35,10 +36,12 @@ module ag_cbs_seq_removal
   // A plausibility fault whose fit is kept, or a false trip, discredits the
   // observed load, so from that beat on the surplus is taken against the
   // fit's load or, after a false trip, against the load before the event. A
-  // landing's load then follows the held load mean at each refresh.
+  // landing's load then follows the held load mean at each refresh. After a
+  // false trip the load never moved, and the reference stays put.
   logic       rebase;
   isum_val_t  ref_now;
   logic       ref_hold_q;
+  logic       landed_q;
   isum_val_t  ref_q;
   logic       mean_behind;
   wide_load_t base_wide;
@@ -72,19 +75,23 @@ module ag_cbs_seq_removal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_hold_q <= 1'b0;
+      landed_q   <= 1'b0;
       ref_q      <= '0;
     end else if (clear_i) begin
       ref_hold_q <= 1'b0;
+      landed_q   <= 1'b0;
     end else if (rebase) begin
       ref_hold_q <= 1'b1;
+      landed_q   <= land_i;
       ref_q      <= ref_now;
-    end else if (ref_hold_q && follow_i) begin
+    end else if (landed_q && follow_i) begin
       ref_q <= land_mean_i;
     end
   end
 
   assign rebase_o   = rebase;
   assign ref_hold_o = ref_hold_q;
+  assign landed_o   = landed_q;
 
   // REMOVAL COMMAND
   // After a fallback the override runs the other side for the ticks that take
