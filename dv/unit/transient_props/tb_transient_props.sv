@@ -632,6 +632,77 @@ module tb_transient_props;
     else if (reloads == 0) $error("%s: the beats during the removal never corrected it", test_name);
   endtask
 
+  // A false trip, with beats strobed StrobeAge clocks ahead of their beat and
+  // an observed load 50 LSB above the load before the event. The removal must
+  // keep running past the beats strobed before it began, and its reference
+  // must stay at the load before the event.
+  task automatic aged_beat(input bit trip, input bit false_trip);
+    @(negedge clk);
+    tdet = '0;
+    tdet.beat = 1'b1;
+    tdet.ok = 1'b1;
+    tdet.code = vcode_t'(1556);
+    tdet.ts = now - ts_t'(StrobeAge);
+    tdet.win_ok = 1'b1;
+    tdet.isum = isum_val_t'(1000);
+    tdet.isum_ok = 1'b1;
+    tdet.i_load = isum_val_t'(1050);
+    tdet.trip = trip;
+    tdet.false_trip = false_trip;
+    tdet.dir_up = 1'b1;
+    tdet.trip_ts = tdet.ts;
+    tdet.i_base = isum_val_t'(1000);
+    tdet.di_cur = isum_val_t'(100);
+    @(negedge clk);
+    tdet = '0;
+    repeat (BeatSpacing - 2) @(negedge clk);
+  endtask
+
+  task automatic run_false_trip_removal();
+    int unsigned removal_off;
+    int unsigned fallback;
+    int ref_seen;
+    bit closed;
+    seq_setup();
+    closed = 1'b0;
+    ref_seen = 1000;
+    fork
+      begin
+        repeat (10) aged_beat(1'b0, 1'b0);
+        aged_beat(1'b1, 1'b0);
+        aged_beat(1'b0, 1'b1);
+        repeat (20) aged_beat(1'b0, 1'b0);
+      end
+      begin
+        forever begin
+          @(negedge clk);
+          if (u_transient.u_seq.ref_hold && int'(u_transient.u_seq.excess_ref) != 1000)
+            ref_seen = int'(u_transient.u_seq.excess_ref);
+          if (evt.valid) begin
+            closed = 1'b1;
+            removal_off = int'(evt.t_off);
+            fallback = int'(evt.fallback);
+            break;
+          end
+        end
+      end
+    join
+    if (!closed) begin
+      $error("%s: the false trip's event did not close", test_name);
+    end else begin
+      $display("%s: removal ran %0d low-side clocks, reference %0d", test_name, removal_off,
+               ref_seen);
+      if (fallback != int'(FallbackFalseTrip))
+        $error("%s: the event closed with fallback %0d", test_name, fallback);
+      if (removal_off < StrobeAge)
+        $error("%s: a beat strobed before the removal ended it after %0d clocks", test_name,
+               removal_off);
+      if (ref_seen != 1000)
+        $error("%s: the removal's reference moved to %0d after a false trip", test_name,
+               ref_seen);
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "props_transient";
@@ -651,6 +722,7 @@ module tb_transient_props;
       "props_capture":   run_capture();
       "props_order_change": run_order_change();
       "props_removal_beats": run_removal_beats();
+      "props_false_trip_removal": run_false_trip_removal();
       default:           $fatal(1, "unknown test %s", test_name);
     endcase
 
