@@ -459,6 +459,9 @@ module ag_tdet_capfit
   // The slope of z is -i_load, so the numerator is taken negated. It takes two
   // clocks more than the denominator, which the divider allows for. The low and
   // top products of sum_t sum_z do not overlap and join without an adder.
+  // The low product of 2 W sum_tz is 8 x plus at most two shifted copies of x,
+  // selected by flags of 2 W registered beside it, because a general product
+  // by 2 W missed the clock.
   localparam int unsigned WtzLowW = TzLowW + 4 + FitNW;
   localparam int unsigned WtzHighW = SumTzW - TzLowW + FitNW + 1;
 
@@ -482,6 +485,9 @@ module ag_tdet_capfit
   logic                               fire_q;
   logic                               fire_j_q;
   fit_n_t                             size_h_q;
+  logic                               size_eight_h_q;
+  logic                               size_four_h_q;
+  logic                               size_two_h_q;
   logic signed [             NzW-1:0] num_q;
 
   // The low field of num_low is subtracted on its own, and its borrow picks
@@ -525,7 +531,10 @@ module ag_tdet_capfit
       t2_h_q  <= DzW'(sum_t_q) * DzW'(sum_t_q);
     end
     if (fire_g_q) begin
-      size_h_q <= size_q;
+      size_h_q       <= size_q;
+      size_eight_h_q <= size_q == fit_n_t'(16);
+      size_four_h_q  <= size_q == fit_n_t'(12) || size_q == fit_n_t'(14);
+      size_two_h_q   <= size_q == fit_n_t'(10) || size_q == fit_n_t'(14);
     end
     if (fire_h_q) begin
       tz_low_h_q <= (SumTW + ChunkSumW)'(tz_low_part_h_q[0]) +
@@ -537,7 +546,9 @@ module ag_tdet_capfit
       tz_top_h_q <= (SumTW + TopSumW + 1)'(tz_top_part_h_q[0]) +
           ((SumTW + TopSumW + 1)'(tz_top_part_h_q[1]) <<< TPartW) +
           ((SumTW + TopSumW + 1)'(tz_top_part_h_q[2]) <<< (2 * TPartW));
-      wtz_low_h_q <= WtzLowW'(size_h_q) * WtzLowW'(sum_tz_low_q);
+      wtz_low_h_q <= (WtzLowW'(sum_tz_low_q) << 3) + (size_eight_h_q ? WtzLowW'(sum_tz_low_q) << 3
+          : size_four_h_q ? WtzLowW'(sum_tz_low_q) << 2 : '0)
+          + (size_two_h_q ? WtzLowW'(sum_tz_low_q) << 1 : '0);
       wtz_high_h_q <= $signed({1'b0, size_h_q}) * sum_tz_top_q;
       den_q <= wtt_h_q - t2_h_q;
     end
