@@ -36,5 +36,6 @@ bind ag_evcap_log evcap_log_contract u_contract (
     .rst_ni      (rst_ni),
     .trip_i      (trip_i),
     .event_open_i(event_open_i),
+    .evt_valid   (evt_i.valid),
     .aligned_ok  (aligned.ok)
 );

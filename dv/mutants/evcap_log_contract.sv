@@ -3,6 +3,7 @@ module evcap_log_contract (
     input logic rst_ni,
     input logic trip_i,
     input logic event_open_i,
+    input logic evt_valid,
     input logic aligned_ok
 );
 
@@ -15,8 +16,9 @@ module evcap_log_contract (
     if (first_q) assume (!rst_ni);
   end
 
-  // An event opens on a valid sample, as StartOnValid asserts in simulation
+  // An event opens on a valid sample, as StartOnValid asserts in simulation,
+  // also where a trip takes over a false trip's event in its record clock
   StartOnValid :
-  assume property (@(posedge clk_i) !rst_ni || !trip_i || event_open_i || aligned_ok);
+  assume property (@(posedge clk_i) !rst_ni || !trip_i || (event_open_i && !evt_valid) || aligned_ok);
 
 endmodule

@@ -105,7 +105,7 @@ endfunction
 // LINEAR at a heavy load, released to 20 A within one clock. The stage can
 // absorb the release with the duty at zero, so the output must stay below OV
 // (120% of the reference) and come back inside 1%.
-task automatic test_comp_clamp_release(input real from_a, input string name);
+task automatic test_linear_clamp_release(input real from_a, input string name);
   localparam real ToAmps = 20.0;
   tb_op_t op;
   longint pgood_clocks;
@@ -139,7 +139,7 @@ endtask
 // REFERENCE JUMP
 // VREF_SLEW 0 moves the reference to the target in one step. A 40 mV jump
 // down at 30 A must settle at the new reference without an OV kill.
-task automatic test_comp_reference_jump();
+task automatic test_linear_reference_jump();
   localparam int TargetMv = 960;
   tb_op_t op;
   longint pgood_clocks;
@@ -153,7 +153,7 @@ task automatic test_comp_reference_jump();
   op.load_share = 30.0 / (RatedPhaseAmps * op.phases);
   tb_start(op, tb_soft_slew(op), pgood_clocks);
   tb_wait_us(40.0);
-  tb_expect_no_fault("comp_reference_jump: at 30 A");
+  tb_expect_no_fault("linear_reference_jump: at 30 A");
   cs_steady_duty(steady);
 
   ag_reg_write(ag_reg("VREF_SLEW"), 0);
@@ -161,14 +161,14 @@ task automatic test_comp_reference_jump();
   ag_reg_write(ag_reg("VREF_TARGET"), TargetMv);
   cs_follow(TargetMv / 1000.0, steady, start, result);
   ag_reg_read(ag_reg("VREF_NOW"), vref_now);
-  $display("comp_reference_jump: 1000 mV to %0d mV at 30 A, VREF_NOW %0d", TargetMv, vref_now);
-  cs_judge(result, TargetMv / 1000.0, start, "comp_reference_jump");
-  tb_check(vref_now == TargetMv * 2, $sformatf("comp_reference_jump: VREF_NOW %0d", vref_now));
-  tb_check(result.vmax < 1.2, $sformatf("comp_reference_jump: output peak %0.2f mV reaches OV at 1200 mV",
+  $display("linear_reference_jump: 1000 mV to %0d mV at 30 A, VREF_NOW %0d", TargetMv, vref_now);
+  cs_judge(result, TargetMv / 1000.0, start, "linear_reference_jump");
+  tb_check(vref_now == TargetMv * 2, $sformatf("linear_reference_jump: VREF_NOW %0d", vref_now));
+  tb_check(result.vmax < 1.2, $sformatf("linear_reference_jump: output peak %0.2f mV reaches OV at 1200 mV",
                                         1000.0 * result.vmax));
-  tob_killed(TargetMv / 1000.0, "comp_reference_jump", killed);
+  tob_killed(TargetMv / 1000.0, "linear_reference_jump", killed);
   if (!killed) begin
     tb_wait_us(60.0);
-    tob_expect_recovered(TargetMv / 1000.0, "comp_reference_jump");
+    tob_expect_recovered(TargetMv / 1000.0, "linear_reference_jump");
   end
 endtask
