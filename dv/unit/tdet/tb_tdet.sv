@@ -1282,17 +1282,28 @@ module tb_tdet;
     $display("direct %s: %0d trips", label, trips - trips_before);
   endtask
 
-  task automatic run_direct();
-    int low, high;
-    vref = vcode_t'(2000);
+  // Switch right after a beat of the sense front end, so that beats stay at
+  // least 8 clocks apart across the switch, as the front end guarantees.
+  task automatic direct_enter();
     vout_direct = '0;
     isum_direct = '0;
-    // Switch right after a beat of the sense front end, so that beats stay at
-    // least 8 clocks apart across the switch, as the front end guarantees.
     @(posedge clk iff vout.beat);
     #1;
     direct = 1'b1;
     repeat (6) @(posedge clk);
+  endtask
+
+  task automatic direct_leave();
+    repeat (SamplePeriod) @(posedge clk);
+    @(posedge clk iff vout.beat);
+    #1;
+    direct = 1'b0;
+  endtask
+
+  task automatic run_direct();
+    int low, high;
+    vref = vcode_t'(2000);
+    direct_enter();
     low = int'(cfg.th_low);
     high = int'(cfg.th_high);
     direct_run("low tie", '{2000 + low, 2012 + low, 2020 + low}, '{1, 1, 1});
@@ -1303,10 +1314,7 @@ module tb_tdet;
     direct_run("slope late", '{2003, 2006, 2010, 2014, 2018}, '{1, 1, 1, 1, 1});
     direct_run("release capture", '{1997, 1998, 1998, 2010, 2016, 2024, 2038, 2044, 2052, 2048},
                '{1, 1, 1, 1, 1, 0, 1, 1, 1, 1});
-    repeat (SamplePeriod) @(posedge clk);
-    @(posedge clk iff vout.beat);
-    #1;
-    direct = 1'b0;
+    direct_leave();
   endtask
 
   // FALSE TRIPS
@@ -1339,12 +1347,7 @@ module tb_tdet;
     real steps[6] = '{20.0, 30.0, 40.0, 60.0, 80.0, 120.0};
 
     vref = vcode_t'(2000);
-    vout_direct = '0;
-    isum_direct = '0;
-    @(posedge clk iff vout.beat);
-    #1;
-    direct = 1'b1;
-    repeat (6) @(posedge clk);
+    direct_enter();
 
     // equal outlier pairs both ways, the next sample back at the level with noise
     foreach (sizes[i]) begin
@@ -1383,10 +1386,7 @@ module tb_tdet;
       end
     end
 
-    repeat (SamplePeriod) @(posedge clk);
-    @(posedge clk iff vout.beat);
-    #1;
-    direct = 1'b0;
+    direct_leave();
 
     // real steps of 10% of the rated current and more, both ways
     foreach (steps[i]) begin
@@ -1441,12 +1441,7 @@ module tb_tdet;
 
   task automatic run_follow();
     int seen_trips;
-    vout_direct = '0;
-    isum_direct = '0;
-    @(posedge clk iff vout.beat);
-    #1;
-    direct = 1'b1;
-    repeat (6) @(posedge clk);
+    direct_enter();
 
     follow_ramp("lag past HIGH", int'(cfg.th_high) + 12, 0, -1, 0, seen_trips);
     if (seen_trips != 0) intent($sformatf("a ramp's lag tripped %0d times", seen_trips));
@@ -1459,10 +1454,7 @@ module tb_tdet;
     if (seen_trips != 1) intent($sformatf("a step inside a ramp tripped %0d times, expected once",
                                           seen_trips));
 
-    repeat (SamplePeriod) @(posedge clk);
-    @(posedge clk iff vout.beat);
-    #1;
-    direct = 1'b0;
+    direct_leave();
   endtask
 
   // RETURN INSIDE THE FIT
@@ -1473,12 +1465,7 @@ module tb_tdet;
     int held[2] = '{8, 12};
 
     vref = vcode_t'(2000);
-    vout_direct = '0;
-    isum_direct = '0;
-    @(posedge clk iff vout.beat);
-    #1;
-    direct = 1'b1;
-    repeat (6) @(posedge clk);
+    direct_enter();
 
     foreach (sizes[i]) begin
       foreach (held[j]) begin
@@ -1504,10 +1491,7 @@ module tb_tdet;
       end
     end
 
-    repeat (SamplePeriod) @(posedge clk);
-    @(posedge clk iff vout.beat);
-    #1;
-    direct = 1'b0;
+    direct_leave();
   endtask
 
   // EQUAL PAIR INSIDE THE FIT
@@ -1519,12 +1503,7 @@ module tb_tdet;
     int slots[3] = '{3, 8, 13};
 
     vref = vcode_t'(2000);
-    vout_direct = '0;
-    isum_direct = '0;
-    @(posedge clk iff vout.beat);
-    #1;
-    direct = 1'b1;
-    repeat (6) @(posedge clk);
+    direct_enter();
 
     foreach (sizes[i]) begin
       foreach (slots[j]) begin
@@ -1552,10 +1531,7 @@ module tb_tdet;
       end
     end
 
-    repeat (SamplePeriod) @(posedge clk);
-    @(posedge clk iff vout.beat);
-    #1;
-    direct = 1'b0;
+    direct_leave();
   endtask
 
   // MAIN
