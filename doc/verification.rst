@@ -743,9 +743,9 @@ Every ``update_o`` strobe is compared with the prediction, and a mismatch is an
 error that names the update and its closing sample. The arithmetic does not fix
 the pipeline stage that reads the reference and the bank, so the checker accepts
 any value they take between the closing sample and the strobe, and counts the
-updates that needed a later value. A preset reloads the model. A period left
-open when ``run_i`` falls is dropped, and an update already in flight may still
-land.
+updates that needed a later value and those that the arithmetic clamps at a
+duty limit. A preset reloads the model. A period left open when ``run_i`` falls
+is dropped, and an update already in flight may still land.
 
 Every valid beat passes the error step limit of ``COMP_STEP.STEP`` as the
 compensator note defines it. The checker holds the limited code of the last
@@ -1021,7 +1021,17 @@ bound fails the test.
      - three resets at 100 A with bus traffic
      - gates off 1 ps after the reset edge, the first access waits one clock
        at most, restart through software
+   * - ``linear_clamp_release_110a``, ``linear_clamp_release_90a``,
+       ``linear_reference_jump``
+     - LINEAR, 110 A or 90 A released to 20 A within one clock, and a jump of
+       the reference from 1000 mV to 960 mV at 30 A with ``VREF_SLEW`` 0, each
+       taking the duty to DUTY_MIN
+     - pass: every update as the compensator checker predicts (11, 7 and 4 of
+       them at the limit), no OV, peaks of +78.0 mV and +54.9 mV settled to 1%
+       in 11.5 us and 4.7 us, the jump within 1% of 960 mV from 1.1 us on
 
+The two releases are held to the peak and settling of ``load_step_linear``,
+and the jump to the 1% band that ``vref_ramp`` asks for 20 us after a ramp.
 A linear-loop release from 90 A to 10 A trips OV at 5 V and 12 V in. The
 specification sets no release size for the linear loop, so no test asks for
 it. The transient path is meant to handle large releases.

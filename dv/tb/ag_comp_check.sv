@@ -29,6 +29,7 @@ module ag_comp_check
   import "DPI-C" function int model_dpi_comp_restore();
   import "DPI-C" function int model_dpi_comp_update(input int v_avg, input int vref,
                                                     input int bank);
+  import "DPI-C" function int model_dpi_comp_saturated();
 
   localparam int MaxPending = 4;
   localparam int MaxChoices = 8;
@@ -61,6 +62,7 @@ module ag_comp_check
   int unsigned         compared;      // updates checked
   int unsigned         mismatches;
   int unsigned         late_choices;  // updates matched on a later reference or bank
+  int unsigned         at_limit;      // matched updates clamped to a duty limit
   int unsigned         dropped;       // updates flushed by a preset or a stop
   int unsigned         strays;
   int                  trace_file = 0;  // set by a test to log every matched update
@@ -104,6 +106,7 @@ module ag_comp_check
       if (expected == int'(duty_o)) begin
         matched = 1'b1;
         if (c != 0) late_choices++;
+        if (model_dpi_comp_saturated() != 0) at_limit++;
         if (bank_o !== choices[0][c].bank) begin
           $error("comp check: update %0d (sample %0d) used bank %0d, bank_o reads %0d",
                  compared, period.sample, choices[0][c].bank, bank_o);
@@ -208,8 +211,8 @@ module ag_comp_check
   end
 
   final begin
-    $display("comp check: %0d samples, %0d updates compared, %0d mismatches, %0d on a later reference, %0d dropped",
-             samples, compared, mismatches, late_choices, dropped);
+    $display("comp check: %0d samples, %0d updates compared, %0d mismatches, %0d on a later reference, %0d at a limit, %0d dropped",
+             samples, compared, mismatches, late_choices, at_limit, dropped);
   end
 
 endmodule
