@@ -625,15 +625,18 @@ Results
      - 5 of 5 pass
 
 The unit proofs (``make formal``, jobs ``dpwm`` and ``gate_guard``) pass with
-the graded compensation and the skipping on the uncompensated on-time. The
-graded compensation has not been through synthesis yet. Its stages are
-registered on both sides, and the widest of them is one 11 by 17 bit product
-per phase. The last synthesis of the block, with the earlier compensation, met
-3.0 ns at the slow corner with 52.0 ps of setup slack by ideal clocks. The runs
-in Verilator and the 60-seed run have not been repeated since the compensation
-was added. The last figures before it were 660 of 660 over seeds 1 to 60, and
-7,222 cells and 846 registers for the unit alone.
+the graded compensation and the skipping on the uncompensated on-time. Its
+stages are registered on both sides, and the widest of them is one 11 by 17 bit
+product per phase. The graded compensation was synthesized with the whole
+design on the final RTL. ``make synth`` met 3.0 ns with a worst setup slack of
++35.2 ps on the ideal clock and +32.2 ps with the layout estimate, in 358,077
+cells, and the layout of the whole design (``make pnr``) met 3.0 ns at the slow
+and fast corners. The runs in Verilator and the 60-seed run have not been
+repeated since the compensation was added. The last figures before it were 660
+of 660 over seeds 1 to 60.
 
 The pin rules are also proved on the whole unit, the low side before the first
 carrier start among them as ``NoLowBeforeStart`` (Formal proofs, section Whole
-DPWM). Coverage and gate-level simulation have not been run on this unit yet.
+DPWM). The unit's line and branch coverage is measured with the whole design
+in CI, and the gate-level tests of ``make gls`` run on the netlist of the whole
+design.
