@@ -1466,48 +1466,40 @@ The test bodies run 15% more instructions at ``-O0`` and 0.8% more at
 The once-only file of ``tb_top`` (constructors and coverage tables, 2.9 MB)
 compiles in 10 s at ``-O0`` and had not finished after 370 s at ``-O1``.
 
-CI was timed on fresh clones with an empty HOME: on commit fe2ef98 on all 8
-cores with nothing else running, and on 2 cores (``taskset -c 6,7``, so that
-``nproc`` gives 2) while the sign-off runs used the other six, and on the final
-commit on all 8 cores while six to eight routed equivalence checks, one thread
-each, ran beside it.
+The CI run of the landing of commit cc60dac (``bash .ci/run`` on the CI
+machine) passed in 1,467 s (24.5 min), within the 30 minutes. The steps were
+timed on fresh clones of commit fe2ef98 with an empty HOME, on all 8 cores with
+nothing else running, and on 2 cores (``taskset -c 6,7``, so that ``nproc``
+gives 2) while the sign-off runs used the other six.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - 8 cores, fe2ef98
-     - 2 cores, fe2ef98
-     - 8 cores beside the checks, final
+     - 8 cores
+     - 2 cores
    * - lint and elab
      - 10 s
      - 11 s
-     - 19 s
    * - formal
      - 218 s
      - 224 s
-     - 300 s
    * - test
      - 524 s (250 passed)
      - 3,765 s (250 passed)
-     - 971 s (277 passed)
    * - mutants
      - 629 s
      - not ended after 75 minutes
-     - 1,008 s
    * - coverage, from elab to its verdict
      - 1,371 s
      - not ended after 75 minutes
-     - 2,293 s
    * - whole run
      - 1,384 s (23.1 min)
      - not timed to its end
-     - 2,316 s (38.6 min)
 
 Coverage runs beside the other steps from the start, so its time covers
 theirs, and the whole run ends with coverage. On fe2ef98 its 262 runs took
-1,318 s of wall time on 8 cores, and on the final commit its 298 runs took
-2,282 s beside the equivalence checks. On 2 cores the test step alone took 63
+1,318 s of wall time on 8 cores. On 2 cores the test step alone took 63
 minutes beside coverage's build and runs, so CI is not expected to end within
 its 90 minutes there.
 
