@@ -1056,6 +1056,8 @@ event log.
      - Solver requests, result checks, trims after a provisional or an early result
    * - ``rtl/cbs/ag_cbs_seq_land.sv``
      - Next working load and its estimate, landing after a plausibility fault
+   * - ``rtl/cbs/ag_cbs_seq_zero.sv``
+     - Load at zero capacitor current, fitted without C_eff
    * - ``rtl/cbs/ag_cbs_seq_removal.sv``
      - Reference load of the removal, removal command
    * - ``rtl/cbs/ag_cbs_seq_progress.sv``
@@ -1470,8 +1472,7 @@ in one case). With the fit kept, the override is landed instead of removed:
 - the result starts a new first interval outside the second part, so that
   interval is re-solved on every usable sample,
 - later ``chk`` beats and low-side refreshes no longer change ``i_work``, which
-  follows the held load mean instead where the summed current meets it
-  (below).
+  follows the load at zero capacitor current instead (below).
 
 The pre-trip mean is the load mean at the first sample of the trip's pair,
 the mean of the eight usable samples before the pair, where ``i_base`` takes
@@ -1483,16 +1484,41 @@ it lies past it against the trip, because after a code offset has ended the
 observer reads the jump back as a load change and its mean falls past the
 load.
 
-With a wrong programmed C_eff or ESR the observer and the fit both take part
-of the capacitor current for load, by an error that grows with the distance
-between the summed current and the load. For a term off by up to a factor of
-two the error of the load mean is at most the distance between the summed
-current and that mean. So after a landing, every usable beat that follows a
-usable beat whose summed current lay within 107 current LSB (10 A) of the held
-load mean sets ``i_work`` to that mean and takes ``i_work - i_base`` as the
-estimate used, as a refresh does.
-An outlier pair or the end of a code offset disturbs the mean for the eight
-samples after it, where the summed current does not meet it.
+With a wrong programmed C_eff the observer and the fit both take a share of
+the capacitor current for load. With ``r`` the ratio of the programmed C_eff to
+the stage's and a correct ESR, the observer reads ::
+
+  i_load = r i_load_true + (1 - r) isum_f
+
+once the step's own transient has passed, where ``isum_f`` is the summed current
+filtered as the observer filters the voltage (``a = min(1, dt inv_tau)`` on each
+usable beat, taken before the beat updates it). The two are equal only where
+the filtered capacitor current is zero, and there ``isum_f`` is the load
+whatever ``r`` is. The sequencer therefore keeps its own ``isum_f``, restarted
+a clock after each accepted trip on the trip's working load, which keeps the
+step's transient within ``(1 - r)`` times the error of that estimate. From the
+ninth usable beat after the trip it fits the points ``x = isum_f - i_base`` and
+``y = i_load - isum_f`` of up to 511 usable beats by least squares. They lie on
+``y = -r (x - x_0)``, so ::
+
+  x_0 = (Sy Sxx - Sx Sxy) / (Sx Sy - n Sxy)
+
+over the sums of the points (``x`` and ``y`` saturated to 14 bits), formed once
+16 points are in, rounded, and only where the denominator is above zero. The
+load ``i_base + x_0`` is given only when ``x_0`` lies between the smallest and
+the largest ``x`` of the fit, that is once the filtered summed current has
+passed the load, because a value outside them is extrapolated from points on
+one side of it, where the noise and the transient weigh most. It comes about
+20 clocks after the point's beat.
+
+After a landing, every usable beat after a new such load sets ``i_work`` to it
+and takes ``i_work - i_base`` as the estimate used, as a refresh does. Before
+the first one of the event, a usable beat that follows a usable beat whose
+summed current lay within 107 current LSB (10 A) of the held load mean sets
+``i_work`` to that mean instead. For a C_eff off by up to a factor of two that
+mean is off by at most that distance. An outlier pair or the end of a code
+offset disturbs the mean for the eight samples after it, where the summed
+current does not meet it.
 
 The sequence then ends and hands back as usual. A removal alone would hand back
 with the charge the override added still on the output, about 40 mV after an
@@ -1502,7 +1528,7 @@ load, as above.
 
 After a kept fit or a false trip, the distance count is taken against a
 reference load from the fault's beat on: the landing's ``i_work``, also as it
-follows the held mean, or
+follows the loads above, or
 ``i_base`` after a false trip (no load change). The counts of earlier beats are
 dropped. After a false trip the override is aborted in the clock of the fault,
 and in every clock of a wait of six clocks, after which the removal is loaded,

@@ -224,6 +224,7 @@ module ag_cbs_seq
   logic         landed;
   logic         fit_ok;
   logic         land_follow;
+  isum_val_t    land_follow_load;
   logic         land;
   isum_val_t    land_load;
   excess_pick_e land_pick;
@@ -253,8 +254,13 @@ module ag_cbs_seq
       .second_beat_i(second_beat),
       .trip_base_i  (tdet_i.i_base),
       .di_second_i  (tdet_i.di_second),
+      .inv_tau_i    (terms_i.inv_tau),
+      .accept_i     (accept),
+      .ts_i         (tdet_i.ts),
+      .i_load_i     (tdet_i.i_load),
       .fit_ok_o     (fit_ok),
       .follow_o     (land_follow),
+      .follow_load_o(land_follow_load),
       .land_o       (land),
       .land_load_o  (land_load),
       .land_pick_o  (land_pick),
@@ -306,7 +312,7 @@ module ag_cbs_seq
       .i_base_i      (i_base),
       .load_mean_i   (load_mean),
       .follow_i      (take_mean),
-      .land_mean_i   (land_mean),
+      .land_mean_i   (land_follow_load),
       .excess_ticks_i(excess_ticks),
       .rebase_o      (rebase),
       .ref_hold_o    (ref_hold),

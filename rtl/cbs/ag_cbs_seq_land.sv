@@ -18,8 +18,13 @@ module ag_cbs_seq_land
     input  logic         second_beat_i,
     input  isum_val_t    trip_base_i,    // the detector's base load, with a second step
     input  isum_val_t    di_second_i,
+    input  logic [InvTauW-1:0] inv_tau_i,
+    input  logic         accept_i,       // accepted trip
+    input  ts_t          ts_i,
+    input  isum_val_t    i_load_i,       // observed load of the beat
     output logic         fit_ok_o,
-    output logic         follow_o,       // a landed working load moves to the held mean
+    output logic         follow_o,       // a landed working load moves to follow_load_o
+    output isum_val_t    follow_load_o,
     output logic         land_o,
     output isum_val_t    land_load_o,
     output excess_pick_e land_pick_o,
@@ -190,32 +195,77 @@ module ag_cbs_seq_land
   assign land_mean_o = land_mean_q;
   assign pre_mean_o  = pre_mean_q;
 
-  // TARGET CHECK AFTER A LANDING
-  // With a wrong ESR or C_eff the observer takes part of the capacitor current
-  // for load, by an error that grows with the distance between the summed
-  // current and the load. A landed working load therefore moves to the held
-  // mean only on a beat after one whose sum lay within FitMargin of it. The
-  // sum is registered first to keep the compare off the request path.
+  // TARGET AFTER A LANDING
+  // With a wrong C_eff the observer and the fit both take a share of the
+  // capacitor current for load. The load where the capacitor current is zero
+  // needs no C_eff, and once the filtered summed current has passed it, a
+  // landed working load follows every new value of it. Until then it follows
+  // the held mean on a beat after one whose sum lay within FitMargin of it,
+  // which stays within that distance for a C_eff off by less than a factor of
+  // two. The sum is registered first to keep the compare off the request path.
+  logic       restart_q;
+  logic       zero_valid;
+  isum_val_t  zero_load;
+  logic       zero_fresh_q;  // a zero-current load not yet followed
+  logic       zero_used_q;  // the working load has followed one in this event
   isum_val_t  sum_q;
   wide_load_t sum_gap;
   logic       agree_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= accept_i;
+    end
+  end
+
+  // The filter restarts a clock after the trip, on the trip's working load.
+  ag_cbs_seq_zero u_zero (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .inv_tau_i(inv_tau_i),
+      .restart_i(restart_q),
+      .start_i  (i_work_i),
+      .ref_i    (i_base_i),
+      .sample_i (sample_i),
+      .ts_i     (ts_i),
+      .isum_i   (isum_i),
+      .i_load_i (i_load_i),
+      .valid_o  (zero_valid),
+      .load_o   (zero_load)
+  );
 
   assign sum_gap = wide_load_t'(sum_q) - land_wide;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_q   <= '0;
-      agree_q <= 1'b0;
+      sum_q        <= '0;
+      agree_q      <= 1'b0;
+      zero_fresh_q <= 1'b0;
+      zero_used_q  <= 1'b0;
     end else begin
       if (sample_i) sum_q <= isum_i;
       agree_q <= sum_gap <= wide_load_t'(FitMargin) && sum_gap >= -wide_load_t'(FitMargin);
+      if (accept_i) begin
+        zero_fresh_q <= 1'b0;
+        zero_used_q  <= 1'b0;
+      end else begin
+        if (zero_valid) begin
+          zero_fresh_q <= 1'b1;
+        end else if (follow_o) begin
+          zero_fresh_q <= 1'b0;
+        end
+        if (follow_o && zero_fresh_q) zero_used_q <= 1'b1;
+      end
     end
   end
 
-  assign follow_o = landed_i && sample_i && agree_q;
+  assign follow_o      = landed_i && sample_i && (zero_fresh_q || (agree_q && !zero_used_q));
+  assign follow_load_o = zero_fresh_q ? zero_load : land_mean_q;
 
-  assign fit_ok_o = !fit_short;
-  assign land_o   = chk_bad_i && fit_ok_o;
+  assign fit_ok_o      = !fit_short;
+  assign land_o        = chk_bad_i && fit_ok_o;
 
   // ESTIMATE FROM THE NEXT WORKING LOAD
   // Every candidate of i_work_next is taken against i_base ahead of the
@@ -228,6 +278,7 @@ module ag_cbs_seq_land
   isum_val_t mean_est;
   isum_val_t work_est;
   isum_val_t held_est;
+  isum_val_t follow_est;
   isum_val_t land_est;
   logic      base_at_min;
 
@@ -237,13 +288,14 @@ module ag_cbs_seq_land
   assign mean_est = sat_math#(ISumW)::add(load_mean_i, -i_base_i);
   assign work_est = sat_math#(ISumW)::add(i_work_i, -i_base_i);
   assign held_est = sat_math#(ISumW)::add(land_mean_q, -i_base_i);
+  assign follow_est = sat_math#(ISumW)::add(follow_load_o, -i_base_i);
   assign land_est = land_on_mean ? held_est : land_on_base ? base_est : fit_est;
 
   always_comb begin
     if (land_o) begin
       est_next_o = land_est;
     end else if (take_mean_i) begin
-      est_next_o = landed_i ? held_est : mean_est;
+      est_next_o = landed_i ? follow_est : mean_est;
     end else begin
       est_next_o = work_est;
     end
@@ -253,7 +305,7 @@ module ag_cbs_seq_land
     if (second_beat_i) begin
       i_work_next_o = sat_math#(ISumW)::add(trip_base_i, di_second_i);
     end else if (take_mean_i) begin
-      i_work_next_o = landed_i ? land_mean_q : load_mean_i;
+      i_work_next_o = landed_i ? follow_load_o : load_mean_i;
     end else begin
       i_work_next_o = i_work_i;
     end

@@ -15,6 +15,7 @@ ${AG_ROOT}/rtl/cbs/ag_cbs_seq_excess.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_load.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_trip.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_progress.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_seq_zero.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_land.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_removal.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_solve.sv

@@ -103,6 +103,48 @@ task automatic test_tob_land_cap_half();
   if (!killed) tob_expect_recovered(1.0, "tob_land_cap_half");
 endtask
 
+// LANDINGS OF REPEATED RELEASES ON A WRONG CAPACITOR
+// The 160 A to 40 A release of tob_land_cap_half, taken four times. Every
+// try that falls back on plausibility is held to the current left after its
+// landing. A try without the fallback is printed only.
+localparam int LandCapTries = 4;
+
+task automatic test_tob_land_cap_zero();
+  tb_op_t op;
+  real worst;
+  int landed;
+  bit killed;
+  tb_watchdog(6_000_000);
+  op = tb_op_default();
+  tob_ov_extra_mv = 450;
+  tob_start(op, TOB);
+  ag_reg_write(ag_reg("PLANT_C"), 500);
+  ag_commit();
+  worst = 0.0;
+  landed = 0;
+  killed = 1'b0;
+  for (int n = 0; n < LandCapTries && !killed; n++) begin
+    tob_step_t step;
+    string where;
+    real left;
+    where = $sformatf("tob_land_cap_zero try %0d", n);
+    tob_load_slow(160.0, 40.0);
+    tob_step_begin(40.0, 0.0, 1.0, step);
+    tob_step_end(1.0, op.phases, 200.0, step);
+    tob_check_logged(step, where, -1);
+    land_judge(op, step, where, left);
+    if (step.entry.fallback_reason == TbFallbackPlausibility) begin
+      landed++;
+      if ((left < 0.0 ? -left : left) > (worst < 0.0 ? -worst : worst)) worst = left;
+    end
+    tob_killed(1.0, where, killed);
+  end
+  $display("tob_land_cap_zero: %0d of %0d tries landed, largest current left %0.2f A", landed,
+           LandCapTries, worst);
+  tb_check(landed > 0, "tob_land_cap_zero: no try fell back on plausibility");
+  if (!killed) tob_expect_recovered(1.0, "tob_land_cap_zero");
+endtask
+
 // LANDING AFTER A RETURN READ FROM AN OUTLIER PAIR
 // An equal pair 60 LSB above the true code, 80 to 155 clocks after the trip
 // beat of a 30 A to 110 A step, looks like the code jumping back by the
