@@ -144,29 +144,41 @@ when ``2048 N >= (2 MIN - 1) D`` and at most -MIN when
 ``2048 N + (2 MIN - 1) D < 0``. A negative ``TDET_SLOPE.MIN`` acts as zero.
 
 While the reference moves, the loop lags it, and the lag reads as a deviation
-that no load change caused. The detector therefore follows the reference. It
-starts following on a valid sample whose ``vref`` differs from that of the
-previous valid sample, and stops once ``TDET_RELEASE.COUNT`` consecutive valid
-samples have met a still reference with ``|dev| <= TDET_RELEASE.BAND``. A
-sample outside the band restarts that count, and a moving reference starts
-following again. While it follows, the rules above judge both samples of the
-pair by ``dev - dev_base`` in place of ``dev``, with ``dev_base`` the pre-trip
-level of the pair (False trip, below). Over the span of the pre-trip level the
-lag grows by at most the slew times 3.5 sample periods, under 12 LSB at the
-largest ``VREF_SLEW``, while a step's ESR jump and droop stand clear of it.
+that no load change caused. How the lag grows and shrinks depends on the loop.
+On the default plant at the largest ``VREF_SLEW`` the output stands for about
+20 samples while the lag grows at the slew, and the lag reaches about 70 LSB.
+The detector therefore follows the reference. It starts following on a valid
+sample whose ``vref`` differs from that of the previous valid sample, and stops
+once ``TDET_RELEASE.COUNT`` consecutive valid samples have met a still
+reference with ``|dev| <= TDET_RELEASE.BAND``. A sample outside the band
+restarts that count, and a moving reference starts following again.
 
-The low threshold must in addition hold for ``dev`` itself, with the same sign.
-Where a fast ramp stops, the output runs on at about the slew, which passes the
-slope test. At first the lag still left makes ``dev - dev_base`` read as a rise
-while ``dev`` is still a droop, and once the output overshoots, ``dev`` passes
-LOW while ``dev - dev_base`` stays below it, so neither reading trips alone.
+While it follows, the rules above judge each sample of the pair by its distance
+from the output's course, ``course - code`` in place of ``dev``, and the low
+threshold needs no slope test. The course is the line through the mean codes of
+two groups of valid samples, the four before the first sample of the pair (sum
+``A``) and the four before those (sum ``B``). The groups are taken one sample
+period apart whatever the gaps between their strobes, and the line is extended
+to both samples of the pair, rounded down::
 
-Following covers the soft-start ramp and every later ramp. A load step during a
-ramp trips on the high threshold when ``dev - dev_base`` reaches HIGH, which on
-the default plant takes a step of about 80 A (24 mV across the ESR). A smaller
-step needs the low threshold, whose slope test a fast ramp in the step's own
-direction can mask (a ramp up raises the code that a step up pulls down), so
-such a step during a fast ramp can be left to the linear loop.
+  course_first  = floor((13 A - 5 B) / 32)
+  course_second = floor((15 A - 7 B) / 32)
+
+The codes enter a history of their own on every valid sample. The first valid
+sample after reset fills the whole history.
+
+The inductor currents keep the output's course smooth, so the lag's growth and
+the starts and ends of a ramp leave the samples close to it, while a load step
+leaves it at once by its ESR jump (24 LSB for 40 A on the default plant) and
+then by its capacitor slope. The course holds no reference, so the step of the
+reference to the pre-bias level when ``run_i`` rises, after a disable or a
+hiccup as at any other start, reads as no distance either. With independent
+noise of s rms on every sample, the distances of the pair have about 1.3 s and
+1.4 s rms. On the default plant with 1.5 LSB rms of noise, ramps of 100 mV at
+2 to 65.5 mV/us and soft starts at 5 to 30 mV/us kept every pair within 8 LSB
+of the course, while 40 A steps either way at a quarter to three quarters of a
+30 or 65.5 mV/us ramp, up or down, stood 19 LSB or more from it on the pair of
+their first two samples.
 
 ``dir_up`` is high for a droop (a step up of the load). ``trip_ts`` is the strobe
 time of the first sample of the pair. After a trip the detector is disarmed. It
@@ -226,6 +238,8 @@ On a false trip the detector
   of the pair are replaced by the code of the checked sample, so the slope
   from the valid sample after that on is the output's own. Only the next
   valid sample's slope still sees the pair,
+- takes the pair out of the history of the output's course at once, where the
+  checked sample's code also replaces both codes of the pair,
 - ends the running fit without ``chk``, as ``second`` does,
 - holds the second-step count at zero until the next trip that starts a fit,
 - gives a trip whose pair begins within four valid samples after the checked

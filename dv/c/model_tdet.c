@@ -10,6 +10,7 @@
 #define TDET_WIN_MAX 8
 #define TDET_FIT_MAX (2 * TDET_WIN_MAX)
 #define TDET_HIST 6
+#define TDET_COURSE 9
 #define TDET_TS_MASK 0xffff
 #define TDET_SLOPE_MAX 32767
 #define TDET_ISUM_MAX 16383
@@ -39,10 +40,13 @@ static struct {
   int band_run;
   int run_prev;
 
-  /* reference following */
+  /* reference following, and the output's course: codes of the valid samples
+     before this one, newest first */
   int vref_last;
   int follow;
   int follow_run;
+  int course_hist[TDET_COURSE];
+  int course_fill;
 
   /* observer */
   int vc_set;
@@ -130,6 +134,7 @@ void model_tdet_init(void) {
   memset(&st, 0, sizeof(st));
   st.armed = 1;
   st.ft_after = -1;
+  st.course_fill = 1;
 }
 
 void model_tdet_config(const model_tdet_cfg_t *config) { cfg = *config; }
@@ -322,8 +327,9 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   }
 
   /* REFERENCE FOLLOWING */
-  /* While it follows, the pair is judged against its pre-trip level, and the
-     low threshold must hold against the reference as well. */
+  /* While it follows, each sample of the pair is judged by its distance from
+     the line through the mean codes of the four valid samples before the pair
+     and of the four before those, and the low threshold needs no slope. */
   int moved = in->vref != st.vref_last;
   int follow = st.follow || moved;
   st.vref_last = in->vref;
@@ -338,12 +344,15 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       st.follow_run = 0;
     }
   }
-  int base_now = (st.ft_after >= 1 && st.ft_after <= 5)
-                     ? st.ft_dev_base
-                     : (int)floor_div((i64)st.dev_hist[2] + st.dev_hist[3] + st.dev_hist[4] +
-                                          st.dev_hist[5], 4);
-  int rel = follow ? dev - base_now : dev;
-  int rel_prev = follow ? st.prev_dev - base_now : st.prev_dev;
+  i64 near = 0, far = 0;
+  for (int i = 1; i <= 4; i++) {
+    near += st.course_hist[i];
+    far += st.course_hist[i + 4];
+  }
+  int course_first = (int)floor_div(13 * near - 5 * far, 32);
+  int course_second = (int)floor_div(15 * near - 7 * far, 32);
+  int rel = follow ? course_second - in->code : dev;
+  int rel_prev = follow ? course_first - st.course_hist[0] : st.prev_dev;
 
   /* TRIP */
   int trip = 0;
@@ -352,12 +361,11 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     int mag = abs(rel), prev_mag = abs(rel_prev);
     int slope_min = cfg.slope_min < 0 ? 0 : cfg.slope_min;
     i128 bound = (i128)(2 * slope_min - 1) * den;
-    int low_abs = sign_of(dev) == sign_of(rel) && sign_of(st.prev_dev) == sign_of(rel) &&
-                  abs(dev) >= cfg.th_low && abs(st.prev_dev) >= cfg.th_low;
     if (mag >= cfg.th_high && prev_mag >= cfg.th_high) trip = 1;
-    if (mag >= cfg.th_low && prev_mag >= cfg.th_low && low_abs && win_ok) {
-      if (rel > 0 && 2048 * num + bound < 0) trip = 1;
-      if (rel < 0 && 2048 * num >= bound) trip = 1;
+    if (mag >= cfg.th_low && prev_mag >= cfg.th_low) {
+      if (follow) trip = 1;
+      if (win_ok && rel > 0 && 2048 * num + bound < 0) trip = 1;
+      if (win_ok && rel < 0 && 2048 * num >= bound) trip = 1;
     }
   }
   if (false_trip) {
@@ -526,6 +534,17 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   if (second) {
     out->second = 1;
     out->di_second = sat((i64)st.i_load - st.i_base, TDET_ISUM_MAX);
+  }
+
+  /* The first valid sample fills the course history, and a false trip's pair
+     takes the checked sample's code. */
+  for (int i = TDET_COURSE - 1; i > 0; i--)
+    st.course_hist[i] = st.course_fill ? in->code : st.course_hist[i - 1];
+  st.course_hist[0] = in->code;
+  st.course_fill = 0;
+  if (false_trip) {
+    st.course_hist[1] = in->code;
+    st.course_hist[2] = in->code;
   }
 
   st.prev_valid = 1;

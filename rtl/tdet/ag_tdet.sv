@@ -27,6 +27,10 @@ module ag_tdet
   localparam int unsigned HistDepth = BaseSamples + 1;  // and the first sample of the pair
   localparam int unsigned StaleSamples = BaseSamples + 1;  // trips after a false trip on its levels
   localparam int unsigned StaleW = 3;
+  localparam int unsigned CourseDepth = 2 * BaseSamples + 1;  // codes behind the course
+  localparam int unsigned CourseSumW = VCodeW + 2;
+  localparam int unsigned CourseNumW = CourseSumW + 5;
+  localparam int unsigned CourseShift = 5;
 
   localparam isum_val_t LoadMax = {1'b0, {(ISumW - 1) {1'b1}}};
   localparam isum_val_t LoadMin = {1'b1, {(ISumW - 1) {1'b0}}};
@@ -35,6 +39,8 @@ module ag_tdet
   typedef logic signed [ISumW+1:0] wide_i_t;
   typedef logic signed [DevW+2:0] wide_dev_t;
   typedef logic [StaleW-1:0] stale_t;
+  typedef logic [CourseSumW-1:0] course_sum_t;
+  typedef logic signed [CourseNumW-1:0] course_num_t;
 
   function automatic isum_val_t sat_current(wide_i_t value);
     if (value > wide_i_t'(LoadMax)) return LoadMax;
@@ -129,6 +135,7 @@ module ag_tdet
   level_t    level_s2_q;
   level_t    pair_level_s2_q;
   level_t    pair_first_s2_q;
+  logic      follow_s2_q;  // the pair is judged against the output's course
   logic      band_s2_q;
   logic      beat_s2_q;
   logic      ok_s2_q;
@@ -295,6 +302,59 @@ module ag_tdet
 
   assign dev_base = dev_t'(dev_sum >>> 2);
 
+  // OUTPUT COURSE
+  // The line through the mean codes of the four valid samples before the pair
+  // and of the four before those, one sample period apart, extended to both
+  // samples of the pair. The history is filled with the first valid sample
+  // after reset, and a false trip's pair takes the checked sample's code at
+  // once, as it later does in the slope window.
+  vcode_t      code_hist_q [CourseDepth];  // valid codes, newest first
+  logic        code_fill_q;  // no valid sample since reset
+  course_sum_t near_sum_q;  // codes 1 to 4 before the pair's first sample
+  course_sum_t far_sum_q;  // codes 5 to 8
+  course_num_t first_num;
+  course_num_t second_num;
+  dev_t        course_first_q;  // course at the pair's first sample
+  dev_t        course_second_q;  // and at its second
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_fill_q <= 1'b1;
+      for (int i = 0; i < CourseDepth; i++) begin
+        code_hist_q[i] <= '0;
+      end
+    end else if (ok_s2_q) begin
+      code_fill_q    <= 1'b0;
+      code_hist_q[0] <= code_s2_q;
+      for (int i = 1; i < CourseDepth; i++) begin
+        code_hist_q[i] <= code_fill_q ? code_s2_q : code_hist_q[i-1];
+      end
+      if (false_trip) begin
+        code_hist_q[1] <= code_s2_q;
+        code_hist_q[2] <= code_s2_q;
+      end
+    end
+  end
+
+  // The history is still between samples, so the sums and the course are
+  // registered in turn and are ready for the next sample's stage 1.
+  always_ff @(posedge clk_i) begin
+    near_sum_q <= course_sum_t'(code_hist_q[1]) + course_sum_t'(code_hist_q[2]) +
+        course_sum_t'(code_hist_q[3]) + course_sum_t'(code_hist_q[4]);
+    far_sum_q <= course_sum_t'(code_hist_q[5]) + course_sum_t'(code_hist_q[6]) +
+        course_sum_t'(code_hist_q[7]) + course_sum_t'(code_hist_q[8]);
+  end
+
+  assign first_num = course_num_t'(13) * course_num_t'(near_sum_q) -
+      course_num_t'(5) * course_num_t'(far_sum_q);
+  assign second_num = course_num_t'(15) * course_num_t'(near_sum_q) -
+      course_num_t'(7) * course_num_t'(far_sum_q);
+
+  always_ff @(posedge clk_i) begin
+    course_first_q  <= dev_t'(first_num >>> CourseShift);
+    course_second_q <= dev_t'(second_num >>> CourseShift);
+  end
+
   // TRIP
   logic            armed_q;
   logic      [7:0] band_count_q;
@@ -318,12 +378,10 @@ module ag_tdet
   always_comb begin
     droop = pair_level_s2_q.pos && pair_first_s2_q.pos &&
         ((pair_level_s2_q.high_pos && pair_first_s2_q.high_pos) ||
-         (pair_level_s2_q.low_pos && pair_first_s2_q.low_pos && level_s2_q.pos &&
-          prev_level_q.pos && level_s2_q.low_pos && prev_level_q.low_pos && slope_le));
+         (pair_level_s2_q.low_pos && pair_first_s2_q.low_pos && (follow_s2_q || slope_le)));
     rise = pair_level_s2_q.neg && pair_first_s2_q.neg &&
         ((pair_level_s2_q.high_neg && pair_first_s2_q.high_neg) ||
-         (pair_level_s2_q.low_neg && pair_first_s2_q.low_neg && level_s2_q.neg &&
-          prev_level_q.neg && level_s2_q.low_neg && prev_level_q.low_neg && slope_ge));
+         (pair_level_s2_q.low_neg && pair_first_s2_q.low_neg && (follow_s2_q || slope_ge)));
     trip = ok_s2_q && prev_valid_q && armed_q && run_s2_q && (droop || rise);
   end
 
@@ -341,20 +399,20 @@ module ag_tdet
   assign keep_armed = after_false_q && open_s2_q && !take_after_false;
 
   // REFERENCE FOLLOWING
-  // While the reference moves the loop lags it, and the lag reads as a
-  // deviation. The trip then judges each deviation of the pair against the
-  // pre-trip level, which carries that lag, until the output has stayed in the
-  // release band of a still reference for the release count. The low
-  // threshold must also hold against the reference, because the loop's own
-  // overshoot at the end of a ramp moves the code away from both at the slew.
+  // While the reference moves the loop lags it by an amount that grows and
+  // shrinks with the loop's own response, and the lag reads as a deviation.
+  // The trip then judges each sample of the pair by its distance from the
+  // output's course instead, until the output has stayed in the release band
+  // of a still reference for the release count. The inductor currents keep
+  // the course smooth through the starts and stops of a ramp, while a load
+  // step leaves it at once by its ESR jump, so no slope test is needed there.
   vcode_t       vref_last_q;  // reference of the last valid sample
   logic         follow_q;
   logic   [7:0] follow_count_q;
   logic         moved;
   logic         follow;
-  dev_t         base_q;  // pre-trip level of the next pair
-  level_t       pair_level;  // levels against the pre-trip level, second sample of the pair
-  level_t       pair_first;  // and first
+  level_t       pair_level;  // levels of the second sample of the pair
+  level_t       pair_first;  // and of the first
 
   assign moved  = vref_s1_q != vref_last_q;
   assign follow = follow_q || moved;
@@ -384,20 +442,14 @@ module ag_tdet
     end
   end
 
-  // The history is still between samples, so the level is registered for the
-  // next sample's stage 1.
-  always_ff @(posedge clk_i) begin
-    base_q <= dev_base_used;
-  end
-
   always_comb begin
     pair_level = level;
     pair_first = prev_level_q;
     if (follow) begin
-      pair_level =
-          level_of(wide_dev_t'(dev_s1_q) - wide_dev_t'(base_q), cfg_i.th_high, cfg_i.th_low);
-      pair_first =
-          level_of(wide_dev_t'(dev_hist_q[0]) - wide_dev_t'(base_q), cfg_i.th_high, cfg_i.th_low);
+      pair_level = level_of(wide_dev_t'(course_second_q) - wide_dev_t'({1'b0, code_s1_q}),
+                            cfg_i.th_high, cfg_i.th_low);
+      pair_first = level_of(wide_dev_t'(course_first_q) - wide_dev_t'({1'b0, code_hist_q[0]}),
+                            cfg_i.th_high, cfg_i.th_low);
     end
   end
 
@@ -405,6 +457,7 @@ module ag_tdet
     if (beat_s1_q) begin
       pair_level_s2_q <= pair_level;
       pair_first_s2_q <= pair_first;
+      follow_s2_q     <= follow;
     end
   end
 
@@ -898,6 +951,7 @@ module ag_tdet
   `AG_COVER(Check_C, tdet_o.chk)
   `AG_COVER(Second_C, tdet_o.second)
   `AG_COVER(TripInEvent_C, trip && open_s2_q)
+  `AG_COVER(TripOnCourse_C, trip && follow_s2_q)
   `AG_ASSERT_NEVER(ChkWithSecond_A, tdet_o.chk && tdet_o.second)
   `AG_COVER(SecondInFit_C, chk && plaus_fault && overlap)
   `AG_COVER(HeldWhileDue_C, fit_due && fit_run_q != 2'd2 && ok_s2_q && open_s2_q)

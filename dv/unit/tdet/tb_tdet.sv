@@ -400,6 +400,7 @@ module tb_tdet;
   int false_trips = 0;
   int worst_pipe = 0;
   int last_trip_dir;
+  int last_trip_ts;
 
   // model outputs of one beat
   typedef struct {
@@ -563,6 +564,7 @@ module tb_tdet;
       report($sformatf("trip beat %0d clocks after the strobe of the first sample, budget %0d",
                        pipe, TripBudget));
     last_trip_dir = dir_up;
+    last_trip_ts = trip_ts;
     if (step_armed && !step_tripped) begin
       step_tripped = 1'b1;
       step_dir_up = dir_up[0];
@@ -1253,6 +1255,8 @@ module tb_tdet;
   // same at HIGH with a flat slope, a rise whose slope reaches MIN only on the
   // second sample, and the release seen in the closed loop (codes of a capture
   // of tdet_tob_plaus_true, seed 47).
+  int direct_ts;  // strobe time of the latest direct beat
+
   task automatic direct_beat(input int code, input bit ok, input int amps);
     @(posedge clk);
     #1;
@@ -1262,6 +1266,7 @@ module tb_tdet;
     vout_direct.why.outlier = !ok;
     vout_direct.code = vcode_t'(code);
     vout_direct.ts = now;
+    direct_ts = int'(now);
     isum_direct.beat = 1'b1;
     isum_direct.ok = 1'b1;
     isum_direct.amps = isum_val_t'(amps);
@@ -1283,14 +1288,20 @@ module tb_tdet;
   endtask
 
   // Switch right after a beat of the sense front end, so that beats stay at
-  // least 8 clocks apart across the switch, as the front end guarantees.
+  // least 8 clocks apart across the switch, as the front end guarantees. The
+  // direct beats stand at 2000 on a reference of 2000, which moves the code
+  // from the rig's level in one sample while the reference moves too. The
+  // output's course reads that as a step, so quiet beats let the detector
+  // re-arm and stop following before the cases.
   task automatic direct_enter();
     vout_direct = '0;
     isum_direct = '0;
     @(posedge clk iff vout.beat);
     #1;
     direct = 1'b1;
+    vref = vcode_t'(2000);
     repeat (6) @(posedge clk);
+    for (int i = 0; i < 24; i++) direct_beat(2000 + (i % 3) - 1, 1'b1, 1050);
   endtask
 
   task automatic direct_leave();
@@ -1409,6 +1420,7 @@ module tb_tdet;
   // then moves with the reference. Where the ramp stops the output runs on at
   // the slew past the reference by the overshoot and comes back at one code a
   // sample. A jump of the code at a sample inside the ramp stands for a step.
+  // Both go back to 2000 together at one code a sample before the next case.
   task automatic follow_ramp(input string label, input int lag, input int overshoot,
                              input int jump_at, input int jump, output int seen_trips);
     int trips_before;
@@ -1434,6 +1446,12 @@ module tb_tdet;
       direct_beat(code, 1'b1, 1050);
     end
     for (int i = 0; i < 40; i++) direct_beat(ref_code, 1'b1, 1050);
+    while (ref_code > 2000) begin
+      ref_code -= 1;
+      vref = vcode_t'(ref_code);
+      direct_beat(ref_code, 1'b1, 1050);
+    end
+    for (int i = 0; i < 40; i++) direct_beat(quiet_code(i), 1'b1, 1050);
     seen_trips = trips - trips_before;
     $display("follow %s: lag %0d, overshoot %0d, jump %0d: %0d trips", label, lag, overshoot,
              jump, seen_trips);
@@ -1454,6 +1472,162 @@ module tb_tdet;
     if (seen_trips != 1) intent($sformatf("a step inside a ramp tripped %0d times, expected once",
                                           seen_trips));
 
+    direct_leave();
+  endtask
+
+  // STARTS AND RESTARTS
+  // A start as the sequencer makes it: run low for more than the 16 samples of
+  // the pre-bias mean, then run high with the reference at that mean, and a
+  // soft start at 10 mV/us that the output follows four samples late. A stop
+  // leaves its own reference behind (0 after a disable, the held reference
+  // through a hiccup), so the samples before the start deviate from it by the
+  // whole pre-bias. A 40 A step on the soft-start ramp must still trip, once,
+  // on the pair of its first two samples.
+  localparam real SoftSlewCodes = 0.48;  // 10 mV/us over one sample
+  localparam real StepEsrCodes = 24.0;  // 40 A across 0.3 mOhm
+  localparam real StepSlewCodes = 1.92;  // 40 A on 1000 uF over one sample
+  localparam int StepSlewSamples = 8;  // until the loop has taken the new load
+  localparam int StepHoldSamples = 12;  // and then takes the drop back at 2 codes a sample
+  localparam int StartStepAt = 40;
+
+  function automatic int noise(input int i);
+    return (i % 5) - 2;
+  endfunction
+
+  // Codes of a 40 A step below the course the output would have had, from the
+  // step's first sample on.
+  function automatic real step_drop(input int since);
+    real drop;
+    if (since < 0) return 0.0;
+    drop = StepEsrCodes + StepSlewCodes * real'(since < StepSlewSamples ? since : StepSlewSamples);
+    if (since >= StepHoldSamples) drop -= 2.0 * real'(since - StepHoldSamples);
+    return drop > 0.0 ? drop : 0.0;
+  endfunction
+
+  // The output runs at run_ref before the stop when run_ref is not negative,
+  // moves to level over 16 samples of the stop and stays there.
+  task automatic start_case(input string label, input int run_ref, input int stop_ref,
+                            input int level, output bit ok);
+    int trips_before;
+    int from;
+    int pre_sum;
+    int pre;
+    int step_ts;
+    from = run_ref < 0 ? level : run_ref;
+    trips_before = trips;
+
+    run = 1'b0;
+    vref = vcode_t'(stop_ref);
+    for (int i = 0; i < 24; i++) direct_beat(from + noise(i), 1'b1, 1050);
+    if (run_ref >= 0) begin
+      run = 1'b1;
+      vref = vcode_t'(run_ref);
+      for (int i = 0; i < 24; i++) direct_beat(from + noise(i), 1'b1, 1050);
+      run = 1'b0;
+      vref = vcode_t'(stop_ref);
+    end
+
+    pre_sum = 0;
+    for (int i = 0; i < 40; i++) begin
+      int code;
+      code = i < 16 ? from + (level - from) * i / 16 + noise(i) : level + noise(i);
+      direct_beat(code, 1'b1, 1050);
+      if (i >= 24) pre_sum += code;
+    end
+    pre = pre_sum / 16;
+
+    run = 1'b1;
+    step_ts = -1;
+    for (int k = 0; k < 80; k++) begin
+      real course;
+      vref = vcode_t'(pre + $rtoi(SoftSlewCodes * real'(k)));
+      course = real'(pre) + SoftSlewCodes * real'(k > 4 ? k - 4 : 0);
+      direct_beat($rtoi(course - step_drop(k - StartStepAt) + 0.5) + noise(k), 1'b1, 1050);
+      if (k == StartStepAt) step_ts = direct_ts;
+    end
+    run = 1'b0;
+
+    ok = trips - trips_before == 1 && last_trip_dir == 1 && last_trip_ts == step_ts;
+    $display("start %s: stop reference %0d, output at %0d, pre-bias mean %0d: %0d trips, last %s with the pair at ts %0d, step's first sample at ts %0d",
+             label, stop_ref, level, pre, trips - trips_before, last_trip_dir ? "up" : "down",
+             last_trip_ts, step_ts);
+  endtask
+
+  task automatic run_starts(input int run_ref, input int stop_ref, input int levels[$]);
+    bit ok;
+    direct_enter();
+    foreach (levels[i]) begin
+      start_case($sformatf("%0d", i), run_ref, stop_ref, levels[i], ok);
+      if (!ok)
+        intent($sformatf("start from %0d with the stop's reference at %0d: trips other than the step's one on its first pair",
+                         levels[i], stop_ref));
+    end
+    run = 1'b1;
+    direct_leave();
+  endtask
+
+  // STEPS ON A FAST RAMP
+  // A ramp of the reference by 200 codes at 65.5 mV/us, which the output
+  // follows 24 samples late, as the loop does at that slew, and ends 24
+  // samples after it. A 40 A step up or down at a quarter, half and three
+  // quarters of the ramp must trip on the pair of its first two samples: at a
+  // quarter the output still stands, later it moves with the reference.
+  localparam real FastSlewCodes = 3.1457;  // 65,535 uV/us over one sample
+  localparam int FastRampCodes = 200;
+  localparam int FastLagSamples = 24;
+
+  function automatic int fast_ramp_at(input int k);
+    real moved;
+    moved = k > 0 ? FastSlewCodes * real'(k) : 0.0;
+    return moved < real'(FastRampCodes) ? $rtoi(moved) : FastRampCodes;
+  endfunction
+
+  task automatic ramp_step(input int dir, input int at, input int sign, output bit ok);
+    int trips_before;
+    int start;
+    int step_ts;
+    start = dir > 0 ? 2000 : 2000 + FastRampCodes;
+    trips_before = trips;
+    vref = vcode_t'(start);
+    for (int i = 0; i < 24; i++) direct_beat(start + noise(i), 1'b1, 1050);
+
+    step_ts = -1;
+    for (int k = 1; k <= 120; k++) begin
+      real course;
+      vref = vcode_t'(start + dir * fast_ramp_at(k));
+      course = real'(start + dir * fast_ramp_at(k - FastLagSamples));
+      direct_beat($rtoi(course - real'(sign) * step_drop(k - at) + 0.5) + noise(k), 1'b1, 1050);
+      if (k == at) step_ts = direct_ts;
+    end
+    for (int i = 0; i < 24; i++) direct_beat(int'(vref) + noise(i), 1'b1, 1050);
+    while (int'(vref) != start) begin
+      vref = vcode_t'(int'(vref) - dir);
+      direct_beat(int'(vref), 1'b1, 1050);
+    end
+    for (int i = 0; i < 24; i++) direct_beat(start + noise(i), 1'b1, 1050);
+
+    ok = trips - trips_before == 1 && last_trip_dir == (sign > 0) && last_trip_ts == step_ts;
+    $display("ramp %s, step %s at sample %0d of the ramp: %0d trips, last %s with the pair at ts %0d, step's first sample at ts %0d",
+             dir > 0 ? "up" : "down", sign > 0 ? "up" : "down", at, trips - trips_before,
+             last_trip_dir ? "up" : "down", last_trip_ts, step_ts);
+  endtask
+
+  task automatic run_ramp_steps(input int dir);
+    int places[3] = '{16, 32, 48};
+    bit ok;
+    direct_enter();
+    while (dir < 0 && int'(vref) < 2000 + FastRampCodes) begin
+      vref = vcode_t'(int'(vref) + 1);
+      direct_beat(int'(vref), 1'b1, 1050);
+    end
+    foreach (places[i]) begin
+      for (int sign = 1; sign >= -1; sign -= 2) begin
+        ramp_step(dir, places[i], sign, ok);
+        if (!ok)
+          intent($sformatf("40 A step %s at sample %0d of a ramp %s: not one trip on its first pair",
+                           sign > 0 ? "up" : "down", places[i], dir > 0 ? "up" : "down"));
+      end
+    end
     direct_leave();
   endtask
 
@@ -1588,6 +1762,11 @@ module tb_tdet;
       "tdet_event_rules": run_event_rules();
       "tdet_false_trip": run_false_trip();
       "tdet_follow": run_follow();
+      "tdet_start_prebias": run_starts(-1, 0, '{880, 1000, 1200, 1500});
+      "tdet_restart_hiccup": run_starts(2000, 2000, '{1900, 1700, 1500});
+      "tdet_restart_enable": run_starts(2000, 0, '{1996, 1980});
+      "tdet_ramp_step_up": run_ramp_steps(1);
+      "tdet_ramp_step_down": run_ramp_steps(-1);
       "tdet_return": run_return();
       "tdet_return_pair": run_return_pair();
       "tdet_plaus", "tdet_plaus_far", "tdet_plaus_small": run_plaus();
