@@ -335,6 +335,10 @@ module tb_top;
   `include "tests/evcap_arm_read.svh"
   `include "tests/rotation_in_event.svh"
   `include "tests/tdet_window_commit.svh"
+  `include "tests/tob_restarts.svh"
+  `include "tests/tob_fast_ramp_steps.svh"
+  `include "tests/false_trip_opposite.svh"
+  `include "tests/tob_land_cap_tries.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -547,6 +551,12 @@ module tb_top;
   `TB_TEST("evcap_cap_arm_read", test_evcap_cap_arm_read())
   `TB_TEST("rotation_in_event", test_rotation_in_event())
   `TB_TEST("tdet_window_commit", test_tdet_window_commit())
+  `TB_TEST("tob_prebias_start", test_tob_prebias_start())
+  `TB_TEST("tob_restart_hiccup", test_tob_restart_hiccup())
+  `TB_TEST("tob_restart_enable", test_tob_restart_enable())
+  `TB_TEST("tob_step_40a_fast_ramp", test_tob_step_40a_fast_ramp())
+  `TB_TEST("false_trip_opposite_step", test_false_trip_opposite_step())
+  `TB_TEST("tob_land_cap_tries", test_tob_land_cap_tries())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
