@@ -5,11 +5,13 @@
 // add the kill and the event count.
 
 // Start at a point that the coefficient file lacks, on the coefficients of a
-// neighbouring point, then commit the mode and the protection codes.
+// neighbouring point, then commit the mode and the protection codes. The
+// voltage noise is 1.5 LSB rms.
 task automatic bound_start(input tb_op_t op, input tb_op_t coef_op, input int phases_word,
                            input int ov_mv, input int uv_mv, input int mode = TOB);
   longint pgood_clocks;
   bit ok;
+  tb_vadc_config(1.5, 0.0, 0, 0.0, 0.0);
   watch_period = tb_period_ticks(op.fsw_khz);
   tob_model_c_uf = op.c_uf;
   tob_model_esr_uohm = op.esr_uohm;
@@ -121,11 +123,10 @@ endtask
 
 // HOLD AT THE WINDOW
 // Six phases at 1.33 MHz with a window that binds at the new load. Each step
-// up holds at I_MAX, and the load then ramps back over 30,000 clocks, which
-// opens no event. The waits at 30 A are 20,000 clocks, a third of the
-// original case, which shows the same drift.
+// up follows 60,000 clocks at 30 A and holds at I_MAX, and the load then
+// ramps back over 30,000 clocks, which opens no event.
 localparam int HoldRampClocks = 30_000;
-localparam int HoldWaitClocks = 20_000;
+localparam int HoldWaitClocks = 60_000;
 localparam int HoldSteps = 6;
 
 task automatic test_tob_hold_drift_ramp();
@@ -152,19 +153,22 @@ endtask
 
 // A release from 128 A to 30 A at six phases and 1 MHz, with I_MIN close
 // below the valley of the new load and the protection codes of the ramp case.
+// The start is at 128 A, and each release follows 60,000 clocks there.
 localparam int HoldReleases = 3;
+localparam int HoldHighClocks = 60_000;
 
 task automatic test_tob_hold_drift_release();
   tb_op_t op;
   int events;
   bit killed;
   tb_watchdog(3_000_000);
-  op = tb_op(6, 998, 12000, 1000, 30.0 / (6 * RatedPhaseAmps));
+  op = tb_op(6, 998, 12000, 1000, 128.0 / (6 * RatedPhaseAmps));
   bound_start(op, tb_op(8, 1000, 12000, 1000, 0.0), 'h106, 1450, 600);
   bound_window(295, -14);
+  tb_wait_clocks(HoldHighClocks);
   killed = 1'b0;
   for (int n = 0; n < HoldReleases && !killed; n++) begin
-    tob_load_slow(128.0);
+    if (n > 0) tob_load_slow(128.0, HoldHighClocks / ClockMhz);
     bound_step(op, 30.0, $sformatf("tob_hold_drift_release release %0d", n), events, killed);
   end
   if (!killed) tob_expect_recovered(1.0, "tob_hold_drift_release");
