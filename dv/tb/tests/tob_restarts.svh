@@ -145,13 +145,13 @@ endtask
 
 // RESTARTS DURING AN EVENT
 // TOB at 1.0 V, 1.5 LSB rms of voltage noise and OV at 1.45 V. A release from
-// 80 A to 30 A opens an event, and its override is stopped by a driver fault
-// or by CTRL.ENABLE low. The 30 A load stays, so the output sags during the
-// stop and the restart starts below the reference it stopped at. Its current
-// moves the output by about 1.4 LSB a sample at the restart, far from any
-// trip, so an event after the restart has no load change behind it.
+// 80 A to 20 A opens an event, and its override is stopped by a driver fault
+// or by CTRL.ENABLE low. The 20 A load stays, so the output sags during the
+// hiccup and the restart starts below the reference held through it. The
+// load is light so that the restart's own droop, about 1 LSB a sample before
+// the loop has taken the load up, stays far from a trip.
 localparam real RsFromAmps = 80.0;
-localparam real RsToAmps = 30.0;
+localparam real RsToAmps = 20.0;
 localparam int RsStopAfter = 40;  // clocks after EVENT_OPEN is seen
 
 task automatic rs_restart_setup(output tb_op_t op);
