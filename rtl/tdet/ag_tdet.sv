@@ -308,14 +308,14 @@ module ag_tdet
   // samples of the pair. The history is filled with the first valid sample
   // after reset, and a false trip's pair takes the checked sample's code at
   // once, as it later does in the slope window.
-  vcode_t      code_hist_q [CourseDepth];  // valid codes, newest first
-  logic        code_fill_q;  // no valid sample since reset
+  vcode_t code_hist_q[CourseDepth];  // valid codes, newest first
+  logic code_fill_q;  // no valid sample since reset
   course_sum_t near_sum_q;  // codes 1 to 4 before the pair's first sample
   course_sum_t far_sum_q;  // codes 5 to 8
   course_num_t first_num;
   course_num_t second_num;
-  dev_t        course_first_q;  // course at the pair's first sample
-  dev_t        course_second_q;  // and at its second
+  dev_t course_first_q;  // course at the pair's first sample
+  dev_t course_second_q;  // and at its second
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,8 +448,11 @@ module ag_tdet
     if (follow) begin
       pair_level = level_of(wide_dev_t'(course_second_q) - wide_dev_t'({1'b0, code_s1_q}),
                             cfg_i.th_high, cfg_i.th_low);
-      pair_first = level_of(wide_dev_t'(course_first_q) - wide_dev_t'({1'b0, code_hist_q[0]}),
-                            cfg_i.th_high, cfg_i.th_low);
+      pair_first = level_of(
+        wide_dev_t'(course_first_q) - wide_dev_t'({1'b0, code_hist_q[0]}),
+        cfg_i.th_high,
+        cfg_i.th_low
+      );
     end
   end
 
