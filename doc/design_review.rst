@@ -224,10 +224,11 @@ test or run that covers it.
        so a real step inside that count is left to the linear loop.
      - minor
      - A false trip re-arms the detector at once against its pre-trip
-       baselines. A step of the false trip's direction that comes while its
-       event is still open takes the event over, and a step of the other
-       direction waits for the close (a known issue).
-     - ``false_trip_then_step``, ``false_trip_takeover_latency``
+       baselines. A step of either direction that comes while its event is
+       still open takes the event over, one against the false trip's
+       direction once the observed load has moved by the second-step size.
+     - ``false_trip_then_step``, ``false_trip_takeover_latency``,
+       ``false_trip_opposite_latency``
    * - DR-26
      - The third valid sample after a trip, read literally, is strobed after
        the override's first edges, whose recovery pulls a real 10% step

@@ -242,9 +242,9 @@ detector asserts both itself: a trip, check, second step or plausibility fault
 comes only with a valid voltage sample, and a valid sample only with a beat.
 
 An accepted trip beat is a detector beat with ``trip`` set, in TOB or
-TOB_ADAPTIVE, with ``run_i`` high and no event open. A trip beat of the open
-event's direction after a ``false_trip`` beat in that event takes the event
-over, and the bound then restarts for the new event. The bound on an event is
+TOB_ADAPTIVE, with ``run_i`` high and no event open. A trip beat of either
+direction after a ``false_trip`` beat in the open event takes the event over,
+and the bound then restarts for the new event. The bound on an event is
 the settle timeout (``CBS_TIMEOUT`` x 8 clocks, the largest value committed
 while the event is open) plus 8,199 clocks. The longest case is a removal of
 the full 13-bit tick range that starts just before the timeout, after which a
@@ -266,6 +266,10 @@ second step can reopen the solve.
    * - ``RenewRecords``, ``RenewOpens``
      - A trip that takes a false trip's event over comes with that event's
        record, and the new event is open in the next clock.
+   * - ``RenewDrives``
+     - In the clock after such a trip the override is loaded with a
+       provisional of the trip's own direction, or aborted when the trip fell
+       back at once.
    * - ``CloseInTime``
      - An event closes within the bound above.
    * - ``BusyInEvent``
@@ -406,7 +410,14 @@ The covers show that the proofs are not vacuous. Every one is reached.
      - 9
    * - ``transient``
      - ``RemovalRuns``: a removal runs on the override after a fallback
-     - 9
+     - 6
+   * - ``transient``
+     - ``RenewInRemoval``: a trip takes a false trip's event over during its
+       removal
+     - 6
+   * - ``transient``
+     - ``RenewOpposite``: such a trip against the false trip's direction
+     - 6
    * - ``transient``
      - ``TimeoutClose``: an event records after a committed, non-zero
        timeout
@@ -457,10 +468,10 @@ side by side, and the jobs one after another.
      - 4 s
    * - ``transient`` prove
      - Every property proved
-     - 37 s
+     - 16 s
    * - ``transient`` cover
-     - 4 of 4 reached
-     - 101 s
+     - 6 of 6 reached
+     - 94 s
    * - ``evcap_log`` prove
      - Every property proved
      - 28 s

@@ -970,7 +970,10 @@ after a release, and the first result then sets where that interval ends
 inside its minimum on-time stays high until it has run, and a phase inside its
 minimum off-time rises only once that time and the low-to-high dead time have
 passed. ``TAKEOVER`` is then about 24 in both directions, and ``T_ON`` or
-``T_OFF`` include the provisional's clocks. A fallback after the provisional
+``T_OFF`` include the provisional's clocks. A trip that takes a false trip's
+event over logs the same in either direction, because its entry counts the
+override from the second clock after its trip beat, when its own provisional
+has replaced the false trip's removal. A fallback after the provisional
 started (plausibility, OC cut or a negative radicand) shows at the pins as one
 more interval on the other side, the low sides after a step up or the high
 sides after a release, before the linear loop takes over. Its clocks count in

@@ -217,11 +217,15 @@ step back toward the band. Its beat leaves the detector at clock 29.
 
 On a false trip the detector
 
-- re-arms at once. The next trip of the false trip's direction starts a fit
-  and disarms it as usual, even while the false trip's event is still open,
-  and the sequencer takes it (False trip, under Event sequencer). A trip of the
-  other direction while that event is open starts no fit and leaves the
-  detector armed, so the first trip after the event's close is taken,
+- re-arms at once. The next trip starts a fit and disarms it as usual, even
+  while the false trip's event is still open, and the sequencer takes it
+  (False trip, under Event sequencer). While that event is open, a pair
+  against the false trip's direction is a trip only when its ``di_cur``,
+  taken before saturation, lies beyond ``TDET_SECOND.STEP`` in the pair's own
+  direction. The false trip's provisional and its removal move the output
+  that way with no load change, by about the low threshold on the default
+  plant, and the observer takes their current out of ``i_load``. A pair that
+  this test turns down leaves the detector armed,
 - takes the pair out of the slope window. At the next valid sample both codes
   of the pair are replaced by the code of the checked sample, so the slope
   from the valid sample after that on is the output's own. Only the next
@@ -1072,7 +1076,7 @@ Opening
 
 A trip is accepted when the committed mode is TOB or TOB_ADAPTIVE, ``run_i`` is
 high and either no event is open or the open event has had a ``false_trip``
-beat and the trip has that event's direction (False trip, below).
+beat (False trip, below).
 ``event_open_o`` is high from the clock after the trip beat through the clock
 of the record, and low from the clock after it, unless a trip takes the event
 over in the clock of its record. A trip that is not accepted is ignored. The
@@ -1564,11 +1568,13 @@ and its own measurement stops at the ``false_trip`` beat. A ``false_trip``
 after a fallback at the trip, or in any other state, changes only which trips
 the event accepts (below).
 
-A trip of the event's direction that comes after the ``false_trip`` beat, while
-the event is still open (its wait, its removal, the handback or the record), is
+A trip of either direction that comes after the ``false_trip`` beat, while the
+event is still open (its wait, its removal, the handback or the record), is
 accepted at once, because a real step that follows the outliers must not wait
 for their removal. In the trip-beat clock the event gives its record, and the
-new event opens in the same clock as from idle, so ``event_open_o`` stays high:
+new event opens in the same clock as from idle, so ``event_open_o`` stays high.
+The new event runs in its own direction, with its own provisional and solve,
+whichever side the removal was driving:
 
 - the new provisional override replaces what the removal still runs, and an
   abort is given instead when the new trip falls back at once,
@@ -1578,13 +1584,17 @@ new event opens in the same clock as from idle, so ``event_open_o`` stays high:
   pair begins within four valid samples of the checked sample takes the false
   trip's ``i_base`` (False trip, under Detector).
 
-A trip of the other direction while the event is open is ignored, because the
-false trip's provisional and its removal move the output that way themselves,
-and the detector stays armed for the first trip after the close. With an equal
-pair of 56 LSB at 50 A and a 100 A step up or a 40 A release whose first sample
-comes 1 to 12 samples after the pair, every step reached the gates 22 to 23
-clocks after its first strobe (``make test TEST=false_trip_takeover_latency``),
-and each false trip logged exactly one entry.
+Because the false trip's provisional and its removal move the output against
+the false trip's direction themselves, the detector gives a trip of that
+direction only where the observed load moved (False trip, under Detector).
+With an equal pair of 56 LSB at 50 A and a step whose first sample comes 1 to
+12 samples after the pair, a 100 A step up or a 40 A release after a pair in
+its own direction reached the gates 23 clocks after its first strobe
+(``make test TEST=false_trip_takeover_latency``). After a pair against it, a
+40 A release took 16 to 27 clocks and a 100 A step up 24 clocks
+(``make test TEST=false_trip_opposite_latency``). Each false trip logged
+exactly one entry, followed by the step's own, and the same pairs without a
+step logged one entry each.
 
 The check comes one sample after the trip, so the provisional override runs
 its high sides (or low sides) for at most 8 clocks before the abort reaches the
@@ -1705,6 +1715,14 @@ so every accepted trip without a fallback at the trip logs a takeover of about
 24 clocks. The removal after a fallback counts in ``t_off`` after a step up and
 in ``t_on`` after a release.
 
+The counts start in the second clock after the trip beat, the first in which
+the DPWM can run the event's own command. After a take-over (False trip, above)
+the DPWM still runs the false trip's removal in the trip-beat clock and the
+clock after it. The false trip's record counts up to the clock before the trip
+beat, and those two clocks count in neither record, so the new record holds
+its own override alone and logs a takeover of about 24 in both directions, as
+an event from idle does.
+
 Override at the DPWM
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1731,7 +1749,7 @@ is running keeps its minimum on-time, so the first forced fall comes by clock
 the provisional ``CbsEarlyLatency`` clocks later and the full result
 ``CbsLatency`` clocks later. Neither adds to the latency, but a first interval
 shorter than ``CbsEarlyLatency`` is overrun until the early result arrives. The
-record's ``takeover`` is 24 in both directions.
+record's ``takeover`` is 24 in both directions, after a take-over too.
 
 For a step up we measure to the first low-side fall or high-side rise that the
 override forces. For a release the end point is the first high-side fall it

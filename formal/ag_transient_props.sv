@@ -58,13 +58,13 @@ module ag_transient_props
   elapsed_t open_clocks_q;
   elapsed_t limit_q;  // largest timeout seen in the open event
   logic     taken;
-  logic     renew;  // a trip after a false trip takes its event over
+  logic     renew;  // a trip of either direction after a false trip takes its event over
   elapsed_t timeout;
   elapsed_t limit;
   elapsed_t open_clocks;
 
   assign taken = tdet_i.beat && tdet_i.trip && run_i && (mode == ModeTob || mode == ModeTobAdaptive);
-  assign renew = taken && event_open_o && false_q && tdet_i.dir_up == dir_q;
+  assign renew = taken && event_open_o && false_q;
   assign timeout = elapsed_t'({cfg_cbs.settle_timeout, 3'b000});
   assign limit = (open_q && limit_q > timeout) ? limit_q : timeout;
   assign open_clocks = event_open_o ? open_clocks_q : '0;
@@ -142,6 +142,8 @@ module ag_transient_props
   assert property (@(posedge clk_i) !rst_ni || !renew || evt_o.valid);
   RenewOpens :
   assert property (@(posedge clk_i) !rst_ni || !renew_q || event_open_o);
+  RenewDrives :
+  assert property (@(posedge clk_i) !rst_ni || !renew_q || override_cmd.abort || (override_cmd.load && override_cmd.high_first == dir_q));
   CloseHasRecord :
   assert property (@(posedge clk_i) !rst_ni || !valid_q || !open_q || event_open_o || record_q);
   CloseInTime :
@@ -186,6 +188,8 @@ module ag_transient_props
   cover property (@(posedge clk_i) rst_ni && in_remove && override_state.busy);
   RenewInRemoval :
   cover property (@(posedge clk_i) rst_ni && renew && in_remove);
+  RenewOpposite :
+  cover property (@(posedge clk_i) rst_ni && renew && in_remove && tdet_i.dir_up != dir_q);
   TimeoutClose :
   cover property (@(posedge clk_i) rst_ni && evt_o.valid && seq_elapsed > timeout && timeout != '0);
   CommitAfterClose :
@@ -196,6 +200,8 @@ module ag_transient_props
   `AG_ASSERT(RecordCloses, evt_o.valid && !renew |=> !event_open_o)
   `AG_ASSERT(RenewRecords, renew |-> evt_o.valid)
   `AG_ASSERT(RenewOpens, renew |=> event_open_o)
+  `AG_ASSERT(RenewDrives,
+             renew_q |-> override_cmd.abort || (override_cmd.load && override_cmd.high_first == dir_q))
   `AG_ASSERT(CloseHasRecord, $fell(event_open_o) |-> $past(evt_o.valid))
   `AG_ASSERT(CloseInTime, wide_t'(open_clocks) <= limit_wide + CloseBound)
   `AG_ASSERT(BusyInEvent, override_state.busy |-> event_open_o)
@@ -224,6 +230,7 @@ module ag_transient_props
   `AG_COVER(EventRecorded, record_q && !event_open_o && open_clocks_q > elapsed_t'(4))
   `AG_COVER(RemovalRuns, in_remove && override_state.busy)
   `AG_COVER(RenewInRemoval, renew && in_remove)
+  `AG_COVER(RenewOpposite, renew && in_remove && tdet_i.dir_up != dir_q)
   `AG_COVER(TimeoutClose, evt_o.valid && seq_elapsed > timeout && timeout != '0)
   `AG_COVER(CommitAfterClose, commit && enable_q && !open_q && !record_q && valid_q)
 `endif

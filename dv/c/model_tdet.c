@@ -62,7 +62,7 @@ static struct {
   /* false-trip check */
   int ft_check;     /* the next beat is the checked one */
   int ft_pair[2];   /* deviations of the pair, first and second */
-  int ft_keep;      /* armed through trips of the other direction inside the open event */
+  int ft_keep;      /* the false trip's open event takes the next trip */
   int ft_dir;       /* direction of the false trip */
   int ft_purge;     /* the pair leaves the window at the next valid sample */
   int ft_after;     /* valid samples since the checked sample, -1 when none */
@@ -360,14 +360,25 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       if (rel < 0 && 2048 * num >= bound) trip = 1;
     }
   }
+  /* Inside a false trip's open event a pair against its direction is a trip
+     only when its di_cur, unsaturated, passes the second-step size that way,
+     because the false trip's provisional and its removal move the output that
+     way with no load change. */
+  if (trip && st.ft_keep && in->event_open && (rel > 0) != st.ft_dir) {
+    int base_used = (st.ft_after >= 2 && st.ft_after <= 5)
+                        ? st.ft_i_base
+                        : (int)floor_div((i64)st.hist[2] + st.hist[3] + st.hist[4] + st.hist[5], 4);
+    i64 moved = floor_div((i64)st.hist[0] + st.hist[1], 2) - base_used;
+    if (rel > 0 ? moved <= cfg.second_step : moved >= -cfg.second_step) trip = 0;
+  }
   if (false_trip) {
     st.armed = 1;
     st.band_run = 0;
     st.ft_keep = 1;
     st.ft_dir = st.dir_up;
   }
-  /* After a false trip its event takes the next trip of the same direction */
-  int take = trip && st.ft_keep && (rel > 0) == st.ft_dir;
+  /* After a false trip its event takes the next trip of either direction */
+  int take = trip && st.ft_keep;
   if (trip) {
     st.dir_up = rel > 0;
     st.trip_ts = st.prev_ts;
@@ -382,10 +393,8 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
           (int)floor_div((i64)st.dev_hist[2] + st.dev_hist[3] + st.dev_hist[4] + st.dev_hist[5], 4);
     }
     st.di_cur = sat(floor_div((i64)st.hist[0] + st.hist[1], 2) - st.i_base, TDET_ISUM_MAX);
-    if (!(st.ft_keep && in->event_open && !take)) {
-      st.armed = 0;
-      st.ft_keep = 0;
-    }
+    st.armed = 0;
+    st.ft_keep = 0;
     st.band_run = 0;
   } else if (!st.armed) {
     if (abs(dev) <= cfg.band) {

@@ -87,10 +87,10 @@ module ag_cbs_seq
   assign dev_abs     = tdet_i.dev[DevW-1] ? -tdet_i.dev : tdet_i.dev;
   assign in_band     = dev_abs <= cfg_i.settle_band;
 
-  // A trip after a false trip is taken at once, even while the false trip's
-  // event still removes what its provisional added. A trip the other way may
-  // be the output's answer to that provisional and is ignored until the close.
-  assign take_over   = false_seen_q && tdet_i.dir_up == dir_up;
+  // A trip of either direction after a false trip is taken at once, even while
+  // the false trip's event still removes what its provisional added. Against
+  // the false trip's direction the detector trips only on a load change.
+  assign take_over   = false_seen_q;
   assign taking      = state == EvtIdle || take_over;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -524,6 +524,7 @@ module ag_cbs_seq
   `AG_ASSERT(RequestInsideEvent, req_o.valid |-> accept || state != EvtIdle)
   `AG_ASSERT(TakeOverFalseTrip, accept && state != EvtIdle |-> false_seen_q)
   `AG_COVER(CoverTakeOverRemoval, accept && state == EvtRemove)
+  `AG_COVER(CoverTakeOverOpposite, accept && state != EvtIdle && tdet_i.dir_up != dir_up)
   `AG_COVER(CoverResolve, req_o.valid && state == EvtRun)
   `AG_COVER(CoverSecondHalf, req_o.valid && req_o.second_half)
 

@@ -534,12 +534,23 @@ module ag_cbs_seq_fsm
 
   // RECORD COUNTERS
   // The record counts what the DPWM reports, so the figures hold whatever the
-  // sequencer asked for.
+  // sequencer asked for. In the clock after a trip beat the DPWM still runs
+  // what came before the trip's own command, which after a take-over is the
+  // false trip's removal, so the counts start a clock later.
   logic record_open;
   logic override_low;
+  logic accepted_q;
 
-  assign record_open  = state_q != EvtIdle;
+  assign record_open  = state_q != EvtIdle && !accepted_q;
   assign override_low = override_state_i.busy && !override_state_i.high && !override_state_i.hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q <= 1'b0;
+    end else begin
+      accepted_q <= accept_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -711,6 +722,7 @@ module ag_cbs_seq_fsm
       RemovalOneSide,
       override_d.load && state_d == EvtRemove |-> (override_d.t_on == '0) == dir_up_q && override_d.t_hold == '0 && override_d.high_first != dir_up_q)
   `AG_ASSERT(NoOverrideOutsideEvent, override_state_i.busy |-> event_open_o)
+  `AG_ASSERT(IdleBeforeOwnCommand, accepted_q && !$past(take_over) |-> !override_state_i.busy)
   `AG_ASSERT(FallbackStays, event_open_o && $past(event_open_o && !accept_i) && $past(fallback_q)
                             != FallbackNone |-> fallback_q == $past(fallback_q))
   `AG_ASSERT_KNOWN(StateKnown, state_q)
@@ -727,5 +739,6 @@ module ag_cbs_seq_fsm
   `AG_COVER(CoverReenterFromSettle, state_q == EvtSettle && state_d == EvtSolve)
   `AG_COVER(CoverReenterFromRun, state_q == EvtRun && state_d == EvtSolve)
   `AG_COVER(CoverTakeOverWait, take_over && state_q == EvtRemove && wait_q != '0)
+  `AG_COVER(CoverTakeOverBusy, accepted_q && override_state_i.busy)
 
 endmodule

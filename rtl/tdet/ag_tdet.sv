@@ -34,6 +34,7 @@ module ag_tdet
   typedef logic [SlotW-1:0] slot_t;
   typedef logic signed [ISumW+1:0] wide_i_t;
   typedef logic signed [DevW+2:0] wide_dev_t;
+  typedef logic signed [ISumW+2:0] bound_t;
   typedef logic [StaleW-1:0] stale_t;
 
   function automatic isum_val_t sat_current(wide_i_t value);
@@ -307,8 +308,12 @@ module ag_tdet
   isum_val_t       di_cur;
   logic            after_false_q;  // a false trip came and no fit has started since
   logic            false_dir_q;  // direction of that false trip
-  logic            take_after_false;  // a trip that the false trip's event takes
-  logic            keep_armed;
+  bound_t          rose_bound_q;  // i_load from which the pair's di_cur passes STEP upward
+  bound_t          fell_bound_q;  // and downward
+  logic            load_rose;
+  logic            load_fell;
+  logic            answer_droop;  // a droop inside a false trip's event that no load drove
+  logic            answer_rise;
   stale_t          stale_q;  // valid samples left on the false trip's levels
   isum_val_t       i_base_used;
   dev_t            dev_base_used;
@@ -324,21 +329,38 @@ module ag_tdet
         ((pair_level_s2_q.high_neg && pair_first_s2_q.high_neg) ||
          (pair_level_s2_q.low_neg && pair_first_s2_q.low_neg && level_s2_q.neg &&
           prev_level_q.neg && level_s2_q.low_neg && prev_level_q.low_neg && slope_ge));
-    trip = ok_s2_q && prev_valid_q && armed_q && run_s2_q && (droop || rise);
+    trip = ok_s2_q && prev_valid_q && armed_q && run_s2_q &&
+        ((droop && !answer_droop) || (rise && !answer_rise));
   end
 
   // A pair that begins up to four valid samples after the checked sample takes
   // the false trip's own levels. The fourth one's history is clear of the
   // outliers, but the observer's capacitor voltage still carries them.
-  assign i_base_used = (stale_q != '0) ? i_base_q : load_base;
+  assign i_base_used   = (stale_q != '0) ? i_base_q : load_base;
   assign dev_base_used = (stale_q != '0) ? dev_base_q : dev_base;
 
-  // After a false trip its event takes the next trip of the same direction. A
-  // trip the other way may be the output's answer to the false trip's own
-  // provisional, so inside that event it is ignored and the detector stays
-  // armed for the first trip after the close.
-  assign take_after_false = after_false_q && droop == false_dir_q;
-  assign keep_armed = after_false_q && open_s2_q && !take_after_false;
+  // OUTPUT'S ANSWER
+  // The false trip's own provisional and removal move the output against its
+  // direction, so inside its event such a pair trips only when its unsaturated
+  // di_cur passes the second-step size that way. The bounds are registered from
+  // the first sample's levels, which hold still until the trip, to keep the
+  // sum off the trip's path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rose_bound_q <= '0;
+      fell_bound_q <= '0;
+    end else begin
+      rose_bound_q <= ((bound_t'(i_base_used) + bound_t'(cfg_i.second_step) + bound_t'(1)) <<< 1)
+          - bound_t'(load_prev);
+      fell_bound_q <= ((bound_t'(i_base_used) - bound_t'(cfg_i.second_step)) <<< 1) - bound_t'(1)
+          - bound_t'(load_prev);
+    end
+  end
+
+  assign load_rose    = bound_t'(i_load) >= rose_bound_q;
+  assign load_fell    = bound_t'(i_load) <= fell_bound_q;
+  assign answer_droop = after_false_q && open_s2_q && !false_dir_q && !load_rose;
+  assign answer_rise  = after_false_q && open_s2_q && false_dir_q && !load_fell;
 
   // REFERENCE FOLLOWING
   // While the reference moves the loop lags it, and the lag reads as a
@@ -435,7 +457,7 @@ module ag_tdet
       if (beat_s2_q) begin
         prev_valid_q <= ok_s2_q;
       end
-      if (trip && !keep_armed) begin
+      if (trip) begin
         armed_q      <= 1'b0;
         band_count_q <= '0;
       end else if (run_rise || false_trip) begin
@@ -520,7 +542,7 @@ module ag_tdet
   isum_val_t fit_base_q;
   isum_val_t fit_cur_q;
 
-  assign fit_start = trip && (!open_s2_q || take_after_false);
+  assign fit_start = trip && (!open_s2_q || after_false_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
