@@ -335,6 +335,7 @@ module tb_top;
   `include "tests/evcap_arm_read.svh"
   `include "tests/rotation_in_event.svh"
   `include "tests/tdet_window_commit.svh"
+  `include "tests/false_trip_opposite.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -547,6 +548,7 @@ module tb_top;
   `TB_TEST("evcap_cap_arm_read", test_evcap_cap_arm_read())
   `TB_TEST("rotation_in_event", test_rotation_in_event())
   `TB_TEST("tdet_window_commit", test_tdet_window_commit())
+  `TB_TEST("false_trip_opposite_latency", test_false_trip_opposite_latency())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its

@@ -1403,6 +1403,64 @@ module tb_tdet;
     end
   endtask
 
+  // AGAINST A FALSE TRIP
+  // An equal pair of 56 LSB ends as a false trip while the bench holds its
+  // event open. Codes then move against the pair's direction, either with the
+  // summed current following them across the ESR, as the false trip's own
+  // provisional moves them, or with the summed current still, as a step of 40
+  // A does. Only the step may trip inside the event, and its trip starts a fit
+  // that ends in a chk, after the event's close on this bench.
+  localparam int FtPair = 56;
+
+  task automatic opposite_case(input int sign, input bit step, output int seen_trips,
+                               output int seen_chks, output int seen_false);
+    int false_before;
+    int chks_before;
+    int per_code;
+    per_code = int'(longint'(terms.inv_esr) / 4096);
+    false_before = false_trips;
+    chks_before = chks;
+    for (int i = 0; i < 24; i++) direct_beat(quiet_code(i), 1'b1, 1050);
+    direct_beat(2000 - sign * FtPair, 1'b1, 1050);
+    direct_beat(2000 - sign * FtPair, 1'b1, 1050);
+    open_event(1050);
+    direct_beat(quiet_code(1), 1'b1, 1050);
+    if (step) i_work = isum_val_t'(1050 - sign * per_code * 24);
+    for (int k = 0; k < 18; k++) begin
+      int move;
+      move = step ? 24 + (k < 6 ? k : 6) : 12 + 3 * (k < 4 ? k : 4);
+      direct_beat(2000 + sign * move, 1'b1, step ? 1050 : 1050 + sign * per_code * move);
+    end
+    seen_trips = event_trips;
+    seen_false = false_trips - false_before;
+    event_open = 1'b0;
+    for (int i = 0; i < 40; i++) direct_beat(quiet_code(i + 3), 1'b1, 1050);
+    seen_chks = chks - chks_before;
+    $display("against a false trip of %0d LSB, %s: %0d trips in the event, %0d chk, %0d false trips",
+             -sign * FtPair, step ? "a step" : "the output's answer", seen_trips, seen_chks,
+             seen_false);
+  endtask
+
+  task automatic run_false_trip_opposite();
+    int seen_trips, seen_chks, seen_false;
+    vref = vcode_t'(2000);
+    direct_enter();
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      for (int step = 0; step <= 1; step++) begin
+        opposite_case(sign, step[0], seen_trips, seen_chks, seen_false);
+        if (seen_false != 1)
+          intent($sformatf("pair of %0d LSB: %0d false trips", -sign * FtPair, seen_false));
+        else if (!step && seen_trips != 0)
+          intent($sformatf("the answer to a false trip of %0d LSB tripped %0d times",
+                           -sign * FtPair, seen_trips));
+        else if (step && (seen_trips == 0 || seen_chks == 0))
+          intent($sformatf("a step against a false trip of %0d LSB: %0d trips, %0d chk",
+                           -sign * FtPair, seen_trips, seen_chks));
+      end
+    end
+    direct_leave();
+  endtask
+
   // REFERENCE FOLLOWING
   // A reference ramp of 3 codes a sample, the largest slew, written straight
   // into the detector. The output stands until it lags by the given codes and
@@ -1587,6 +1645,7 @@ module tb_tdet;
       "tdet_estimates": run_estimates();
       "tdet_event_rules": run_event_rules();
       "tdet_false_trip": run_false_trip();
+      "tdet_false_trip_opposite": run_false_trip_opposite();
       "tdet_follow": run_follow();
       "tdet_return": run_return();
       "tdet_return_pair": run_return_pair();

@@ -703,6 +703,114 @@ module tb_transient_props;
     end
   endtask
 
+  // A false trip of either direction, then a trip of the other direction while
+  // its event still removes what the provisional added. The trip must take the
+  // event over in its own clock, with its own provisional a clock later and a
+  // takeover counted from that provisional, as from idle. The release's slope
+  // terms mirror the default plant's, so that its removal runs as long.
+  task automatic dir_beat(input bit trip, input bit false_trip, input bit dir_up, input int isum);
+    @(negedge clk);
+    tdet = '0;
+    tdet.beat = 1'b1;
+    tdet.ok = 1'b1;
+    tdet.code = vcode_t'(1556);
+    tdet.ts = now - ts_t'(StrobeAge);
+    tdet.win_ok = 1'b1;
+    tdet.isum = isum_val_t'(isum);
+    tdet.isum_ok = 1'b1;
+    tdet.i_load = isum_val_t'(1000);
+    tdet.trip = trip;
+    tdet.false_trip = false_trip;
+    tdet.dir_up = dir_up;
+    tdet.trip_ts = tdet.ts - ts_t'(BeatSpacing);
+    tdet.i_base = isum_val_t'(1000);
+    tdet.di_cur = isum_val_t'(dir_up ? 100 : -100);
+    @(negedge clk);
+    tdet = '0;
+    repeat (BeatSpacing - 2) @(negedge clk);
+  endtask
+
+  task automatic run_false_trip_opposite();
+    int unsigned failures = 0;
+    seq_setup();
+    for (int false_up = 1; false_up >= 0; false_up--) begin
+      if (!false_up) begin
+        terms.slope_up = slope_t'(1095);
+        terms.slope_down = slope_t'(12047);
+        terms.inv_m1 = InvMW'(490860);
+        terms.inv_m2 = InvMW'(44564);
+      end
+      for (int gap = 1; gap <= 4; gap++) begin
+        int isum;
+        bit open_at_trip;
+        bit took_over;
+        bit provisional;
+        int false_records;
+        int own_takeover;
+        int expect_takeover;
+        bit own_seen;
+        isum = false_up ? 1060 : 940;
+        open_at_trip = 1'b0;
+        took_over = 1'b0;
+        provisional = 1'b0;
+        false_records = 0;
+        own_seen = 1'b0;
+        own_takeover = -1;
+        expect_takeover = -1;
+        while (event_open) dir_beat(1'b0, 1'b0, false_up[0], 1000);
+        repeat (4) dir_beat(1'b0, 1'b0, false_up[0], 1000);
+        fork
+          begin
+            dir_beat(1'b1, 1'b0, false_up[0], 1000);
+            dir_beat(1'b0, 1'b1, false_up[0], isum);
+            repeat (gap - 1) dir_beat(1'b0, 1'b0, false_up[0], isum);
+            dir_beat(1'b1, 1'b0, !false_up[0], isum);
+            repeat (40) dir_beat(1'b0, 1'b0, !false_up[0], 1000);
+          end
+          begin
+            // judged in the middle of each clock, after the bench's inputs
+            forever begin
+              @(negedge clk);
+              #0.5;
+              if (evt.valid && evt.fallback == FallbackFalseTrip) false_records++;
+              if (evt.valid && evt.fallback != FallbackFalseTrip && evt.dir_up != false_up[0]
+                  && !own_seen) begin
+                own_seen = 1'b1;
+                own_takeover = int'(evt.takeover);
+              end
+              if (tdet.beat && tdet.trip && tdet.dir_up != false_up[0]) begin
+                open_at_trip = event_open;
+                took_over = evt.valid && evt.fallback == FallbackFalseTrip;
+                expect_takeover = int'(ts_t'(now + ts_t'(3) - tdet.trip_ts));
+                @(negedge clk);
+                #0.5;
+                provisional = u_transient.override_cmd.load &&
+                    u_transient.override_cmd.high_first == !false_up[0] &&
+                    u_transient.u_seq.u_fsm.dir_up_q == !false_up[0];
+              end
+            end
+          end
+        join_any
+        disable fork;
+        while (event_open) @(negedge clk);
+        $display("%s: false trip %s, trip %0d beats after it: open %b, taken over %b, provisional %b, %0d FalseTrip records, takeover %0d (from idle %0d)",
+                 test_name, false_up ? "up" : "down", gap, open_at_trip, took_over, provisional,
+                 false_records, own_takeover, expect_takeover);
+        if (!open_at_trip) begin
+          $error("%s: the false trip's event closed before the trip %0d beats after it",
+                 test_name, gap);
+          failures++;
+        end else if (!took_over || !provisional || false_records != 1 || !own_seen
+                     || own_takeover != expect_takeover) begin
+          $error("%s: a trip against a false trip %s %0d beats after it did not take its event over as from idle",
+                 test_name, false_up ? "up" : "down", gap);
+          failures++;
+        end
+      end
+    end
+    if (failures != 0) $error("%s: %0d of 8 cases failed", test_name, failures);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "props_transient";
@@ -723,6 +831,7 @@ module tb_transient_props;
       "props_order_change": run_order_change();
       "props_removal_beats": run_removal_beats();
       "props_false_trip_removal": run_false_trip_removal();
+      "props_false_trip_opposite": run_false_trip_opposite();
       default:           $fatal(1, "unknown test %s", test_name);
     endcase
 
