@@ -335,7 +335,7 @@ module tb_top;
   `include "tests/evcap_arm_read.svh"
   `include "tests/rotation_in_event.svh"
   `include "tests/tdet_window_commit.svh"
-  `include "tests/false_trip_opposite.svh"
+  `include "tests/false_trip_opposite_latency.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.

@@ -8,8 +8,8 @@
 // is the step's own, whose pair begins no earlier than the sample before the
 // step's first. A droop pair's provisional raises the output by about the low
 // threshold, so the same pairs without a step must log one entry each.
-localparam real FoBaseAmps = 50.0;
-localparam int FoSpacingMax = 12;
+localparam real FlBaseAmps = 50.0;
+localparam int FlSpacingMax = 12;
 
 typedef struct {
   int        spacing;
@@ -22,9 +22,9 @@ typedef struct {
   int        false_trips;
   bit        next_is_own;  // the entry after the false trip is the step's own
   tb_event_t entry;
-} fo_case_t;
+} fl_case_t;
 
-task automatic fo_find_event(input int total_before, input bit up, inout fo_case_t result);
+task automatic fl_find_event(input int total_before, input bit up, inout fl_case_t result);
   int  total;
   int  lost;
   bit  after_false;
@@ -48,7 +48,7 @@ task automatic fo_find_event(input int total_before, input bit up, inout fo_case
   end
 endtask
 
-task automatic fo_case(input tb_op_t op, input bit up, input int spacing, output fo_case_t result,
+task automatic fl_case(input tb_op_t op, input bit up, input int spacing, output fl_case_t result,
                        output bit killed);
   int total_before;
   int lost;
@@ -58,14 +58,14 @@ task automatic fo_case(input tb_op_t op, input bit up, input int spacing, output
   result.trip_clock = -1;
   result.end_point = -1;
   result.latency = -1;
-  tob_load_slow(FoBaseAmps, 15.0);
+  tob_load_slow(FlBaseAmps, 15.0);
   ag_event_count(total_before, lost);
 
   // pair against the step, then the step in the clock after the chosen strobe
   ft_wait_strobes(1);
   tb_vadc_inject(up ? FtPairLsb : -FtPairLsb, 2);
   ft_wait_strobes(2 + spacing);
-  tb_load(up ? FoBaseAmps + 100.0 : FoBaseAmps - 40.0, 0.0);
+  tb_load(up ? FlBaseAmps + 100.0 : FlBaseAmps - 40.0, 0.0);
   result.step_clock = tb_clock();
   repeat (2 * NominalSpacing + 2) @(posedge clk);
   index = vlog_at_or_after(result.step_clock);
@@ -74,7 +74,7 @@ task automatic fo_case(input tb_op_t op, input bit up, input int spacing, output
   tb_wait_us(5.0);
   tob_wait_closed(400_000);
   tb_wait_us(10.0);
-  fo_find_event(total_before, up, result);
+  fl_find_event(total_before, up, result);
   if (result.entry.valid && tb_ts_known()) begin
     result.trip_clock = tob_ts_clock_after(result.entry.trip_ts, result.step_clock - 256);
     result.takeover_clock = result.trip_clock + result.entry.takeover;
@@ -119,12 +119,12 @@ endtask
 
 // The pair alone, without a step, mostly droops: one FalseTrip entry and
 // nothing else.
-task automatic fo_pair_alone(input bit droop, input int which, output bit killed);
+task automatic fl_pair_alone(input bit droop, input int which, output bit killed);
   int total_before;
   int total;
   int lost;
   tb_event_t entry;
-  tob_load_slow(FoBaseAmps, 15.0);
+  tob_load_slow(FlBaseAmps, 15.0);
   ag_event_count(total_before, lost);
   ft_wait_strobes(1 + which % 4);
   tb_vadc_inject(droop ? -FtPairLsb : FtPairLsb, 2);
@@ -134,7 +134,7 @@ task automatic fo_pair_alone(input bit droop, input int which, output bit killed
   ag_event_count(total, lost);
   ft_event_since(total_before, 0, entry);
   $display("false_trip_opposite_latency: pair of %0d LSB alone at %0.0f A: %0d entries, first %s",
-           droop ? -FtPairLsb : FtPairLsb, FoBaseAmps, total - total_before, tb_event_text(entry));
+           droop ? -FtPairLsb : FtPairLsb, FlBaseAmps, total - total_before, tb_event_text(entry));
   tb_check(total - total_before == 1 && entry.fallback_reason == TbFallbackFalseTrip,
            $sformatf("pair of %0d LSB alone: %0d entries, first %s", droop ? -FtPairLsb : FtPairLsb,
                      total - total_before, tb_event_text(entry)));
@@ -147,23 +147,23 @@ task automatic test_false_trip_opposite_latency();
   int worst[2];
   tb_watchdog(6_000_000);
   op = tb_op_default();
-  op.load_share = FoBaseAmps / (RatedPhaseAmps * op.phases);
+  op.load_share = FlBaseAmps / (RatedPhaseAmps * op.phases);
   tob_start(op, TOB);
   ft_open_front_end();
   killed = 1'b0;
   worst = '{-1, -1};
   for (int up = 0; up <= 1 && !killed; up++) begin
-    for (int spacing = 1; spacing <= FoSpacingMax && !killed; spacing++) begin
-      fo_case_t result;
-      fo_case(op, up[0], spacing, result, killed);
+    for (int spacing = 1; spacing <= FlSpacingMax && !killed; spacing++) begin
+      fl_case_t result;
+      fl_case(op, up[0], spacing, result, killed);
       if (result.latency > worst[up]) worst[up] = result.latency;
     end
   end
-  for (int which = 0; which < 8 && !killed; which++) fo_pair_alone(which < 6, which, killed);
+  for (int which = 0; which < 8 && !killed; which++) fl_pair_alone(which < 6, which, killed);
   $display("false_trip_opposite_latency: worst latency %0d clocks on a release, %0d on a step up (limit %0d)",
            worst[0], worst[1], TobLatencyLimit);
   if (!killed) begin
-    tob_load_slow(FoBaseAmps, 10.0);
+    tob_load_slow(FlBaseAmps, 10.0);
     tob_expect_recovered(1.0, "false_trip_opposite_latency");
   end
 endtask
