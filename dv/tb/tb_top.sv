@@ -339,6 +339,7 @@ module tb_top;
   `include "tests/tob_fast_ramp_steps.svh"
   `include "tests/false_trip_opposite.svh"
   `include "tests/tob_land_cap_tries.svh"
+  `include "tests/false_trip_opposite_latency.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -558,6 +559,7 @@ module tb_top;
   `TB_TEST("tob_step_40a_fast_ramp", test_tob_step_40a_fast_ramp())
   `TB_TEST("false_trip_opposite_step", test_false_trip_opposite_step())
   `TB_TEST("tob_land_cap_tries", test_tob_land_cap_tries())
+  `TB_TEST("false_trip_opposite_latency", test_false_trip_opposite_latency())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
