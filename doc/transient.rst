@@ -452,21 +452,39 @@ in which ``event_open_i`` is low.
 From a trip that starts a fit through the second sample of that fit, or until
 the fit ends before it, the count is held at zero and no sample counts. The
 count then stays held through the ``chk`` beat, or until the fit ends without
-``chk``, when either of these differs from the ``di_cur`` of the fit's own trip
-by more than ``floor(TDET_SECOND.STEP / 2)``:
+``chk``, when any of these holds, with ``h = floor(TDET_SECOND.STEP / 2)``:
 
-- ``di_fit`` (Plausibility), judged on the fit's second sample,
+- ``di_fit`` (Plausibility) differs from the ``di_cur`` of the fit's own trip
+  by more than h, judged on the fit's second sample,
+- the mean ``i_load`` of the fit's first two samples, ``i_base + di_fit`` with
+  the ``i_base`` of the fit's own trip, differs from ``i_work_i`` by more than
+  h, judged on the fit's second sample,
 - the observer's ``i_load`` of the fit's W-th sample less the ``i_base`` of
-  the fit's own trip, judged on that sample only when the count is zero after
-  it.
+  the fit's own trip differs from that ``di_cur`` by more than h, judged on
+  that sample only when the count is zero after it,
+- the observer's ``i_load`` lies more than h from ``i_work_i`` on the same
+  side on two consecutive samples of the fit, the second of them the fit's
+  third sample or later and within ``TDET_SECOND.STEP`` of ``i_work_i``,
+  judged on that second sample.
+
+The rules that take ``i_work_i`` hold only while ``event_open_i`` is high.
 
 With a wrong ESR or C_eff the observer leaves the trip's own estimate over the
-fit with the time constant ESR C_eff, and that disagreement is what the
-plausibility check must judge. Half the step is used because the drift goes on
-up to the ``chk`` beat, about 20 samples after the trip. A real second step
-after the fit's second sample leaves ``di_fit`` next to ``di_cur``, and one
-that comes before the fit's W-th sample has a running count there, so it still
-counts.
+fit, and that disagreement is what the plausibility check must judge. Half the
+step is used because the drift goes on up to the ``chk`` beat, about 20
+samples after the trip. A wrong C_eff moves the observer away from the load as
+a lowpass of the capacitor current with the time constant ESR C_eff, so the
+observer passes through the band between h and the step on several samples
+before it would start a count. The sequencer's working current also differs
+from the observer by part of the step from the fit's first samples on, because
+it corrects the trip's estimate with the programmed ESR C_eff. With the default
+plant at half and at twice the programmed C_eff, 160 A to 40 A releases in TOB
+reached the step from ``i_work_i`` on the fit's 7th to 10th sample, after two
+to five samples inside the band. A real second step after the fit's second
+sample crosses the band within the one sample that its edge can share, so it
+still counts. On the true plant the fit's first samples of a 200 A step lay up
+to about 200 LSB from ``i_work_i``, so a second step inside such a fit can be
+left to the plausibility check.
 
 From the sample after the last sample of the fit through the ``chk`` beat, a
 count continues only when at least two of its samples are samples of the fit.

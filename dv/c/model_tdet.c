@@ -108,6 +108,7 @@ static struct {
   int sec_hold_split; /* observer away from the trip's di_cur, through chk */
   int sec_hold_chk;   /* from the sample after the fit's last through the chk beat */
   int sec_hold_fault; /* after a chk with plaus_fault, until a trip starts a fit */
+  int fit_lean;       /* side of the working current the fit's latest sample leaned to */
 } st;
 
 static int ts_diff(int newer, int older) { return (newer - older) & TDET_TS_MASK; }
@@ -499,11 +500,24 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       if (st.fit_n == 2) {
         st.sec_hold_start = 0;
         if (abs(fit_di_fit() - st.fit_di_cur) > doubt_step) st.sec_hold_split = 1;
+        if (in->event_open && abs(st.fit_i_base + fit_di_fit() - in->i_work) > doubt_step)
+          st.sec_hold_split = 1;
       }
       if (st.fit_n == st.fit_w && st.sec_run == 0) {
         int di_half = sat((i64)st.i_load - st.fit_i_base, TDET_ISUM_MAX);
         if (abs(di_half - st.fit_di_cur) > doubt_step) st.sec_hold_split = 1;
       }
+
+      /* A drift leans past half the step on two fit samples in a row before
+         it leaves by the whole step, where a load step crosses that band
+         within one sample. */
+      int work_gap = st.i_load - in->i_work;
+      int lean = 0;
+      if (in->event_open && work_gap > doubt_step) lean = 1;
+      if (in->event_open && work_gap < -doubt_step) lean = -1;
+      if (st.fit_n >= 3 && lean != 0 && lean == st.fit_lean && abs(work_gap) <= cfg.second_step)
+        st.sec_hold_split = 1;
+      st.fit_lean = lean;
     }
   }
 
@@ -518,6 +532,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.fit_i_base = st.i_base;
     st.fit_di_cur = st.di_cur;
     st.fit_returned = 0;
+    st.fit_lean = 0;
   }
   if (st.fit_on && st.fit_n == 2 * st.fit_w) {
     i128 fit_num, fit_den;

@@ -673,8 +673,52 @@ module ag_tdet
   assign half_gap   = wide_i_t'(di_half) - wide_i_t'(fit_cur_q);
   assign doubt_step = wide_i_t'(cfg_i.second_step) >>> 1;
 
+  // LEANING OBSERVER
+  // A wrong C_eff moves the observer away from the working current at the
+  // rate of a lowpass with the time constant ESR C_eff, so it leans past half
+  // the step on some samples before the count could start. A load step
+  // crosses that band within the one sample that its edge can share.
+  logic lean_pos;
+  logic lean_neg;
+  logic lean_prev_pos_q;  // lean of the fit's latest sample
+  logic lean_prev_neg_q;
+  logic drift_q;  // a fit sample after the pair leaned as the one before it
+  logic pair_seen_q;
+  wide_i_t pair_lean;  // mean observer of the fit's first two samples against i_work
+  logic pair_leans;
+
+  assign lean_pos = open_s2_q && work_diff > doubt_step;
+  assign lean_neg = open_s2_q && work_diff < -doubt_step;
+
+  // The pair is judged in the clock after its second sample, whose working
+  // current is still staged.
+  assign pair_lean = wide_i_t'(fit_base_q) + wide_i_t'(di_fit) - wide_i_t'(work_s2_q);
+  assign pair_leans = fit_pair && !pair_seen_q && open_s2_q &&
+      (pair_lean > doubt_step || pair_lean < -doubt_step);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lean_prev_pos_q <= 1'b0;
+      lean_prev_neg_q <= 1'b0;
+      drift_q         <= 1'b0;
+      pair_seen_q     <= 1'b0;
+    end else begin
+      pair_seen_q <= fit_pair;
+      drift_q <= fit_join && fit_pair && !fit_start && !beyond &&
+          ((lean_pos && lean_prev_pos_q) || (lean_neg && lean_prev_neg_q));
+      if (fit_start) begin
+        lean_prev_pos_q <= 1'b0;
+        lean_prev_neg_q <= 1'b0;
+      end else if (fit_join) begin
+        lean_prev_pos_q <= lean_pos;
+        lean_prev_neg_q <= lean_neg;
+      end
+    end
+  end
+
   // The observer drifts over the fit on a wrong plant, so it is looked at
-  // again at the fit's W-th sample when no count runs there.
+  // again on every fit sample after the pair, and at the fit's W-th sample
+  // when no count runs there.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       doubt_q <= 1'b0;
@@ -684,6 +728,8 @@ module ag_tdet
       doubt_q <= 1'b1;
     end else if (fit_half && second_count_q == '0 &&
                  (half_gap > doubt_step || half_gap < -doubt_step)) begin
+      doubt_q <= 1'b1;
+    end else if (drift_q || pair_leans) begin
       doubt_q <= 1'b1;
     end
   end

@@ -990,12 +990,13 @@ module tb_tdet;
   int event_seconds;
   int event_samples;     // valid beats since the event opened
   int event_first_second;  // the valid beat of the first second
+  int event_first_chk;  // and of the first chk
 
   always @(posedge clk) begin
     if (rst_n && !model_only && tdet.beat && tdet.ok && event_open) begin
       event_samples++;
       if (tdet.trip) event_trips++;
-      if (tdet.chk) event_chks++;
+      if (tdet.chk && event_chks++ == 0) event_first_chk = event_samples;
       if (tdet.second && event_seconds++ == 0) event_first_second = event_samples;
     end
   end
@@ -1017,6 +1018,7 @@ module tb_tdet;
     event_seconds = 0;
     event_samples = 0;
     event_first_second = 0;
+    event_first_chk = 0;
   endtask
 
   task automatic run_event_rules();
@@ -1103,6 +1105,43 @@ module tb_tdet;
       event_open = 1'b0;
       step_end($sformatf("hold after a fault, pass %0d", pass), 60.0, 140.0, 1'b1);
     end
+  endtask
+
+  // Releases and steps up of 40% and more on a stage at half and at twice the
+  // programmed C_eff, with the event open at the sequencer's working current.
+  // The observer drifts from the trip's estimate over the fit, which must
+  // reach its chk instead of ending on a second step.
+  task automatic run_second_drift();
+    real stages[2] = '{500.0, 2000.0};
+    real levels[6][2] = '{
+        '{160.0, 40.0}, '{200.0, 40.0}, '{200.0, 80.0}, '{40.0, 160.0}, '{40.0, 200.0},
+        '{0.0, 120.0}};
+    foreach (stages[p]) begin
+      tr_plant(stages[p], ProgrammedEsr, ProgrammedL);
+      for (int rep = 0; rep < 2; rep++) begin
+        foreach (levels[i]) begin
+          string label;
+          label = $sformatf("drift %0.0f uF %0.0f -> %0.0f A, %0d", stages[p], levels[i][0],
+                            levels[i][1], rep);
+          settle(levels[i][0]);
+          for (int waited = 0; waited < 400 && !tm_armed(); waited++) wait_samples(1);
+          step_begin();
+          tr_load(levels[i][1], 30.0);
+          wait_trip();
+          open_event(trip_work(step_i_base, step_di_cur));
+          wait_samples(30);
+          event_open = 1'b0;
+          $display("%s: chk %b on valid beat %0d, plaus_fault %b, %0d second, the first on valid beat %0d",
+                   label, step_chk, event_first_chk, step_plaus, event_seconds,
+                   event_first_second);
+          if (!step_chk || (event_seconds != 0 && event_first_second <= event_first_chk))
+            intent($sformatf("%s: the observer's drift was taken for a second step before the chk",
+                             label));
+          step_end(label, levels[i][0], levels[i][1], 1'b1);
+        end
+      end
+    end
+    tr_plant(plant_c_uf, ProgrammedEsr, ProgrammedL);
   endtask
 
   // Plausibility: with the true capacitance the estimates agree on large steps
@@ -1757,6 +1796,7 @@ module tb_tdet;
       "tdet_stuck_missing": run_stuck_missing();
       "tdet_suspect": run_suspect();
       "tdet_second": run_second();
+      "tdet_second_drift": run_second_drift();
       "tdet_direct": run_direct();
       "tdet_estimates": run_estimates();
       "tdet_event_rules": run_event_rules();
