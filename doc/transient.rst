@@ -220,6 +220,16 @@ The condition on the pair keeps a deviation that creeps over
 pre-trip level, and so does the sample after it. This happens after a step whose
 capacitor slope stays below ``TDET_SLOPE.MIN``, for example 25 A on one phase.
 
+A trip that judged its pair against the output's course (Trip) is checked
+against the course too. Both samples of its pair must then lie at least
+``2 TDET_FALSE.BAND`` from the course in the trip's direction, and the checked
+sample within ``TDET_FALSE.BAND`` of the course extended to it,
+``floor((17 A - 9 B) / 32)`` with the sums ``A`` and ``B`` of that pair. While
+the lag grows at the slew, the checked sample's deviation lies 4.5 sample
+periods of that growth from ``dev_base`` (about 14 LSB at the largest
+``VREF_SLEW``), so against ``dev_base`` an outlier pair in a fast ramp would be
+left to the plausibility check.
+
 When the next beat is suspect no check is made, because the next valid sample
 would be strobed after the provisional override has reached the gates. A BAND of
 zero switches the check off. At the nominal spacing the checked sample is

@@ -66,6 +66,9 @@ static struct {
   /* false-trip check */
   int ft_check;     /* the next beat is the checked one */
   int ft_pair[2];   /* deviations of the pair, first and second */
+  int ft_base;      /* their pre-trip level, zero when they were taken from the course */
+  int ft_follow;    /* the trip judged its pair against the course */
+  int ft_course;    /* the course at the checked sample */
   int ft_keep;      /* armed through trips of the other direction inside the open event */
   int ft_dir;       /* direction of the false trip */
   int ft_purge;     /* the pair leaves the window at the next valid sample */
@@ -268,9 +271,10 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   if (st.ft_check) {
     int band = cfg.false_band;
     int toward = st.dir_up ? 1 : -1;
-    int pair_out = toward * (st.ft_pair[0] - st.dev_base) >= 2 * band &&
-                   toward * (st.ft_pair[1] - st.dev_base) >= 2 * band;
-    if (band > 0 && pair_out && abs(dev - st.dev_base) <= band) false_trip = 1;
+    int pair_out = toward * (st.ft_pair[0] - st.ft_base) >= 2 * band &&
+                   toward * (st.ft_pair[1] - st.ft_base) >= 2 * band;
+    int gap = st.ft_follow ? st.ft_course - in->code : dev - st.ft_base;
+    if (band > 0 && pair_out && abs(gap) <= band) false_trip = 1;
     st.ft_check = 0;
   }
   if (st.ft_after >= 0) st.ft_after++;
@@ -417,8 +421,11 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   st.last_false = false_trip;
   if (fit_trip && cfg.false_band > 0) {
     st.ft_check = 1;
-    st.ft_pair[0] = st.prev_dev;
-    st.ft_pair[1] = dev;
+    st.ft_pair[0] = rel_prev;
+    st.ft_pair[1] = rel;
+    st.ft_base = follow ? 0 : st.dev_base;
+    st.ft_follow = follow;
+    st.ft_course = (int)floor_div(17 * near - 9 * far, 32);
   }
 
   /* CHK, three valid samples after the fit's last */

@@ -314,8 +314,10 @@ module ag_tdet
   course_sum_t far_sum_q;  // codes 5 to 8
   course_num_t first_num;
   course_num_t second_num;
+  course_num_t third_num;
   dev_t course_first_q;  // course at the pair's first sample
   dev_t course_second_q;  // and at its second
+  dev_t course_third_q;  // and at the sample after the pair
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,10 +351,13 @@ module ag_tdet
       course_num_t'(5) * course_num_t'(far_sum_q);
   assign second_num = course_num_t'(15) * course_num_t'(near_sum_q) -
       course_num_t'(7) * course_num_t'(far_sum_q);
+  assign third_num = course_num_t'(17) * course_num_t'(near_sum_q) -
+      course_num_t'(9) * course_num_t'(far_sum_q);
 
   always_ff @(posedge clk_i) begin
     course_first_q  <= dev_t'(first_num >>> CourseShift);
     course_second_q <= dev_t'(second_num >>> CourseShift);
+    course_third_q  <= dev_t'(third_num >>> CourseShift);
   end
 
   // TRIP
@@ -406,13 +411,17 @@ module ag_tdet
   // of a still reference for the release count. The inductor currents keep
   // the course smooth through the starts and stops of a ramp, while a load
   // step leaves it at once by its ESR jump, so no slope test is needed there.
-  vcode_t       vref_last_q;  // reference of the last valid sample
-  logic         follow_q;
-  logic   [7:0] follow_count_q;
-  logic         moved;
-  logic         follow;
-  level_t       pair_level;  // levels of the second sample of the pair
-  level_t       pair_first;  // and of the first
+  vcode_t          vref_last_q;  // reference of the last valid sample
+  logic            follow_q;
+  logic      [7:0] follow_count_q;
+  logic            moved;
+  logic            follow;
+  level_t          pair_level;  // levels of the second sample of the pair
+  level_t          pair_first;  // and of the first
+  wide_dev_t       pair_dist;  // distance of the second sample of the pair from its level
+  wide_dev_t       pair_first_dist;  // and of the first
+  wide_dev_t       pair_dist_s2_q;
+  wide_dev_t       pair_first_dist_s2_q;
 
   assign moved  = vref_s1_q != vref_last_q;
   assign follow = follow_q || moved;
@@ -443,40 +452,49 @@ module ag_tdet
   end
 
   always_comb begin
+    pair_dist       = wide_dev_t'(dev_s1_q);
+    pair_first_dist = wide_dev_t'(dev_hist_q[0]);
+    if (follow) begin
+      pair_dist       = wide_dev_t'(course_second_q) - wide_dev_t'({1'b0, code_s1_q});
+      pair_first_dist = wide_dev_t'(course_first_q) - wide_dev_t'({1'b0, code_hist_q[0]});
+    end
+  end
+
+  always_comb begin
     pair_level = level;
     pair_first = prev_level_q;
     if (follow) begin
-      pair_level = level_of(wide_dev_t'(course_second_q) - wide_dev_t'({1'b0, code_s1_q}),
-                            cfg_i.th_high, cfg_i.th_low);
-      pair_first = level_of(
-        wide_dev_t'(course_first_q) - wide_dev_t'({1'b0, code_hist_q[0]}),
-        cfg_i.th_high,
-        cfg_i.th_low
-      );
+      pair_level = level_of(pair_dist, cfg_i.th_high, cfg_i.th_low);
+      pair_first = level_of(pair_first_dist, cfg_i.th_high, cfg_i.th_low);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_s1_q) begin
-      pair_level_s2_q <= pair_level;
-      pair_first_s2_q <= pair_first;
-      follow_s2_q     <= follow;
+      pair_level_s2_q      <= pair_level;
+      pair_first_s2_q      <= pair_first;
+      pair_dist_s2_q       <= pair_dist;
+      pair_first_dist_s2_q <= pair_first_dist;
+      follow_s2_q          <= follow;
     end
   end
 
   // PAIR JUMP
   // A false trip needs a pair that stands clear of the pre-trip level, which a
-  // deviation that creeps over the high threshold does not.
+  // deviation that creeps over the high threshold does not. While following,
+  // the pair's distances from the course stand against a level of zero.
   wide_dev_t pair_low;  // pair sample nearer the pre-trip level, droop side
   wide_dev_t pair_high;  // and rise side
+  wide_dev_t pair_base;
   wide_dev_t jump_min;
   logic      jumped;
 
-  assign pair_low = (dev_hist_q[0] < dev_s2_q) ? wide_dev_t'(dev_hist_q[0]) : wide_dev_t'(dev_s2_q);
-  assign pair_high = (dev_hist_q[0] > dev_s2_q) ? wide_dev_t'(dev_hist_q[0]) : wide_dev_t'(dev_s2_q);
+  assign pair_low = (pair_first_dist_s2_q < pair_dist_s2_q) ? pair_first_dist_s2_q : pair_dist_s2_q;
+  assign pair_high = (pair_first_dist_s2_q > pair_dist_s2_q) ? pair_first_dist_s2_q :
+      pair_dist_s2_q;
+  assign pair_base = follow_s2_q ? '0 : wide_dev_t'(dev_base_used);
   assign jump_min = wide_dev_t'(cfg_i.false_band) <<< 1;
-  assign jumped = droop ? (pair_low - wide_dev_t'(dev_base_used) >= jump_min)
-                                 : (wide_dev_t'(dev_base_used) - pair_high >= jump_min);
+  assign jumped = droop ? (pair_low - pair_base >= jump_min) : (pair_base - pair_high >= jump_min);
 
   assign di_cur = sat_current(
       ((wide_i_t'(load_prev) + wide_i_t'(i_load)) >>> 1) - wide_i_t'(i_base_used)
@@ -531,6 +549,10 @@ module ag_tdet
   dev_t      dev_base_stage_q;
   logic      jumped_stage_q;
   logic      jumped_q;
+  logic      follow_stage_q;
+  logic      follow_trip_q;  // the trip judged its pair against the course
+  dev_t      third_stage_q;
+  dev_t      third_q;  // course at the sample after the trip's pair
   logic      dir_up_q;
   ts_t       trip_ts_q;
   isum_val_t di_cur_q;
@@ -542,26 +564,32 @@ module ag_tdet
     dev_base_stage_q <= dev_base_used;
     jumped_stage_q   <= jumped;
     di_cur_stage_q   <= di_cur;
+    follow_stage_q   <= follow_s2_q;
+    third_stage_q    <= course_third_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trip_q     <= 1'b0;
-      dir_up_q   <= 1'b0;
-      trip_ts_q  <= '0;
-      i_base_q   <= '0;
-      dev_base_q <= '0;
-      jumped_q   <= 1'b0;
-      di_cur_q   <= '0;
+      trip_q        <= 1'b0;
+      dir_up_q      <= 1'b0;
+      trip_ts_q     <= '0;
+      i_base_q      <= '0;
+      dev_base_q    <= '0;
+      jumped_q      <= 1'b0;
+      di_cur_q      <= '0;
+      follow_trip_q <= 1'b0;
+      third_q       <= '0;
     end else begin
       trip_q <= trip;
       if (trip_q) begin
-        dir_up_q   <= dir_up_stage_q;
-        trip_ts_q  <= trip_ts_stage_q;
-        i_base_q   <= i_base_stage_q;
-        dev_base_q <= dev_base_stage_q;
-        jumped_q   <= jumped_stage_q;
-        di_cur_q   <= di_cur_stage_q;
+        dir_up_q      <= dir_up_stage_q;
+        trip_ts_q     <= trip_ts_stage_q;
+        i_base_q      <= i_base_stage_q;
+        dev_base_q    <= dev_base_stage_q;
+        jumped_q      <= jumped_stage_q;
+        di_cur_q      <= di_cur_stage_q;
+        follow_trip_q <= follow_stage_q;
+        third_q       <= third_stage_q;
       end
     end
   end
@@ -596,13 +624,15 @@ module ag_tdet
 
   // FALSE TRIP
   // The beat after a trip that starts a fit is checked against the pre-trip
-  // level. A suspect beat there ends the check, because the next valid sample
-  // comes after the provisional override has reached the gates.
+  // level, or against the course when the trip followed the reference. A
+  // suspect beat there ends the check, because the next valid sample comes
+  // after the provisional override has reached the gates.
   logic      check_q;
   wide_dev_t false_gap;
   logic      false_near;
 
-  assign false_gap = wide_dev_t'(dev_s2_q) - wide_dev_t'(dev_base_q);
+  assign false_gap = follow_trip_q ? wide_dev_t'(third_q) - wide_dev_t'({1'b0, code_s2_q}) :
+      wide_dev_t'(dev_s2_q) - wide_dev_t'(dev_base_q);
   assign false_near = false_gap <= wide_dev_t'(cfg_i.false_band) &&
       false_gap >= -wide_dev_t'(cfg_i.false_band);
   assign false_trip = check_q && beat_s2_q && ok_s2_q && cfg_i.false_band != '0 && jumped_q

@@ -1461,7 +1461,8 @@ module tb_tdet;
   // sample. A jump of the code at a sample inside the ramp stands for a step.
   // Both go back to 2000 together at one code a sample before the next case.
   task automatic follow_ramp(input string label, input int lag, input int overshoot,
-                             input int jump_at, input int jump, output int seen_trips);
+                             input int jump_at, input int jump, output int seen_trips,
+                             input bit pair_only = 1'b0);
     int trips_before;
     int ref_code;
     int code;
@@ -1474,7 +1475,8 @@ module tb_tdet;
       ref_code += 3;
       vref = vcode_t'(ref_code);
       if (ref_code - code > lag) code += 3;
-      direct_beat(code - (jump_at >= 0 && i >= jump_at ? jump : 0), 1'b1, 1050);
+      direct_beat(code - (jump_at >= 0 && i >= jump_at && (!pair_only || i <= jump_at + 1) ?
+                          jump : 0), 1'b1, 1050);
     end
     while (code < ref_code + overshoot) begin
       code += 3;
@@ -1511,6 +1513,39 @@ module tb_tdet;
     if (seen_trips != 1) intent($sformatf("a step inside a ramp tripped %0d times, expected once",
                                           seen_trips));
 
+    direct_leave();
+  endtask
+
+  // FALSE TRIP IN A FAST RAMP
+  // An equal outlier pair while the output stands and the lag grows at the
+  // slew. Its checked sample lies 4.5 sample periods of that growth from the
+  // pre-trip deviation, but on the output's course, so it is a false trip. A
+  // jump of the code that stays is a step and trips once without one.
+  task automatic run_false_trip_ramp();
+    int sizes[3] = '{16, 24, 48};
+    int seen_trips;
+    int false_before;
+    direct_enter();
+    foreach (sizes[i]) begin
+      for (int sign = 1; sign >= -1; sign -= 2) begin
+        for (int at = 2; at <= 10; at += 4) begin
+          false_before = false_trips;
+          follow_ramp($sformatf("pair %0d at ramp sample %0d", sign * sizes[i], at),
+                      int'(cfg.th_high) + 12, 0, at, sign * sizes[i], seen_trips, 1'b1);
+          if (seen_trips != 1 || false_trips - false_before != 1)
+            intent($sformatf("pair of %0d LSB at ramp sample %0d: %0d trips and %0d false trips, expected one of each",
+                             sign * sizes[i], at, seen_trips, false_trips - false_before));
+        end
+      end
+    end
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      false_before = false_trips;
+      follow_ramp($sformatf("step %0d at ramp sample 6", sign * 24), int'(cfg.th_high) + 12, 0,
+                  6, sign * 24, seen_trips);
+      if (seen_trips != 1 || false_trips != false_before)
+        intent($sformatf("step of %0d LSB in the ramp: %0d trips and %0d false trips, expected one trip",
+                         sign * 24, seen_trips, false_trips - false_before));
+    end
     direct_leave();
   endtask
 
@@ -1802,6 +1837,7 @@ module tb_tdet;
       "tdet_event_rules": run_event_rules();
       "tdet_false_trip": run_false_trip();
       "tdet_follow": run_follow();
+      "tdet_false_trip_ramp": run_false_trip_ramp();
       "tdet_start_prebias": run_starts(-1, 0, '{880, 1000, 1200, 1500});
       "tdet_restart_hiccup": run_starts(2000, 2000, '{1900, 1700, 1500});
       "tdet_restart_enable": run_starts(2000, 0, '{1996, 1980});
