@@ -66,6 +66,9 @@ static struct {
   /* false-trip check */
   int ft_check;     /* the next beat is the checked one */
   int ft_pair[2];   /* deviations of the pair, first and second */
+  int ft_base;      /* their pre-trip level, zero when they were taken from the course */
+  int ft_follow;    /* the trip judged its pair against the course */
+  int ft_course;    /* the course at the checked sample */
   int ft_keep;      /* the false trip's open event takes the next trip */
   int ft_dir;       /* direction of the false trip */
   int ft_purge;     /* the pair leaves the window at the next valid sample */
@@ -108,6 +111,7 @@ static struct {
   int sec_hold_split; /* observer away from the trip's di_cur, through chk */
   int sec_hold_chk;   /* from the sample after the fit's last through the chk beat */
   int sec_hold_fault; /* after a chk with plaus_fault, until a trip starts a fit */
+  int fit_lean;       /* side of the working current the fit's latest sample leaned to */
 } st;
 
 static int ts_diff(int newer, int older) { return (newer - older) & TDET_TS_MASK; }
@@ -267,9 +271,10 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   if (st.ft_check) {
     int band = cfg.false_band;
     int toward = st.dir_up ? 1 : -1;
-    int pair_out = toward * (st.ft_pair[0] - st.dev_base) >= 2 * band &&
-                   toward * (st.ft_pair[1] - st.dev_base) >= 2 * band;
-    if (band > 0 && pair_out && abs(dev - st.dev_base) <= band) false_trip = 1;
+    int pair_out = toward * (st.ft_pair[0] - st.ft_base) >= 2 * band &&
+                   toward * (st.ft_pair[1] - st.ft_base) >= 2 * band;
+    int gap = st.ft_follow ? st.ft_course - in->code : dev - st.ft_base;
+    if (band > 0 && pair_out && abs(gap) <= band) false_trip = 1;
     st.ft_check = 0;
   }
   if (st.ft_after >= 0) st.ft_after++;
@@ -425,8 +430,11 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   st.last_false = false_trip;
   if (fit_trip && cfg.false_band > 0) {
     st.ft_check = 1;
-    st.ft_pair[0] = st.prev_dev;
-    st.ft_pair[1] = dev;
+    st.ft_pair[0] = rel_prev;
+    st.ft_pair[1] = rel;
+    st.ft_base = follow ? 0 : st.dev_base;
+    st.ft_follow = follow;
+    st.ft_course = (int)floor_div(17 * near - 9 * far, 32);
   }
 
   /* CHK, three valid samples after the fit's last */
@@ -508,11 +516,24 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
       if (st.fit_n == 2) {
         st.sec_hold_start = 0;
         if (abs(fit_di_fit() - st.fit_di_cur) > doubt_step) st.sec_hold_split = 1;
+        if (in->event_open && abs(st.fit_i_base + fit_di_fit() - in->i_work) > doubt_step)
+          st.sec_hold_split = 1;
       }
       if (st.fit_n == st.fit_w && st.sec_run == 0) {
         int di_half = sat((i64)st.i_load - st.fit_i_base, TDET_ISUM_MAX);
         if (abs(di_half - st.fit_di_cur) > doubt_step) st.sec_hold_split = 1;
       }
+
+      /* A drift leans past half the step on two fit samples in a row before
+         it leaves by the whole step, where a load step crosses that band
+         within one sample. */
+      int work_gap = st.i_load - in->i_work;
+      int lean = 0;
+      if (in->event_open && work_gap > doubt_step) lean = 1;
+      if (in->event_open && work_gap < -doubt_step) lean = -1;
+      if (st.fit_n >= 3 && lean != 0 && lean == st.fit_lean && abs(work_gap) <= cfg.second_step)
+        st.sec_hold_split = 1;
+      st.fit_lean = lean;
     }
   }
 
@@ -527,6 +548,7 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
     st.fit_i_base = st.i_base;
     st.fit_di_cur = st.di_cur;
     st.fit_returned = 0;
+    st.fit_lean = 0;
   }
   if (st.fit_on && st.fit_n == 2 * st.fit_w) {
     i128 fit_num, fit_den;

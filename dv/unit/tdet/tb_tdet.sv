@@ -990,12 +990,13 @@ module tb_tdet;
   int event_seconds;
   int event_samples;     // valid beats since the event opened
   int event_first_second;  // the valid beat of the first second
+  int event_first_chk;  // and of the first chk
 
   always @(posedge clk) begin
     if (rst_n && !model_only && tdet.beat && tdet.ok && event_open) begin
       event_samples++;
       if (tdet.trip) event_trips++;
-      if (tdet.chk) event_chks++;
+      if (tdet.chk && event_chks++ == 0) event_first_chk = event_samples;
       if (tdet.second && event_seconds++ == 0) event_first_second = event_samples;
     end
   end
@@ -1017,6 +1018,7 @@ module tb_tdet;
     event_seconds = 0;
     event_samples = 0;
     event_first_second = 0;
+    event_first_chk = 0;
   endtask
 
   task automatic run_event_rules();
@@ -1103,6 +1105,43 @@ module tb_tdet;
       event_open = 1'b0;
       step_end($sformatf("hold after a fault, pass %0d", pass), 60.0, 140.0, 1'b1);
     end
+  endtask
+
+  // Releases and steps up of 40% and more on a stage at half and at twice the
+  // programmed C_eff, with the event open at the sequencer's working current.
+  // The observer drifts from the trip's estimate over the fit, which must
+  // reach its chk instead of ending on a second step.
+  task automatic run_second_drift();
+    real stages[2] = '{500.0, 2000.0};
+    real levels[6][2] = '{
+        '{160.0, 40.0}, '{200.0, 40.0}, '{200.0, 80.0}, '{40.0, 160.0}, '{40.0, 200.0},
+        '{0.0, 120.0}};
+    foreach (stages[p]) begin
+      tr_plant(stages[p], ProgrammedEsr, ProgrammedL);
+      for (int rep = 0; rep < 2; rep++) begin
+        foreach (levels[i]) begin
+          string label;
+          label = $sformatf("drift %0.0f uF %0.0f -> %0.0f A, %0d", stages[p], levels[i][0],
+                            levels[i][1], rep);
+          settle(levels[i][0]);
+          for (int waited = 0; waited < 400 && !tm_armed(); waited++) wait_samples(1);
+          step_begin();
+          tr_load(levels[i][1], 30.0);
+          wait_trip();
+          open_event(trip_work(step_i_base, step_di_cur));
+          wait_samples(30);
+          event_open = 1'b0;
+          $display("%s: chk %b on valid beat %0d, plaus_fault %b, %0d second, the first on valid beat %0d",
+                   label, step_chk, event_first_chk, step_plaus, event_seconds,
+                   event_first_second);
+          if (!step_chk || (event_seconds != 0 && event_first_second <= event_first_chk))
+            intent($sformatf("%s: the observer's drift was taken for a second step before the chk",
+                             label));
+          step_end(label, levels[i][0], levels[i][1], 1'b1);
+        end
+      end
+    end
+    tr_plant(plant_c_uf, ProgrammedEsr, ProgrammedL);
   endtask
 
   // Plausibility: with the true capacitance the estimates agree on large steps
@@ -1480,7 +1519,8 @@ module tb_tdet;
   // sample. A jump of the code at a sample inside the ramp stands for a step.
   // Both go back to 2000 together at one code a sample before the next case.
   task automatic follow_ramp(input string label, input int lag, input int overshoot,
-                             input int jump_at, input int jump, output int seen_trips);
+                             input int jump_at, input int jump, output int seen_trips,
+                             input bit pair_only = 1'b0);
     int trips_before;
     int ref_code;
     int code;
@@ -1493,7 +1533,8 @@ module tb_tdet;
       ref_code += 3;
       vref = vcode_t'(ref_code);
       if (ref_code - code > lag) code += 3;
-      direct_beat(code - (jump_at >= 0 && i >= jump_at ? jump : 0), 1'b1, 1050);
+      direct_beat(code - (jump_at >= 0 && i >= jump_at && (!pair_only || i <= jump_at + 1) ?
+                          jump : 0), 1'b1, 1050);
     end
     while (code < ref_code + overshoot) begin
       code += 3;
@@ -1530,6 +1571,39 @@ module tb_tdet;
     if (seen_trips != 1) intent($sformatf("a step inside a ramp tripped %0d times, expected once",
                                           seen_trips));
 
+    direct_leave();
+  endtask
+
+  // FALSE TRIP IN A FAST RAMP
+  // An equal outlier pair while the output stands and the lag grows at the
+  // slew. Its checked sample lies 4.5 sample periods of that growth from the
+  // pre-trip deviation, but on the output's course, so it is a false trip. A
+  // jump of the code that stays is a step and trips once without one.
+  task automatic run_false_trip_ramp();
+    int sizes[3] = '{16, 24, 48};
+    int seen_trips;
+    int false_before;
+    direct_enter();
+    foreach (sizes[i]) begin
+      for (int sign = 1; sign >= -1; sign -= 2) begin
+        for (int at = 2; at <= 10; at += 4) begin
+          false_before = false_trips;
+          follow_ramp($sformatf("pair %0d at ramp sample %0d", sign * sizes[i], at),
+                      int'(cfg.th_high) + 12, 0, at, sign * sizes[i], seen_trips, 1'b1);
+          if (seen_trips != 1 || false_trips - false_before != 1)
+            intent($sformatf("pair of %0d LSB at ramp sample %0d: %0d trips and %0d false trips, expected one of each",
+                             sign * sizes[i], at, seen_trips, false_trips - false_before));
+        end
+      end
+    end
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      false_before = false_trips;
+      follow_ramp($sformatf("step %0d at ramp sample 6", sign * 24), int'(cfg.th_high) + 12, 0,
+                  6, sign * 24, seen_trips);
+      if (seen_trips != 1 || false_trips != false_before)
+        intent($sformatf("step of %0d LSB in the ramp: %0d trips and %0d false trips, expected one trip",
+                         sign * 24, seen_trips, false_trips - false_before));
+    end
     direct_leave();
   endtask
 
@@ -1815,12 +1889,14 @@ module tb_tdet;
       "tdet_stuck_missing": run_stuck_missing();
       "tdet_suspect": run_suspect();
       "tdet_second": run_second();
+      "tdet_second_drift": run_second_drift();
       "tdet_direct": run_direct();
       "tdet_estimates": run_estimates();
       "tdet_event_rules": run_event_rules();
       "tdet_false_trip": run_false_trip();
       "tdet_false_trip_opposite": run_false_trip_opposite();
       "tdet_follow": run_follow();
+      "tdet_false_trip_ramp": run_false_trip_ramp();
       "tdet_start_prebias": run_starts(-1, 0, '{880, 1000, 1200, 1500});
       "tdet_restart_hiccup": run_starts(2000, 2000, '{1900, 1700, 1500});
       "tdet_restart_enable": run_starts(2000, 0, '{1996, 1980});
