@@ -498,6 +498,9 @@ Besides the request, the solver takes these inputs from the top:
    * - ``period_i``
      - ``DPWM_PERIOD`` as committed
      - carrier period ``T``
+   * - ``dead_lh_i``
+     - ``DPWM_DEAD`` low-to-high dead time as committed
+     - start of each phase's high side in its carrier
 
 Left unconnected, these inputs take no phase into the bounds or the end
 condition, and the solver behaves as with a window on the average current.
@@ -558,6 +561,22 @@ the low sides)::
   delta' = delta - s tau
   Q'     = Q + delta tau - s tau^2 / 2
 
+In a free interval or a hold every phase runs on its own carrier, so the sum
+also moves with the phases' ripple. The sum at the takeover differs from the
+projected one by the change of the mean ripple ``r(t) = (1 / N) sum of
+rip(theta_j(t))`` over the phases that take part (Carriers and phase offsets),
+and the deficit at the takeover is ::
+
+  delta_t = delta' - (r(takeover) - r(takeover - tau))   free interval or hold
+  delta_t = delta'                                       high or low side
+
+At one phase this is the phase's whole ripple, up to ``k T`` in a third of a
+period. The first interval, the ramp bound, the level of a hold that is due at
+once and the minimum on-time rule start from ``delta_t``. The side of the
+curve, the radicands and the hold's charge terms keep ``delta'`` and ``Q'``,
+which leave out the charge of that ripple, at most ``k T tau / (2 N)``. A
+later re-solve takes it into account.
+
 The difference ``takeover - ts`` is taken modulo 2^16. A takeover before the
 sample counts as ``tau = 0``, and ``tau`` saturates at 1023 ticks. A re-solve
 made in clock ``c`` plans its takeover at ``c + CbsLatency + 3``, the solver's
@@ -578,15 +597,19 @@ Carriers and phase offsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The solver follows each phase's carrier from the DPWM's carrier starts
-(``cstart``). The position ``p_j`` of phase ``j`` is the number of clocks since
-its last carrier start, and the period ``T`` is the committed switching period
-in ticks. A phase takes part in the bounds and the end condition when it is in
+(``cstart``). The DPWM raises a high side ``1 + dead_lh`` ticks after its
+carrier start, with a ``dead_lh`` of 0 acting as 1 (DPWM, Latency), so the
+position ``p_j`` of phase ``j`` is the number of clocks since its last carrier
+start less ``1 + dead_lh``, modulo ``T``. The period ``T`` is the committed
+switching period in ticks. A phase whose current is below zero at its carrier
+start has its switch node high through the dead time, so its ripple runs up to
+``dead_lh`` ticks earlier than this count. A phase takes part in the bounds and the end condition when it is in
 the active mask and its position is below ``T``, so a phase that has had no
 carrier start since it became active is left out. No phase takes part while
 the solver falls back to the slope terms (Slope terms, below) or in the first
 clocks after a change of the period, before ``1 / T`` has been made from it.
-The positions, the mask, the period and the present time ``now`` are sampled
-in the clock of the request. The position at an instant ``t`` is ::
+The positions, the mask, the period, the dead time and the present time
+``now`` are sampled in the clock of the request. The position at an instant ``t`` is ::
 
   theta_j(t) = (p_j + (t - now)) mod T
 
@@ -618,11 +641,11 @@ the same computation, for steps up and releases alike.
 
 High side first, with ``D = Vo / Vin``::
 
-  P = sqrt(D (delta'^2 + 2 m1 Q')),  t_on = (delta' + P) / m1,  t_off = P / m2
+  P = sqrt(D (delta'^2 + 2 m1 Q')),  t_on = (delta_t + P) / m1,  t_off = P / m2
 
 Low side first::
 
-  P = sqrt((1 - D) (delta'^2 - 2 m2 Q')),  t_off = (P - delta') / m2,  t_on = P / m1
+  P = sqrt((1 - D) (delta'^2 - 2 m2 Q')),  t_off = (P - delta_t) / m2,  t_on = P / m1
 
 We use ``k = D m1 = (1 - D) m2 = m1 m2 / (m1 + m2)`` and form both radicands
 from the same products::
@@ -684,8 +707,8 @@ Ramp bound
 The ramp margin gives the latest end of the first ramp, in ticks from the
 takeover::
 
-  t_r = (H_r + delta') / m1    high first
-  t_r = (H_r - delta') / m2    low first
+  t_r = (H_r + delta_t) / m1    high first
+  t_r = (H_r - delta_t) / m2    low first
 
 Hold bound
 ^^^^^^^^^^
@@ -724,8 +747,8 @@ The hold cannot start before the takeover. When ``t_r`` is zero or below, the
 summed current is already past the ramp bound at the takeover, no earlier
 start exists and ``G`` is zero. Otherwise, when ``t_r + G`` is below zero, the
 hold is due at once and ``G`` becomes ``-t_r``. The first ramp then has no
-length and the hold runs at the present current, ``H = -delta'`` high first
-and ``H = delta'`` low first. This is the usual case for a re-solve made in a
+length and the hold runs at the present current, ``H = -delta_t`` high first
+and ``H = delta_t`` low first. This is the usual case for a re-solve made in a
 hold, whose phases already run on their carriers. The hold margin is then ::
 
   H = H_r + m1 G    high first
@@ -733,13 +756,13 @@ hold, whose phases already run on their carriers. The hold margin is then ::
 
 With ``H`` the limited solution is, high first ::
 
-  t_on   = (H + delta') / m1
+  t_on   = (H + delta_t) / m1
   t_hold = (Q' - (H^2 - delta'^2) / (2 m1) - H^2 / (2 m2)) / H
   t_off  = H / m2
 
 and low first ::
 
-  t_off  = (H - delta') / m2
+  t_off  = (H - delta_t) / m2
   t_hold = (-Q' - (H^2 - delta'^2) / (2 m2) - H^2 / (2 m1)) / H
   t_on   = H / m1
 
@@ -819,8 +842,8 @@ below the minimum on-time, after rounding to ticks, becomes zero when it is
 below half the minimum on-time and the minimum on-time otherwise, and ``t_off``
 is recomputed from the rounded ``t_on'``:
 
-- low first: ``t_off = (m1 t_on' - delta') / m2``,
-- high first: ``t_off = max(0, m1 t_on' - delta') / m2``.
+- low first: ``t_off = (m1 t_on' - delta_t) / m2``,
+- high first: ``t_off = max(0, m1 t_on' - delta_t) / m2``.
 
 The rule applies to limited solutions as well, because a short ramp to the
 window stretched by the gate guard leaves the same error. Their hold is kept,
@@ -911,6 +934,17 @@ edge, and the time each phase needs before its edge is then
 normalized offset below the extreme and ``rate`` equal to ``1 - D`` high first
 and ``D`` low first. No divide is needed per phase.
 
+The ripple carried to the takeover needs no product per phase either. Up to a
+constant, ``rip`` of a phase ``w`` cycles into its carrier is
+``m1 T min(w, D) - m2 T max(w - D, 0)``, so the change over the phases is
+``m1 T`` times their net high-side cycles less ``m2 T`` times their net
+low-side cycles. Each phase's position at the sample is its position at the
+takeover less ``tau / T`` (3 and 4), the net cycles are formed per phase (5)
+and summed in carry-save form (6), and the two sums are multiplied by
+``m1 T / N`` and ``m2 T / N`` (7 and 8) and subtracted (9). The window takes
+``delta_t`` in stage 10 with its margins, and the first interval of the
+unlimited instants in stage 12.
+
 The reciprocals of ``m1``, ``m2`` and ``H`` use the shared table-seeded Newton
 reciprocal (8 clocks), and ``1 / T`` comes from one that runs in the background
 on the committed period. ``1 / (m T)`` is the plant's inverse slope times
@@ -940,14 +974,15 @@ would delay the unlimited instants by nine clocks.
        ``m2 T`` and ``1 / (m T)`` from the plant's inverse slopes (3)
    * - 4 to 9
      - ``s tau^2`` (4), ``Q'`` summed (5) and saturated (6), ``delta'^2`` (6);
-       carrier phases at the origin and the takeover (4), ripple products (5
-       and 6), offsets normalized and in current and their sum (7), their
-       extremes and their mean (8 and 9)
+       carrier phases at the origin, the takeover and the sample (4), ripple
+       products (5 and 6), offsets normalized and in current and their sum
+       (7), their extremes and their mean (8 and 9); ripple carried to the
+       takeover (5 to 9)
    * - 7 to 9
      - ``k Q'`` and ``D delta'^2``
    * - 10 and 11
      - ``R_high`` and ``R_low``; reciprocals of ``m1`` and ``m2`` ready (9);
-       ramp margins ``H_r`` and ``H_r + delta'``, ``H_r - delta'`` of both
+       ramp margins ``H_r`` and ``H_r + delta_t``, ``H_r - delta_t`` of both
        sides (10); ramp bound in cycles (11 and 12)
    * - 12 and 13
      - side of the curve, operands of the first interval, root normalization and

@@ -74,7 +74,7 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   double duty = plant->vref_v / plant->vin_v;
   double i_hi = plant->phases * plant->i_max_a;
   double i_lo = plant->phases * plant->i_min_a;
-  double delta, v_c, charge, tau, slope, dp, qp, m_curve, radicand, root;
+  double delta, v_c, charge, tau, slope, dp, qp, taken, m_curve, radicand, root;
   double t_on, t_off, t_hold = 0.0, head, ramp;
   int high_first, limited, forced;
 
@@ -99,6 +99,24 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   detail->delta_a = dp;
   detail->charge_c = qp;
 
+  /* phases on their carriers carry the sum's ripple to the takeover; the
+     first interval starts from that sum, while the side, the radicand and the
+     hold's charge terms keep the sampled one */
+  taken = dp;
+  if (options->carriers > 0 && options->carriers_run && tau > 0.0) {
+    double k = m1 * m2 / (m1 + m2);
+    double carried = 0.0;
+    for (int j = 0; j < options->carriers; j++) {
+      double at = options->position_s[j];
+      carried += carrier_ripple(carrier_wrap(at, options->period_s), options->period_s, duty, m1,
+                                m2, k) -
+                 carrier_ripple(carrier_wrap(at - tau, options->period_s), options->period_s,
+                                duty, m1, m2, k);
+    }
+    detail->carried_a = carried / plant->phases;
+    taken = dp - detail->carried_a;
+  }
+
   /* switching curve */
   m_curve = dp >= 0.0 ? m1 : m2;
   high_first = qp >= -dp * fabs(dp) / (2.0 * m_curve);
@@ -118,10 +136,10 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   }
   root = radicand > 0.0 ? sqrt(radicand) : 0.0;
   if (high_first) {
-    t_on = (dp + root) / m1;
+    t_on = (taken + root) / m1;
     t_off = root / m2;
   } else {
-    t_off = (root - dp) / m2;
+    t_off = (root - taken) / m2;
     t_on = root / m1;
   }
 
@@ -159,7 +177,7 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
 
   /* hold bound: an earlier hold for a phase whose carrier would carry it out,
      only with a level above the load and a ramp bound after the takeover */
-  ramp = high_first ? (head + dp) / m1 : (head - dp) / m2;
+  ramp = high_first ? (head + taken) / m1 : (head - taken) / m2;
   if (options->carriers > 0 && head > 0.0 && ramp > 0.0) {
     double k = m1 * m2 / (m1 + m2);
     double period = options->period_s;
@@ -204,10 +222,10 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   out->limited = limited;
   if (limited) {
     if (high_first) {
-      t_on = (head + dp) / m1;
+      t_on = (head + taken) / m1;
       t_off = head / m2;
     } else {
-      t_off = (head - dp) / m2;
+      t_off = (head - taken) / m2;
       t_on = head / m1;
     }
     t_hold = detail->window_s;
@@ -231,10 +249,10 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
     if (branch != 2) {
       double t_on_new = branch == 0 ? 0.0 : options->min_on_s;
       if (high_first) {
-        double excess = m1 * t_on_new - dp;
+        double excess = m1 * t_on_new - taken;
         t_off = (excess > 0.0 ? excess : 0.0) / m2;
       } else {
-        t_off = (m1 * t_on_new - dp) / m2;
+        t_off = (m1 * t_on_new - taken) / m2;
       }
       t_on = t_on_new;
     }

@@ -109,14 +109,18 @@ typedef struct {
   /* carriers of the phases that take part in the window and the end condition */
   int carriers;                       /* number of such phases, 0 for none */
   double period_s;
-  double position_s[8];               /* each one's carrier position at the takeover */
+  double position_s[8];               /* each one's carrier position at the takeover,
+                                         from the start of its high side */
+  int carriers_run;                   /* the phases run on their carriers from the
+                                         sample to the takeover (free interval, hold) */
   double origin_s;                    /* origin less the takeover */
   double hold_shift_extra_s;          /* added to a hold shift G below zero */
   double level_min_a;                 /* a hold level H below it is cut, one current LSB */
 } model_cbs_options_t;
 
 typedef struct {
-  double delta_a;     /* projected current deficit */
+  double delta_a;     /* projected current deficit of the sampled sum */
+  double carried_a;   /* ripple carried from the sample to the takeover */
   double charge_c;    /* projected charge deficit */
   double radicand;    /* A^2 */
   double curve_s;     /* t_off for delta' >= 0, else t_on, zero on the curve */

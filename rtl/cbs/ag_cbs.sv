@@ -83,6 +83,7 @@ module ag_cbs
       .cstart_i  (cstart_i),
       .active_i  (active_i),
       .period_i  (period_i),
+      .dead_lh_i (dead_lh_i),
       .req_i     (req),
       .early_o   (early),
       .sol_o     (sol)

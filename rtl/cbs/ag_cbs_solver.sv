@@ -13,6 +13,7 @@ module ag_cbs_solver
     input  phase_mask_t                 cstart_i = '0,    // carrier starts of the DPWM
     input  phase_mask_t                 active_i = '0,
     input  period_t                     period_i = period_t'(333),
+    input  logic         [   DeadW-1:0] dead_lh_i = '0,   // low-to-high dead time of the DPWM
     input  cbs_req_t                    req_i,
     output cbs_sol_t                    early_o,     // unlimited instants of the request
     output cbs_sol_t                    sol_o
@@ -172,9 +173,24 @@ module ag_cbs_solver
       .inv_ok_o    (inv_period_ok)
   );
 
+  // A high side reaches the gates 1 + dead_lh ticks after its carrier start
+  // (a dead_lh of 0 acts as 1), so each position is taken from that instant
+  // on, modulo T. Only phases that take part are read, and those are below T.
+  period_t lead;
+  period_t [NumPhases-1:0] position_lead;
+
+  assign lead = period_t'(dead_lh_i == '0 ? 2 : 32'(dead_lh_i) + 1);
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      position_lead[p] = (position[p] >= lead) ? position[p] - lead : position[p] + period - lead;
+    end
+  end
+
   logic signed [DeltaW-1:0] delta_q;
   logic signed [DvW-1:0] dv_q;
   logic [TauW-1:0] tau_q;
+  logic follow_q;  // the phases run on their carriers until the takeover
   logic signed [SW-1:0] slope_q;
   logic [MW-1:0] m1_q;
   logic [MW-1:0] m2_q;
@@ -217,6 +233,7 @@ module ag_cbs_solver
     delta_q <= DeltaW'(req_i.i_load) - DeltaW'(req_i.isum);
     dv_q <= $signed({1'b0, req_i.vref}) - $signed({1'b0, req_i.code});
     tau_q <= tau;
+    follow_q <= (req_i.seg == CbsSegFree) || (req_i.seg == CbsSegHold);
     slope_q <= slope;
     m1_q <= m1;
     m2_q <= m2;
@@ -240,7 +257,7 @@ module ag_cbs_solver
     t_on_max_q <= cfg_i.t_on_max;
     t_off_max_q <= cfg_i.t_off_max;
     t_hold_max_q <= cfg_i.t_hold_max;
-    position_q <= position;
+    position_q <= position_lead;
     take_q <= fine ? take : '0;
     period_q <= period;
     inv_period_q <= inv_period;
@@ -363,6 +380,7 @@ module ag_cbs_solver
   logic signed [CurW-1:0] o_max;
   logic signed [CurW-1:0] o_min;
   logic signed [CurW-1:0] o_mean;
+  logic signed [CurW-1:0] carried;
   logic [NumPhases-1:0][CycW-1:0] phase_takeover;
   phase_mask_t take_f;
   logic [MtW-1:0] m1t_f;
@@ -386,12 +404,15 @@ module ag_cbs_solver
       .m2_i        (m2_q),
       .duty_i      (duty_wide_q),
       .n_i         (n_q),
+      .tau_i       (tau_q),
+      .follow_i    (follow_q),
       .offset_o    (offset),
       .offset_max_o(offset_max),
       .offset_min_o(offset_min),
       .o_max_o     (o_max),
       .o_min_o     (o_min),
       .o_mean_o    (o_mean),
+      .carried_o   (carried),
       .phase_o     (phase_takeover),
       .take_o      (take_f),
       .m1t_o       (m1t_f),
@@ -448,6 +469,7 @@ module ag_cbs_solver
       .o_max_i      (o_max),
       .o_min_i      (o_min),
       .o_mean_i     (o_mean),
+      .carried_i    (carried),
       .phase_i      (phase_takeover),
       .take_i       (take_f),
       .m1t_i        (m1t_f),
@@ -473,6 +495,45 @@ module ag_cbs_solver
   assign rad_side     = side_high ? rad_high : rad_low;
   assign rad_negative = rad_side < 0;
 
+  // The side, the radicand and the hold's charge terms are those of the
+  // sampled sum. The first interval and the minimum on-time rule start from
+  // the sum at the takeover, which carries the ripple of the phases that ran
+  // on their carriers.
+  logic signed [CurW-1:0] carried_k;
+
+  ag_cbs_solver_delay #(
+      .Width(CurW),
+      .Depth(StSide - 1 - StTerms)
+  ) u_delay_carried (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(carried),
+      .data_o(carried_k)
+  );
+
+  localparam x_t XMax = {1'b0, {(XW - 1) {1'b1}}};
+  localparam z_t ZMax = {1'b0, {(ZW - 1) {1'b1}}};
+
+  logic signed [ZW:0] carried_z;
+  logic signed [ZW:0] taken_high;  // delta' at the takeover
+  logic signed [ZW:0] taken_low;
+  logic signed [ZW:0] off_zero_taken;
+  logic signed [ZW:0] off_min_taken;
+
+  function automatic x_t x_sat(logic signed [ZW:0] value);
+    return (value > (ZW + 1)'(XMax)) ? XMax : (value < -(ZW + 1)'(XMax)) ? -XMax : x_t'(value);
+  endfunction
+
+  function automatic z_t z_sat(logic signed [ZW:0] value);
+    return (value > (ZW + 1)'(ZMax)) ? ZMax : (value < -(ZW + 1)'(ZMax)) ? -ZMax : z_t'(value);
+  endfunction
+
+  assign carried_z      = carried_k >>> 2;
+  assign taken_high     = (ZW + 1)'(delta_p) - carried_z;
+  assign taken_low      = carried_z - (ZW + 1)'(delta_p);
+  assign off_zero_taken = (ZW + 1)'(off_zero) + carried_z;
+  assign off_min_taken  = (ZW + 1)'(off_min) + carried_z;
+
   x_t              x_i_q;
   q_t              q_i_q;
   logic [  RW-9:0] xsq_i_q;  // Q30.2
@@ -484,12 +545,12 @@ module ag_cbs_solver
   always_ff @(posedge clk_i) begin
     fine_i_q         <= fine_h;
     high_i_q         <= side_high;
-    x_i_q            <= side_high ? delta_p : -delta_p;
+    x_i_q            <= x_sat(side_high ? taken_high : taken_low);
     q_i_q            <= side_high ? charge_p : (charge_p == QMin) ? QMax : -charge_p;
     xsq_i_q          <= delta_sq;
     rad_negative_i_q <= rad_negative;
-    off_zero_i_q     <= off_zero;
-    off_min_i_q      <= off_min;
+    off_zero_i_q     <= z_sat(off_zero_taken);
+    off_min_i_q      <= z_sat(off_min_taken);
   end
 
   // SQUARE ROOT, READY IN STAGE 17

@@ -8,7 +8,8 @@ module ag_cbs_solver_offsets
     localparam int unsigned CycW = 20,  // carrier phase, Q0.20 cycle
     localparam int unsigned EW = 23,  // signed Q2.20 cycle
     localparam int unsigned MtW = 24,  // current LSB per cycle, Q16.8
-    localparam int unsigned CurW = 30  // signed Q17.12 current LSB
+    localparam int unsigned CurW = 30,  // signed Q17.12 current LSB
+    localparam int unsigned TauW = 10  // ticks
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -24,6 +25,8 @@ module ag_cbs_solver_offsets
     input  logic        [       MW-1:0]           m2_i,
     input  logic        [       DW-1:0]           duty_i,
     input  phase_cnt_t                            n_i,
+    input  logic        [     TauW-1:0]           tau_i,          // sample to takeover
+    input  logic                                  follow_i,       // the phases run on their carriers
     // Stage 9
     output logic signed [NumPhases-1:0][  EW-1:0] offset_o,       // o_j / ((m1 + m2) T)
     output logic signed [       EW-1:0]           offset_max_o,
@@ -31,6 +34,7 @@ module ag_cbs_solver_offsets
     output logic signed [     CurW-1:0]           o_max_o,        // summed-current units
     output logic signed [     CurW-1:0]           o_min_o,
     output logic signed [     CurW-1:0]           o_mean_o,       // sum of o_j over N
+    output logic signed [     CurW-1:0]           carried_o,      // mean ripple, takeover less sample
     output logic        [NumPhases-1:0][CycW-1:0] phase_o,        // carrier phase at the takeover
     output phase_mask_t                           take_o,
     output logic        [      MtW-1:0]           m1t_o,          // m1 T
@@ -59,6 +63,8 @@ module ag_cbs_solver_offsets
   typedef logic signed [CurW-1:0] cur_t;
 
   localparam e_t EMax = {1'b0, {(EW - 1) {1'b1}}};
+  localparam cur_t CurMax = {1'b0, {(CurW - 1) {1'b1}}};
+  localparam cur_t CurMin = {1'b1, {(CurW - 1) {1'b0}}};
   localparam e_t EMin = {1'b1, {(EW - 1) {1'b0}}};
 
   // STAGE 2: DIFFERENCES, COUNTS IN CYCLES
@@ -563,6 +569,211 @@ module ag_cbs_solver_offsets
 
   assign unused_mean = ^mean_prod[RecipW-2:0];
 
+  // STAGES 2 TO 9: RIPPLE CARRIED FROM THE SAMPLE TO THE TAKEOVER
+  // In a free interval or a hold every phase runs on its carrier, so the sum
+  // moves from the sample to the takeover by the change of the mean ripple.
+  // With a phase w cycles into its carrier, rip(w) is m1 T min(w, D) less
+  // m2 T max(w - D, 0), up to a constant. The change over the phases is
+  // therefore m1 T times their net high-side cycles less m2 T times their net
+  // low-side cycles, and no product is needed per phase. The sample's phase
+  // is the takeover's less tau, which wraps as the carrier does.
+  localparam int unsigned SpanProdW = TauW + 1 + InvTW;
+  localparam int unsigned StepW = CycW + 1;  // signed, one phase's net cycles
+  localparam int unsigned StepSumW = CycW + 5;  // signed, eight phases
+  localparam int unsigned RateProdW = MtW + 1 + RecipW;  // Q.24
+  localparam int unsigned CarryProdW = StepSumW + MtW;  // Q.28
+
+  typedef logic signed [StepW-1:0] step_t;
+  typedef logic signed [StepSumW-1:0] step_sum_t;
+  typedef logic [StepSumW-1:0] step_word_t;
+
+  logic signed [SpanProdW-1:0] span_prod;
+
+  ag_cbs_solver_mul #(
+      .AW(TauW + 1),
+      .BW(InvTW)
+  ) u_mul_span (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, tau_i})),
+      .b_i   (inv_period_i),
+      .p_o   (span_prod)
+  );
+
+  logic unused_span;
+
+  assign unused_span = ^{span_prod[SpanProdW-1:28], span_prod[27-CycW:0]};
+
+  logic follow_b_q;
+  logic follow_c_q;
+  logic follow_d_q;
+  cyc_t [NumPhases-1:0] sample_d_q;  // carrier phase at the sample
+
+  always_ff @(posedge clk_i) begin
+    follow_b_q <= follow_i;
+    follow_c_q <= follow_b_q;
+    follow_d_q <= follow_c_q;
+    for (int p = 0; p < NumPhases; p++) begin
+      sample_d_q[p] <= pos_c_q[p] + takeover_c_q - span_prod[27-:CycW];
+    end
+  end
+
+  // Stage 5: net cycles of each phase on either side
+  cyc_t  [NumPhases-1:0] high_end;
+  cyc_t  [NumPhases-1:0] high_start;
+  cyc_t  [NumPhases-1:0] low_end;
+  cyc_t  [NumPhases-1:0] low_start;
+  step_t                 rise_e_q [NumPhases];
+  step_t                 fall_e_q [NumPhases];
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      high_end[p]   = (phase_d_q[p] < duty_d_q) ? phase_d_q[p] : duty_d_q;
+      high_start[p] = (sample_d_q[p] < duty_d_q) ? sample_d_q[p] : duty_d_q;
+      low_end[p]    = (phase_d_q[p] < duty_d_q) ? '0 : phase_d_q[p] - duty_d_q;
+      low_start[p]  = (sample_d_q[p] < duty_d_q) ? '0 : sample_d_q[p] - duty_d_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPhases; p++) begin
+      if (follow_d_q && take_d_q[p]) begin
+        rise_e_q[p] <= step_t'({1'b0, high_end[p]}) - step_t'({1'b0, high_start[p]});
+        fall_e_q[p] <= step_t'({1'b0, low_end[p]}) - step_t'({1'b0, low_start[p]});
+      end else begin
+        rise_e_q[p] <= '0;
+        fall_e_q[p] <= '0;
+      end
+    end
+  end
+
+  // Stage 6: sums over the phases, in carry-save form ahead of one add
+  function automatic logic [1:0][StepSumW-1:0] step_compress(step_word_t a, step_word_t b,
+                                                             step_word_t c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  function automatic step_sum_t step_total(step_t steps[NumPhases]);
+    step_word_t word[NumPhases];
+    step_word_t first[6];
+    step_word_t second[4];
+    step_word_t third[3];
+    step_word_t last[2];
+    for (int p = 0; p < NumPhases; p++) word[p] = step_word_t'(step_sum_t'(steps[p]));
+    {first[1], first[0]}   = step_compress(word[0], word[1], word[2]);
+    {first[3], first[2]}   = step_compress(word[3], word[4], word[5]);
+    first[4]               = word[6];
+    first[5]               = word[7];
+    {second[1], second[0]} = step_compress(first[0], first[1], first[2]);
+    {second[3], second[2]} = step_compress(first[3], first[4], first[5]);
+    {third[1], third[0]}   = step_compress(second[0], second[1], second[2]);
+    third[2]               = second[3];
+    {last[1], last[0]}     = step_compress(third[0], third[1], third[2]);
+    return step_sum_t'(last[0] + last[1]);
+  endfunction
+
+  step_sum_t rise_f_q;
+  step_sum_t fall_f_q;
+
+  always_ff @(posedge clk_i) begin
+    rise_f_q <= step_total(rise_e_q);
+    fall_f_q <= step_total(fall_e_q);
+  end
+
+  // Each phase's slopes per cycle, m1 T / N and m2 T / N, ready in stage 5
+  recip_t recip_c;
+
+  ag_cbs_solver_delay #(
+      .Width(RecipW),
+      .Depth(2)
+  ) u_delay_recip_c (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(recip),
+      .data_o(recip_c)
+  );
+
+  logic signed [RateProdW-1:0] rise_rate_prod;
+  logic signed [RateProdW-1:0] fall_rate_prod;
+
+  ag_cbs_solver_mul #(
+      .AW(MtW + 1),
+      .BW(RecipW)
+  ) u_mul_rise_rate (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, mt_sat(m1t_prod[MtProdW-1:8])})),
+      .b_i   (recip_c),
+      .p_o   (rise_rate_prod)
+  );
+
+  ag_cbs_solver_mul #(
+      .AW(MtW + 1),
+      .BW(RecipW)
+  ) u_mul_fall_rate (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, mt_sat(m2t_prod[MtProdW-1:8])})),
+      .b_i   (recip_c),
+      .p_o   (fall_rate_prod)
+  );
+
+  // A phase's slope per cycle is below the summed one, so it fits MtW bits.
+  logic [MtW-1:0] rise_rate_f_q;
+  logic [MtW-1:0] fall_rate_f_q;
+
+  always_ff @(posedge clk_i) begin
+    rise_rate_f_q <= MtW'(rise_rate_prod >>> (RecipW - 1));
+    fall_rate_f_q <= MtW'(fall_rate_prod >>> (RecipW - 1));
+  end
+
+  logic unused_rate;
+
+  assign unused_rate = ^{rise_rate_prod[RateProdW-1:MtW+RecipW-1], rise_rate_prod[RecipW-2:0],
+                         fall_rate_prod[RateProdW-1:MtW+RecipW-1], fall_rate_prod[RecipW-2:0]};
+
+  // Stages 7 and 8: the two sides in current, stage 9: their difference
+  logic signed [CarryProdW-1:0] rise_prod;
+  logic signed [CarryProdW-1:0] fall_prod;
+
+  ag_cbs_solver_mul #(
+      .AW(StepSumW),
+      .BW(MtW)
+  ) u_mul_rise (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (rise_f_q),
+      .b_i   (rise_rate_f_q),
+      .p_o   (rise_prod)
+  );
+
+  ag_cbs_solver_mul #(
+      .AW(StepSumW),
+      .BW(MtW)
+  ) u_mul_fall (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (fall_f_q),
+      .b_i   (fall_rate_f_q),
+      .p_o   (fall_prod)
+  );
+
+  localparam int unsigned CarriedW = CarryProdW - 14;
+
+  logic signed [CarriedW-1:0] carried_full;
+  cur_t carried_i_q;
+
+  assign carried_full = CarriedW'(rise_prod >>> 16) - CarriedW'(fall_prod >>> 16);
+
+  always_ff @(posedge clk_i) begin
+    carried_i_q <= (carried_full > CarriedW'(CurMax)) ? CurMax :
+        (carried_full < CarriedW'(CurMin)) ? CurMin : cur_t'(carried_full);
+  end
+
+  logic unused_carried;
+
+  assign unused_carried = ^{rise_prod[15:0], fall_prod[15:0]};
+
   // ALIGN TO STAGE 9
   ag_cbs_solver_delay #(
       .Width(NumPhases * CycW + NumPhases + 2 * MtW + CycW + CycW + 1 + PeriodW),
@@ -590,6 +801,7 @@ module ag_cbs_solver_offsets
   assign o_max_o      = o_max_i_q;
   assign o_min_o      = o_min_i_q;
   assign o_mean_o     = o_mean_i_q;
+  assign carried_o    = carried_i_q;
 
   // ASSERTIONS
   `AG_ASSERT_NEVER(OffsetOrder_A, !$isunknown({max_i_q, min_i_q}) && max_i_q < min_i_q)

@@ -32,6 +32,7 @@ module ag_cbs_solver_window
     input  logic signed [       CurW-1:0]         o_max_i,
     input  logic signed [       CurW-1:0]         o_min_i,
     input  logic signed [       CurW-1:0]         o_mean_i,        // sum of o_j over N
+    input  logic signed [       CurW-1:0]         carried_i,       // ripple carried to the takeover
     input  logic        [NumPhases-1:0][CycW-1:0] phase_i,
     input  phase_mask_t                           take_i,
     input  logic        [        MtW-1:0]         m1t_i,
@@ -95,6 +96,12 @@ module ag_cbs_solver_window
     return (value > (AW + 4)'(AMax)) ? AMax : (value < (AW + 4)'(AMin)) ? AMin : a_t'(value);
   endfunction
 
+  function automatic logic signed [XW-1:0] x_sat(logic signed [AW+3:0] value);
+    localparam logic signed [XW-1:0] XMax = {1'b0, {(XW - 1) {1'b1}}};
+    return (value > (AW + 4)'(XMax)) ? XMax : (value < -(AW + 4)'(XMax)) ? -XMax :
+        XW'(value);
+  endfunction
+
   function automatic tq_t tq_sat(logic signed [TrW+1:0] value);
     return (value > (TrW + 2)'(TqMax)) ? TqMax : (value < (TrW + 2)'(TqMin)) ? TqMin : tq_t'(value);
   endfunction
@@ -149,7 +156,8 @@ module ag_cbs_solver_window
   // STAGE 10: RAMP MARGINS AND THE CURRENT TO THE RAMP BOUND
   // H_r = N I_MAX - o_max + o_mean - i_load on the high side, and
   // i_load - N I_MIN + o_min - o_mean on the low side, and a = H_r + delta' or
-  // H_r - delta' from the same terms.
+  // H_r - delta' from the same terms. The ramp starts from the sum at the
+  // takeover, so the ripple carried there is taken off delta'.
   logic signed [XW-1:0] delta_i;
 
   ag_cbs_solver_delay #(
@@ -185,11 +193,19 @@ module ag_cbs_solver_window
   assign margin_high = base_high - (CurW + 4)'(o_max_i) + (CurW + 4)'(o_mean_i);
   assign margin_low  = base_low + (CurW + 4)'(o_min_i) - (CurW + 4)'(o_mean_i);
 
+  logic signed [AW+3:0] carried_ten;
+  logic signed [XW-1:0] delta_j_q;  // delta' at the takeover
+
+  assign carried_ten = carried_i >>> (CurFracW - 10);
+
   always_ff @(posedge clk_i) begin
     hr_high_j_q <= cur_sat(margin_high);
     hr_low_j_q  <= cur_sat(margin_low);
-    a_high_j_q  <= a_sat((AW + 4)'(margin_high >>> (CurFracW - 10)) + (AW + 4)'(delta_i));
-    a_low_j_q   <= a_sat((AW + 4)'(margin_low >>> (CurFracW - 10)) - (AW + 4)'(delta_i));
+    a_high_j_q  <= a_sat((AW + 4)'(margin_high >>> (CurFracW - 10)) + (AW + 4)'(delta_i) -
+                         carried_ten);
+    a_low_j_q   <= a_sat((AW + 4)'(margin_low >>> (CurFracW - 10)) - (AW + 4)'(delta_i) +
+                         carried_ten);
+    delta_j_q   <= x_sat((AW + 4)'(delta_i) - carried_ten);
     cyc_m1_j_q  <= cyc_m1_j;
     cyc_m2_j_q  <= cyc_m2_j;
   end
@@ -296,7 +312,7 @@ module ag_cbs_solver_window
   logic signed [XW-1:0] delta_l;
 
   ag_cbs_solver_delay #(
-      .Width(NumPhases * EW + 2 * EW + NumPhases * CycW + NumPhases + 3 * CycW + 1 + 2 * MtW + PeriodW + XW),
+      .Width(NumPhases * EW + 2 * EW + NumPhases * CycW + NumPhases + 3 * CycW + 1 + 2 * MtW + PeriodW),
       .Depth(3)
   ) u_delay_side_terms (
       .clk_i (clk_i),
@@ -312,8 +328,7 @@ module ag_cbs_solver_window
         duty_prod_i,
         m1t_i,
         m2t_i,
-        period_i,
-        delta_i
+        period_i
       }),
       .data_o({
         offset_l,
@@ -326,9 +341,18 @@ module ag_cbs_solver_window
         duty_prod_l,
         m1t_l,
         m2t_l,
-        period_l,
-        delta_l
+        period_l
       })
+  );
+
+  ag_cbs_solver_delay #(
+      .Width(XW),
+      .Depth(2)
+  ) u_delay_delta_l (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(delta_j_q),
+      .data_o(delta_l)
   );
 
   logic signed [CycProdW-1:0] ramp_sel;

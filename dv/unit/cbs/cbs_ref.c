@@ -27,7 +27,7 @@ void cbs_ref_pick_carriers(int *period, int *mask, int *position0, int *position
                            int *position6, int *position7);
 void cbs_ref_carriers(int period, int mask, int position0, int position1, int position2,
                       int position3, int position4, int position5, int position6, int position7,
-                      int takeover_ahead, int origin_ahead);
+                      int takeover_ahead, int origin_ahead, int dead_lh);
 #ifdef __cplusplus
 }
 #endif
@@ -39,7 +39,16 @@ void cbs_ref_carriers(int period, int mask, int position0, int position1, int po
 #define MAX_REPORTS 20
 
 /* CONFIGURATION AND STATE KINDS */
-enum { KIND_RANDOM, KIND_LIMITED, KIND_SATURATE, KIND_SECOND_HALF, KIND_PROJECTION, KIND_FEW_PHASES };
+enum {
+  KIND_RANDOM,
+  KIND_LIMITED,
+  KIND_SATURATE,
+  KIND_SECOND_HALF,
+  KIND_PROJECTION,
+  KIND_FEW_PHASES,
+  KIND_UNEVEN_TWO,
+  KIND_UNEVEN_THREE
+};
 
 enum {
   SEG_FREE = 0,
@@ -138,6 +147,7 @@ static int chance(int percent) { return pick(0, 99) < percent; }
 static struct {
   int l_nh, c_uf, esr_uohm, vin_code, vref, phases;
   int i_max, i_min, t_on_max, t_off_max, t_hold_max, min_on, headroom_mv;
+  int kind;  /* of the last configuration drawn */
   model_cbs_plant_t plant;
 } cfg;
 
@@ -161,6 +171,7 @@ void cbs_ref_pick_config(int kind, int *l_nh, int *c_uf, int *esr_uohm, int *vin
   vo_mv = *vref / 2.0;
   *headroom_mv = chance(50) ? 1000 : (int)floor(vin_mv - vo_mv) + pick(-3, 3);
   if (*headroom_mv < 0) *headroom_mv = 0;
+  cfg.kind = kind;
   switch (kind) {
     case KIND_LIMITED:
       *i_max = pick(40, 220);
@@ -169,6 +180,14 @@ void cbs_ref_pick_config(int kind, int *l_nh, int *c_uf, int *esr_uohm, int *vin
     case KIND_FEW_PHASES:
       /* offsets that do not cancel, and a ripple wide against the window */
       *phases = pick(1, 3);
+      *l_nh = pick(60, 120);
+      *i_max = pick(40, 220);
+      *i_min = -pick(30, 220);
+      break;
+    case KIND_UNEVEN_TWO:
+    case KIND_UNEVEN_THREE:
+      /* carriers drawn apart from each other, so the sum keeps a ripple */
+      *phases = kind == KIND_UNEVEN_TWO ? 2 : 3;
       *l_nh = pick(60, 120);
       *i_max = pick(40, 220);
       *i_min = -pick(30, 220);
@@ -277,12 +296,21 @@ void cbs_ref_pick_state(int kind, int *seg, int *tau, int *code, int *isum, int 
       *tau = pick(0, 120);
       *seg = pick(0, 3);
       break;
+    case KIND_UNEVEN_TWO:
+    case KIND_UNEVEN_THREE:
+      /* mostly a free interval or a hold, where the sum follows the carriers */
+      if (chance(5)) *i_load = chance(50) ? i_hi + pick(0, 200) : i_lo - pick(0, 200);
+      delta = pick(-2 * scale, 2 * scale);
+      *tau = pick(0, 120);
+      *seg = chance(80) ? (chance(50) ? SEG_FREE : SEG_HOLD) : pick(0, 3);
+      break;
     default:
       break;
   }
 
   /* states next to the switching curve, from a free interval */
-  if (kind != KIND_PROJECTION && chance(10)) {
+  if (kind != KIND_PROJECTION && kind != KIND_UNEVEN_TWO && kind != KIND_UNEVEN_THREE &&
+      chance(10)) {
     double m1 = model_cbs_m1(&cfg.plant) * TICK_S / I_LSB;  /* LSB per tick */
     double m2 = model_cbs_m2(&cfg.plant) * TICK_S / I_LSB;
     double c_gain = cfg.plant.c_f * V_LSB / (I_LSB * TICK_S);  /* LSB tick per LSB */
@@ -301,11 +329,14 @@ void cbs_ref_pick_state(int kind, int *seg, int *tau, int *code, int *isum, int 
    Positions are clocks since each phase's last carrier start in the clock of
    the request. A phase takes part when it is in the mask and its position is
    below the period, so a phase without a carrier start yet is drawn now and
-   then with a position past the period. */
+   then with a position past the period. Its high side starts 1 + dead_lh
+   ticks after the carrier start (a dead_lh of 0 acts as 1), and the model
+   counts its carrier from there. */
 static struct {
   int on;
   int period;
   int mask;
+  int lead;
   int position[8];
   int takeover_ahead;  /* takeover less the request clock */
   int origin_ahead;    /* origin less the request clock */
@@ -322,6 +353,8 @@ void cbs_ref_pick_carriers(int *period, int *mask, int *position0, int *position
   start = pick(0, *period - 1);
   for (int k = 0; k < 8; k++) {
     int position = (start + k * *period / cfg.phases + pick(-2, 2)) % *period;
+    if (cfg.kind == KIND_UNEVEN_TWO || cfg.kind == KIND_UNEVEN_THREE)
+      position = pick(0, *period - 1);
     *positions[k] = position < 0 ? position + *period : position;
     if (k < cfg.phases && chance(3)) *positions[k] = *period + pick(0, 400);
   }
@@ -329,7 +362,7 @@ void cbs_ref_pick_carriers(int *period, int *mask, int *position0, int *position
 
 void cbs_ref_carriers(int period, int mask, int position0, int position1, int position2,
                       int position3, int position4, int position5, int position6, int position7,
-                      int takeover_ahead, int origin_ahead) {
+                      int takeover_ahead, int origin_ahead, int dead_lh) {
   int positions[8] = {position0, position1, position2, position3,
                       position4, position5, position6, position7};
   carriers.on = 1;
@@ -338,6 +371,7 @@ void cbs_ref_carriers(int period, int mask, int position0, int position1, int po
   memcpy(carriers.position, positions, sizeof(positions));
   carriers.takeover_ahead = takeover_ahead;
   carriers.origin_ahead = origin_ahead;
+  carriers.lead = 1 + (dead_lh > 1 ? dead_lh : 1);
 }
 
 /* Options for the phases that take part, with every position moved by nudge
@@ -349,7 +383,8 @@ static void carrier_options(model_cbs_options_t *options, int nudge) {
   for (int k = 0; k < 8 && k < cfg.phases; k++) {
     int position;
     if (!((carriers.mask >> k) & 1) || carriers.position[k] >= carriers.period) continue;
-    position = (carriers.position[k] + carriers.takeover_ahead + nudge) % carriers.period;
+    position = (carriers.position[k] + carriers.takeover_ahead - carriers.lead + nudge) %
+               carriers.period;
     if (position < 0) position += carriers.period;
     options->position_s[count++] = position * TICK_S;
   }
@@ -436,6 +471,7 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
 
   physical_state(seg, tau, code, isum, i_load, &state);
   model_cbs_options_init(&options);
+  options.carriers_run = seg == SEG_FREE || seg == SEG_HOLD;
   options.second_half = second_half;
   options.min_on_s = cfg.min_on * TICK_S;
   options.level_min_a = I_LSB;

@@ -86,7 +86,8 @@ module tb_cbs;
     input int position6,
     input int position7,
     input int takeover_ahead,
-    input int origin_ahead
+    input int origin_ahead,
+    input int dead_lh
   );
   import "DPI-C" function int cbs_ref_count(input int which);
   import "DPI-C" function int cbs_ref_summary();
@@ -103,6 +104,8 @@ module tb_cbs;
   localparam int KindSecondHalf = 3;
   localparam int KindProjection = 4;
   localparam int KindFewPhases = 5;
+  localparam int KindUnevenTwo = 6;
+  localparam int KindUnevenThree = 7;
 
   // counters of the reference
   localparam int CountChecked = 0;
@@ -140,6 +143,7 @@ module tb_cbs;
   phase_mask_t                 cstart;
   phase_mask_t                 active;
   period_t                     period;
+  logic         [   DeadW-1:0] dead_lh;
 
   initial begin
     clk = 1'b0;
@@ -169,6 +173,7 @@ module tb_cbs;
       .cstart_i  (cstart),
       .active_i  (active),
       .period_i  (period),
+      .dead_lh_i (dead_lh),
       .early_o   (early),
       .sol_o     (sol)
   );
@@ -179,6 +184,7 @@ module tb_cbs;
     cbs_req_t req;
     int       period;
     int       mask;
+    int       dead_lh;
     int       position[NumPhases];
   } pending_t;
 
@@ -259,7 +265,8 @@ module tb_cbs;
                      expected.position[2], expected.position[3], expected.position[4],
                      expected.position[5], expected.position[6], expected.position[7],
                      TakeoverLead, TakeoverLead - int'(TsW'(expected.req.takeover -
-                                                           expected.req.origin)));
+                                                           expected.req.origin)),
+                     expected.dead_lh);
     verdict = cbs_ref_check(
         int'(expected.req.seg),
         int'(TsW'(expected.req.takeover - expected.req.ts)),
@@ -393,6 +400,7 @@ module tb_cbs;
                           positions[3], positions[4], positions[5], positions[6], positions[7]);
     period = period_t'(period_pick);
     active = phase_mask_t'(mask);
+    dead_lh = DeadW'($urandom_range(12));
     for (int k = 0; k < NumPhases; k++) begin
       since[k] = positions[k] >= period_pick ? Stopped : positions[k];
       if ($urandom_range(9) == 0) since[k] = Stopped;
@@ -420,6 +428,7 @@ module tb_cbs;
     entry.req       = req;
     entry.period    = int'(period);
     entry.mask      = int'(active);
+    entry.dead_lh   = int'(dead_lh);
     for (int k = 0; k < NumPhases; k++) entry.position[k] = since[k];
     pending.push_back(entry);
     requests++;
@@ -496,6 +505,7 @@ module tb_cbs;
     cstart    = '0;
     active    = '0;
     period    = '0;
+    dead_lh   = '0;
     foreach (since[k]) since[k] = Stopped;
     errors    = 0;
     requests  = 0;
@@ -531,6 +541,20 @@ module tb_cbs;
         run_configs(KindFewPhases, 30, 200);
         minimum = 5_000;
         need("limited results", cbs_ref_count(CountLimited), 1_000);
+      end
+      "cbs_solve_uneven_two": begin
+        run_configs(KindUnevenTwo, 30, 200);
+        minimum = 5_000;
+        need("limited results", cbs_ref_count(CountLimited), 1_000);
+        need("projections over a free interval", cbs_ref_count(CountSegFree), 1_000);
+        need("projections over a hold", cbs_ref_count(CountSegFree + 3), 1_000);
+      end
+      "cbs_solve_uneven_three": begin
+        run_configs(KindUnevenThree, 30, 200);
+        minimum = 5_000;
+        need("limited results", cbs_ref_count(CountLimited), 1_000);
+        need("projections over a free interval", cbs_ref_count(CountSegFree), 1_000);
+        need("projections over a hold", cbs_ref_count(CountSegFree + 3), 1_000);
       end
       "cbs_solve_saturate": begin
         run_configs(KindSaturate, 30, 200);
