@@ -532,6 +532,7 @@ module tb_top;
   `TB_TEST("tob_land_return_pair", test_tob_land_return_pair())
   `TB_TEST("tob_removal_oc_cut", test_tob_removal_oc_cut())
   `TB_TEST("tob_window_one_phase", test_tob_window_one_phase())
+  `TB_TEST("tob_window_one_phase_peak", test_tob_window_one_phase_peak())
   `TB_TEST("tob_hold_drift_ramp", test_tob_hold_drift_ramp())
   `TB_TEST("tob_hold_drift_release", test_tob_hold_drift_release())
   `TB_TEST("tob_window_provisional", test_tob_window_provisional())

@@ -119,6 +119,34 @@ task automatic test_tob_window_one_phase();
   $display("tob_window_one_phase: %0d events in all, %0d lost", total, lost);
 endtask
 
+// The same steps judged on the window alone: every override must keep the
+// phase within 1.0 A of the reset I_MAX (40.03 A) from its trip to one
+// voltage sample past its handback. The event count is left to the test above.
+localparam int OnePeakSteps = 8;
+
+task automatic test_tob_window_one_phase_peak();
+  tb_op_t op;
+  int events;
+  int judged;
+  bit killed;
+  tb_watchdog(3_000_000);
+  op = tb_op(1, 500, 10000, 1400, 8.0 / RatedPhaseAmps);
+  bound_start(op, tb_op(1, 500, 12000, 1500, 0.0), 'h101, 2100, 1120);
+  tb_check(shadow_committed.window_max == 427,
+           $sformatf("CBS_WINDOW I_MAX %0d, the reset value is 427", shadow_committed.window_max));
+  killed = 1'b0;
+  judged = win_checked;
+  for (int n = 0; n < OnePeakSteps && !killed; n++) begin
+    bound_step(op, n % 2 == 0 ? 20.0 : 8.0, $sformatf("tob_window_one_phase_peak step %0d", n),
+               events, killed);
+    win_check_log();
+  end
+  tb_check(win_checked - judged >= OnePeakSteps / 2,
+           $sformatf("only %0d overrides judged", win_checked - judged));
+  $display("tob_window_one_phase_peak: %0d overrides judged, largest phase current %0.2f A against I_MAX %0.2f A",
+           win_checked - judged, win_max_amps() + win_worst_excess, win_max_amps());
+endtask
+
 // HOLD AT THE WINDOW
 // Six phases at 1.33 MHz with a window that binds at the new load. Each step
 // up holds at I_MAX, and the load then ramps back over 30,000 clocks, which
