@@ -326,8 +326,9 @@ EQUIV_UNITS := ag_reset_sync ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_co
   ag_cbs ag_pest ag_evcap ag_phase_mgr ag_dpwm ag_prot
 TDET_PARTS := ag_tdet_window ag_tdet_observer ag_tdet_capfit
 CBS_SOLVER_PARTS := ag_cbs_solver_terms ag_cbs_solver_carrier ag_cbs_solver_state \
-  ag_cbs_solver_offsets ag_cbs_solver_window ag_cbs_solver_sqrt ag_cbs_solver_instants \
-  ag_cbs_solver_hold ag_cbs_solver_end ag_cbs_solver_result
+  ag_cbs_solver_offsets ag_cbs_solver_window ag_cbs_solver_average ag_cbs_solver_sqrt \
+  ag_cbs_solver_instants \
+  ag_cbs_solver_hold ag_cbs_solver_end ag_cbs_solver_crossing ag_cbs_solver_result
 comma := ,
 empty :=
 space := $(empty) $(empty)

@@ -754,24 +754,40 @@ hold, whose phases already run on their carriers. The hold margin is then ::
   H = H_r + m1 G    high first
   H = H_r + m2 G    low first
 
-With ``H`` the limited solution is, high first ::
+The first ramp ends with the sum at ``i_load + H`` (high first), but from
+there every phase runs on its own carrier, so over the hold the sum stays on
+average at that level less the summed ripple ``r(t_s)`` at the hold's start
+``t_s = takeover + t_on``, or at the takeover when the first ramp has no
+length. The level held is ::
+
+  L = H - r(t_s)    high first
+  L = H + r(t_s)    low first
+
+At one phase ``r`` is the phase's whole ripple, up to half of ``k T`` either
+way. With ``L`` the limited solution is, high first ::
 
   t_on   = (H + delta_t) / m1
-  t_hold = (Q' - (H^2 - delta'^2) / (2 m1) - H^2 / (2 m2)) / H
-  t_off  = H / m2
+  t_hold = (Q' - (L^2 - delta'^2) / (2 m1) - L^2 / (2 m2)) / L
+  t_off  = L / m2
 
 and low first ::
 
   t_off  = (H - delta_t) / m2
-  t_hold = (-Q' - (H^2 - delta'^2) / (2 m2) - H^2 / (2 m1)) / H
-  t_on   = H / m1
+  t_hold = (-Q' - (L^2 - delta'^2) / (2 m2) - L^2 / (2 m1)) / L
+  t_on   = L / m1
+
+The ramps' charge is taken at ``L`` as well, which leaves
+``(H^2 - L^2) / (2 m)`` of the first ramp's charge and the ripple's charge over
+a part period of the hold to the re-solves. The last ramp starts from
+``L + r`` at the hold's end, which the end condition takes into account.
 
 ``limited`` is set. The hold bound is applied only when ``H_r`` and ``t_r``
 are both above zero.
-When ``H`` is zero or negative, or below one current LSB (the load alone, or
+When ``L`` is zero or negative, or below one current LSB (the load alone, or
 the load with the hold's ripple, is outside the window), the hold is
-``T_HOLD_MAX`` and ``cut`` is set. With no phase taking part, ``G`` and
-``o_mean`` are zero and the window is the plain ``N I_MAX`` and ``N I_MIN``.
+``T_HOLD_MAX`` and ``cut`` is set. With no phase taking part, ``G``, ``o_mean``
+and ``r`` are zero, the window is the plain ``N I_MAX`` and ``N I_MIN`` and
+``L`` is ``H``.
 
 The solver's ``hold_duty`` is ``duty_ff`` in every result, the duty of a
 lossless stage. The sequencer loads the DPWM with the preset duty of Handback
@@ -786,10 +802,13 @@ ticks, the hold would run up to one tick a period short of the preset duty.
 
 The bound uses the ripple of the steady carrier, not the sensed phase
 currents, so a balance error between the phases is not seen, and the offsets
-of a re-solve made after a hold has started are still those at the origin. A
-carrier position at an edge (``q_j`` within a tick of 0 or ``D T``) or an
-excess within a tick's slope of the threshold can flip a phase's test, so a
-check there compares with both outcomes.
+of a re-solve made after a hold has started are still those at the origin. In
+a hold each phase keeps its offset at the hold's start less its ripple there,
+plus its ripple as it goes on. The request does not carry the hold's start,
+and offsets taken at the takeover alone leave out that first part, which is
+the larger error after a ramp. A carrier position at an edge (``q_j`` within a
+tick of 0 or ``D T``) or an excess within a tick's slope of the threshold can
+flip a phase's test, so a check there compares with both outcomes.
 
 A phase may pass its window by at most 1.0 A from the takeover to the
 handback. This covers the
@@ -809,12 +828,37 @@ with ``t_end = takeover + t_on + t_hold + t_off``. The instants in ``t_end``
 are those after the minimum on-time rule and the maxima but before rounding to
 ticks (an instant above its maximum counts as the maximum, a negative one as
 zero), so that the rounding of one instant does not move the end. The last
-interval is then adjusted so that the summed current ends at ``i_load + r_end``
-instead of ``i_load``. A high-first ``t_off`` becomes ``t_off - r_end / m2``
-and a low-first ``t_on`` becomes ``t_on + r_end / m1``, both from the same
-unrounded instants, and is then rounded and limited. ``cut`` is set if the
-adjusted instant is above its maximum. ``t_end`` is not recomputed after the
+ramp of a limited result starts ``L + r_held`` above the load (high first) or
+``L - r_held`` below it (low first), with ``r_held`` the same sum at the hold's end
+``t_end - t_off`` (high first) or ``t_end - t_on`` (low first), and ``r_held``
+is zero for an unlimited result. The sum therefore falls short of
+``i_load + r_end`` by ``e = r_end - r_held``. The last interval is adjusted by
+that shortfall: a high-first ``t_off`` becomes ``t_off - e / m2`` and a
+low-first ``t_on`` becomes ``t_on + e / m1``, both from the same unrounded
+instants, and is then rounded and limited. ``cut`` is set if the adjusted
+instant is above its maximum. ``t_end`` is not recomputed after the
 adjustment, and the little charge the adjustment moves is not balanced again.
+
+Over the last ramp the summed average moves by ``(m1 + m2) / N`` a tick for
+every phase that is on the part of its carrier that runs against the ramp
+(its high part under a low-side ramp, its low part under a high-side one), and
+stands still for the others. ``m2`` (or ``m1``) is that rate on average over a
+period, which serves with several phases. At one phase (``N`` of one and one
+phase taking part) the average stands still for the whole other part, up to
+``(1 - D) T``, so the move is made exactly. With ``w`` the phase's position at
+``t_end``, the move is ``-e / (m1 + m2)`` high first and ``e / (m1 + m2)`` low
+first, and the end additionally crosses
+
+- the rest of the part it stands on when ``w`` lies on the part that holds the
+  average (to the next part where it moves, forward, or the last one,
+  backward),
+- the whole part that holds the average when the move does not fit in the
+  part where ``w`` lies.
+
+Either end of a part that holds the average gives the same average and, at
+``e`` near zero, the same charge, so a tie at ``e = 0`` or at the edge of a
+part may go either way. The shortfall ``e`` is at most ``k T`` at one phase
+and so always fits in one part where the average moves.
 
 ``r_end`` is within half the peak-to-peak ripple of one phase either way
 (about 3.8 A at one phase on the default plant) and is small with eight
@@ -881,7 +925,10 @@ is split by stage into these files:
      - Carrier phases and offsets
    * - ``rtl/cbs/ag_cbs_solver_window.sv``
      - 3 to 23
-     - Ramp margins, limit test, hold bound and ``H``
+     - Ramp margins, limit test, hold bound, ``H`` and ``L``
+   * - ``rtl/cbs/ag_cbs_solver_average.sv``
+     - 10 to 22
+     - Summed ripple at the hold's start and at the takeover
    * - ``rtl/cbs/ag_cbs_solver_sqrt.sv``
      - 12 to 17
      - Square root
@@ -897,6 +944,9 @@ is split by stage into these files:
    * - ``rtl/cbs/ag_cbs_solver_end.sv``
      - 2 to 46
      - End condition
+   * - ``rtl/cbs/ag_cbs_solver_crossing.sv``
+     - 43 to 46
+     - Ticks a one-phase end crosses
    * - ``rtl/cbs/ag_cbs_solver_mul.sv``, ``rtl/cbs/ag_cbs_solver_delay.sv``
      - any
      - Multiplier from registered part products, delay line
@@ -905,10 +955,10 @@ Products wider than about 18 by 18 bits are formed from registered part
 products of their operand halves and added up in the following clock. The
 widest operand of ``D delta'^2``, ``x^2 / m`` and the ramp bound in cycles is
 cut in three pieces instead, so that no part product is wider than 29 bits.
-``k Q'``, ``A / H``, the two products of ``H`` and the four products of the end
+``k Q'``, ``A / L``, the two products of ``L`` and the four products of the end
 condition's sums cut both operands in three pieces, which leaves nine part
 products of at most 13 by 13 bits. ``delta'^2``, ``D delta'^2``, ``k Q'``,
-``A / H`` and the products of ``H`` take a third clock, in which the low and
+``A / L`` and the products of ``L`` take a third clock, in which the low and
 high halves of the sum are added apart and joined by the carry of the low
 half. The radicands are added the same way over stages 10 and 11.
 
@@ -945,7 +995,28 @@ and summed in carry-save form (6), and the two sums are multiplied by
 ``delta_t`` in stage 10 with its margins, and the first interval of the
 unlimited instants in stage 12.
 
-The reciprocals of ``m1``, ``m2`` and ``H`` use the shared table-seeded Newton
+The summed ripple at the hold's start is formed the same way, as
+``rip(w) = (m1 + m2) T min(w, D) - m2 T w - k T / 2`` summed over the phases.
+Each phase's position there is its position at the takeover plus the
+fractions of the ramp bound and of ``G``, less one cycle for each carry. Its
+position at the takeover times ``(m1 + m2) T / N`` is formed for every phase
+ahead of ``G`` (11 and 12), and with it the terms of a phase on its high part
+for no, one and two carries (19). Once ``G`` is known, each phase's side and
+term are chosen (20) and summed (21), and ``G``'s fraction times
+``(m1 + m2) T / N`` for every phase on its high part, less the same times
+``n m2 T / N``, completes ``r`` (22). The ripple at the takeover, for a hold
+due at once, is ready in stage 15, and ``L`` is registered in stage 23 in
+place of ``H``.
+
+The end condition forms the phase sums at ``t_end`` and at the hold's end in
+stage 42 and takes their difference in carry-save form in stage 43. At one
+phase its coefficients are scaled by ``D`` and ``1 - D`` in stages 20 and 21,
+the phase's ``min(w, D) - D w`` at both instants and the ticks across each
+part of the carrier are formed in stages 43 to 45, and the ticks the end
+crosses are chosen in stage 46 and added to the last interval with its change
+in stage 47.
+
+The reciprocals of ``m1``, ``m2`` and ``L`` use the shared table-seeded Newton
 reciprocal (8 clocks), and ``1 / T`` comes from one that runs in the background
 on the committed period. ``1 / (m T)`` is the plant's inverse slope times
 ``1 / T``, which keeps the ramp bound exact over many cycles. The slope ratios
@@ -996,20 +1067,22 @@ would delay the unlimited instants by nine clocks.
        (19); root ready (17); ``P`` (18), ``x + P`` (19) and the unlimited
        instants (20 to 23)
    * - 20 to 24
-     - ``m G`` and ``G T`` (20 and 21); ``H`` and the first ramp of the
-       limited solution (22), a start before the takeover moved to it (23);
-       early result register (24)
+     - ``m G`` and ``G T`` (20 and 21); each phase at the hold's start (20),
+       the summed ripple there (21 and 22); ``H`` and the first ramp of the
+       limited solution (22), a start before the takeover moved to it and the
+       level held ``L`` (23); early result register (24)
    * - 24 to 37
-     - ``1 / H`` (24 to 31), ``H / (2 k)`` and ``H / m_second`` (25 to 27),
-       ``A / H`` (33 to 35), hold and last ramp (36 and 37)
+     - ``1 / L`` (24 to 31), ``L / (2 k)`` and ``L / m_second`` (25 to 27),
+       ``A / L`` (33 to 35), hold and last ramp (36 and 37)
    * - 38
      - limited or unlimited solution, ordered as high and low side, in ticks
    * - 39
      - minimum on-time rule; maxima, flags
    * - 40 to 46
-     - end instant (40) and in cycles (41), each phase's part of its carrier
-       there (42), sums on each side of the carrier (43), terms (44 and 45),
-       change of each interval (46)
+     - end instant and the hold's end (40) and in cycles (41), each phase's
+       part of its carrier at both (42), sums on each side of the carrier at
+       the end less at the hold's end (43), terms (44 and 45), change of each
+       interval and the ticks one phase crosses (46)
    * - 47
      - last interval moved, rounded and limited; result register
 
@@ -1040,7 +1113,7 @@ The main word lengths, in the units above:
      - Q0.20, signed Q2.20
    * - ``o_max``, ``o_min``, ``H_r``, ``H``
      - signed Q17.12
-   * - ``1 / H``
+   * - ``1 / L``
      - Q0.30
    * - instants before rounding
      - signed Q15.4

@@ -56,6 +56,16 @@ static double carrier_ripple(double q, double period, double duty, double m1, do
   return k * period / 2.0 - m2 * (q - duty * period);
 }
 
+/* Hold of the limited solution at a level above (high first) or below the
+   load, with the ramps taken at that level, infinite at a level of zero or less */
+static double hold_length(int high_first, double qp, double dp, double level, double m1,
+                          double m2) {
+  if (level <= 0.0) return HUGE_VAL;
+  if (high_first)
+    return (qp - (level * level - dp * dp) / (2.0 * m1) - level * level / (2.0 * m2)) / level;
+  return (-qp - (level * level - dp * dp) / (2.0 * m2) - level * level / (2.0 * m1)) / level;
+}
+
 void model_cbs_options_init(model_cbs_options_t *options) {
   memset(options, 0, sizeof(*options));
   options->force_side = -1;
@@ -75,7 +85,7 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   double i_hi = plant->phases * plant->i_max_a;
   double i_lo = plant->phases * plant->i_min_a;
   double delta, v_c, charge, tau, slope, dp, qp, taken, m_curve, radicand, root;
-  double t_on, t_off, t_hold = 0.0, head, ramp;
+  double t_on, t_off, t_hold = 0.0, head, ramp, level;
   int high_first, limited, forced;
 
   if (!options) {
@@ -208,28 +218,32 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
     detail->hold_shift_s = shift;
     head += (high_first ? m1 : m2) * shift;
   }
-  if (head > 0.0) {
-    if (high_first)
-      detail->window_s =
-          (qp - (head * head - dp * dp) / (2.0 * m1) - head * head / (2.0 * m2)) / head;
-    else
-      detail->window_s =
-          (-qp - (head * head - dp * dp) / (2.0 * m2) - head * head / (2.0 * m1)) / head;
+  /* in the hold every phase runs on its carrier from the hold's start, so the
+     sum holds the level there less the summed ripple there; a start before
+     the takeover holds from the takeover */
+  level = head;
+  if (options->carriers > 0) {
+    double start = high_first ? (head + taken) / m1 : (head - taken) / m2;
+    double ripple = model_cbs_end_ripple(plant, options, start > 0.0 ? start : 0.0);
+    detail->hold_ripple_a = ripple;
+    level = high_first ? head - ripple : head + ripple;
   }
-  if (head <= 0.0) detail->window_s = HUGE_VAL;
+  detail->window_s = hold_length(high_first, qp, dp, head, m1, m2);
+  detail->hold_s = hold_length(high_first, qp, dp, level, m1, m2);
   detail->hold_level_a = head;
+  detail->hold_average_a = level;
   if (options->force_limited >= 0) limited = options->force_limited;
   out->limited = limited;
   if (limited) {
     if (high_first) {
       t_on = (head + taken) / m1;
-      t_off = head / m2;
+      t_off = level / m2;
     } else {
       t_off = (head - taken) / m2;
-      t_on = head / m1;
+      t_on = level / m1;
     }
-    t_hold = detail->window_s;
-    if (head <= 0.0 || head < options->level_min_a) {
+    t_hold = detail->hold_s;
+    if (level <= 0.0 || level < options->level_min_a) {
       detail->hold_cut = 1;
       t_hold = plant->t_hold_max_s;
       out->cut = 1;
@@ -264,19 +278,69 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   out->t_hold_s = limit_instant(t_hold, plant->t_hold_max_s, &out->cut);
 
   /* end condition: the sum ends at the load plus the summed ripple there,
-     from the instants in range but not yet rounded */
+     from the instants in range but not yet rounded; the last ramp of a
+     limited result starts from the level held plus the summed ripple at the
+     hold's end */
   detail->last_before_s = high_first ? out->t_off_s : out->t_on_s;
   if (options->carriers > 0) {
     double on = in_range(t_on, plant->t_on_max_s);
     double off = in_range(t_off, plant->t_off_max_s);
-    double ripple =
-        model_cbs_end_ripple(plant, options, on + in_range(t_hold, plant->t_hold_max_s) + off);
+    double hold = in_range(t_hold, plant->t_hold_max_s);
+    double ripple = model_cbs_end_ripple(plant, options, on + hold + off);
     detail->end_ripple_a = ripple;
+    if (limited) {
+      detail->held_ripple_a = model_cbs_end_ripple(plant, options, (high_first ? on : off) + hold);
+      ripple -= detail->held_ripple_a;
+    }
     if (high_first)
-      out->t_off_s = limit_instant(off - ripple / m2, plant->t_off_max_s, &out->cut);
+      out->t_off_s = limit_instant(
+          off + model_cbs_end_move(plant, options, 1, on + hold + off, ripple, 0),
+          plant->t_off_max_s, &out->cut);
     else
-      out->t_on_s = limit_instant(on + ripple / m1, plant->t_on_max_s, &out->cut);
+      out->t_on_s = limit_instant(
+          on + model_cbs_end_move(plant, options, 0, on + hold + off, ripple, 0),
+          plant->t_on_max_s, &out->cut);
   }
+}
+
+/* The summed average after the handback is the sum less the summed ripple.
+   Over the last ramp it moves by (m1 + m2) / N for every phase on the part of
+   its carrier that runs the other way (its high part under a low-side ramp),
+   m2 or m1 on average, which the move takes for N above one. At one phase the
+   average stands still on the other part, so the end is moved across it to
+   the part where the average moves, and within that part at m1 + m2. */
+double model_cbs_end_move(const model_cbs_plant_t *plant, const model_cbs_options_t *options,
+                          int high_first, double end_s, double short_a, int variant) {
+  double m1 = model_cbs_m1(plant);
+  double m2 = model_cbs_m2(plant);
+  double duty = plant->vref_v / plant->vin_v;
+  double period = options->period_s;
+  double move, reach, theta, extra;
+  int forward;
+  if (options->carriers != 1 || plant->phases != 1)
+    return high_first ? -short_a / m2 : short_a / m1;
+  double tie = 2.0 * TICK_S / period;  /* cycles */
+  double room;
+  int active, flip;
+  move = (high_first ? -short_a : short_a) / (m1 + m2);
+  reach = fabs(move) / period;
+  forward = move > 0.0;
+  if (variant == 2 && reach <= tie) forward = !forward;
+  theta = carrier_wrap(options->position_s[0] + end_s, period) / period;
+  /* the part where the average moves, and the room left in it */
+  active = high_first ? theta < duty : theta >= duty;
+  if (high_first)
+    room = forward ? duty - theta : theta;
+  else
+    room = forward ? 1.0 - theta : theta - duty;
+  flip = variant == 1 && fabs(reach - room) <= tie;
+  if (active)
+    extra = (reach <= room) != flip ? 0.0 : (high_first ? 1.0 - duty : duty);
+  else if (high_first)
+    extra = forward ? 1.0 - theta : theta - duty;
+  else
+    extra = forward ? duty - theta : theta;
+  return move + (forward ? extra : -extra) * period;
 }
 
 double model_cbs_end_ripple(const model_cbs_plant_t *plant, const model_cbs_options_t *options,

@@ -124,7 +124,9 @@ typedef struct {
   double charge_c;    /* projected charge deficit */
   double radicand;    /* A^2 */
   double curve_s;     /* t_off for delta' >= 0, else t_on, zero on the curve */
-  double window_s;    /* hold the limited solution needs, negative inside the window */
+  double window_s;    /* hold the limited solution needs at the level H, negative inside
+                         the window */
+  double hold_s;      /* hold at the level the sum holds on average */
   double t_on_raw_s;  /* before the minimum on-time rule, rounding and maxima */
   double t_hold_raw_s;
   double t_off_raw_s;
@@ -135,7 +137,10 @@ typedef struct {
   double ramp_margin_a; /* H_r */
   double hold_shift_s;  /* G, zero or negative */
   double hold_level_a;  /* H, the ramp margin moved by G */
+  double hold_ripple_a; /* summed ripple at the hold's start */
+  double hold_average_a; /* level the sum holds on average, H less that ripple */
   double end_ripple_a;  /* r_end */
+  double held_ripple_a; /* summed ripple at the end of a limited result's hold */
   double last_before_s; /* last interval before the end condition moved it */
 } model_cbs_detail_t;
 
@@ -149,6 +154,13 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
 double model_cbs_end_ripple(const model_cbs_plant_t *plant, const model_cbs_options_t *options,
                             double end_s);
 double model_cbs_limit_instant(double t_s, double max_s, int *cut);
+
+/* Move of the last interval for a sum that ends short_a below the load plus
+   the summed ripple, at end_s after the takeover. Variant 0 is the solver's;
+   1 and 2 take the other answer where the distance to the next carrier edge
+   or the direction is a tie. */
+double model_cbs_end_move(const model_cbs_plant_t *plant, const model_cbs_options_t *options,
+                          int high_first, double end_s, double short_a, int variant);
 
 /* Summed-current slopes of the plant, A/s */
 double model_cbs_m1(const model_cbs_plant_t *plant);

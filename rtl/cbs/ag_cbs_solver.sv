@@ -385,6 +385,8 @@ module ag_cbs_solver
   phase_mask_t take_f;
   logic [MtW-1:0] m1t_f;
   logic [MtW-1:0] m2t_f;
+  logic [MtW-1:0] rise_rate_f;
+  logic [MtW-1:0] fall_rate_f;
   logic [CycW-1:0] duty_f;
   logic [CycW:0] duty_rest_f;
   logic [CycW-1:0] duty_prod_f;
@@ -417,6 +419,8 @@ module ag_cbs_solver
       .take_o      (take_f),
       .m1t_o       (m1t_f),
       .m2t_o       (m2t_f),
+      .rise_rate_o (rise_rate_f),
+      .fall_rate_o (fall_rate_f),
       .duty_o      (duty_f),
       .duty_rest_o (duty_rest_f),
       .duty_prod_o (duty_prod_f),
@@ -442,6 +446,10 @@ module ag_cbs_solver
   // The window takes the side and its radicand straight from the stage 11
   // registers of the state, one clock ahead of the side registers below.
   logic limited_m;
+  logic [CycW-1:0] ramp_fraction;
+  logic [CycW-1:0] start_fraction;
+  logic signed [CurW+3:0] ripple_start;
+  logic signed [CurW+3:0] ripple_takeover;
   logic signed [CurW+3:0] hold_level;
   logic signed [TqW-1:0] first_limited;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -481,9 +489,29 @@ module ag_cbs_solver
       .high_i       (side_high),
       .rad_i        (rad_negative ? RW'(0) : RW'(rad_side)),
       .limited_o    (limited_m),
+      .ramp_fraction_o (ramp_fraction),
+      .start_fraction_o(start_fraction),
+      .ripple_start_i  (ripple_start),
+      .ripple_takeover_i(ripple_takeover),
       .hold_level_o (hold_level),
       .first_o      (first_limited),
       .lowered_o    (lowered)
+  );
+
+  // STAGES 10 TO 22: SUMMED RIPPLE WHERE A HOLD STARTS
+  ag_cbs_solver_average u_average (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rise_rate_i      (rise_rate_f),
+      .fall_rate_i      (fall_rate_f),
+      .phase_i          (phase_takeover),
+      .take_i           (take_f),
+      .duty_i           (duty_f),
+      .duty_prod_i      (duty_prod_f),
+      .ramp_fraction_i  (ramp_fraction),
+      .start_fraction_i (start_fraction),
+      .ripple_start_o   (ripple_start),
+      .ripple_takeover_o(ripple_takeover)
   );
 
   // STAGE 12: SIDE OF THE SWITCHING CURVE
@@ -639,6 +667,16 @@ module ag_cbs_solver
   );
 
   // STAGES 24 TO 39 AND 47: EARLY RESULT, LIMITS AND RESULT
+  logic signed [TqW-1:0] end_extra;
+  logic [CycW-1:0] one_end_pos;
+  logic [CycW-1:0] one_held_pos;
+  logic one_held;
+  logic one_single;
+  logic one_high;
+  logic [CycW-1:0] one_duty;
+  period_t one_period;
+  logic high_sol;
+  logic limited_sol;
   logic signed [TqW-1:0] on_sol;
   logic signed [TqW-1:0] hold_sol;
   logic signed [TqW-1:0] off_sol;
@@ -673,9 +711,12 @@ module ag_cbs_solver
       .on_sol_o      (on_sol),
       .hold_sol_o    (hold_sol),
       .off_sol_o     (off_sol),
+      .high_sol_o    (high_sol),
+      .limited_sol_o (limited_sol),
       .valid_last_i  (valid_q[CbsLatency-1]),
       .on_change_i   (on_change),
       .off_change_i  (off_change),
+      .extra_i       (end_extra),
       .early_o       (early_o),
       .sol_o         (sol_o)
   );
@@ -698,8 +739,31 @@ module ag_cbs_solver
       .t_on_i      (on_sol),
       .t_hold_i    (hold_sol),
       .t_off_i     (off_sol),
+      .high_i      (high_sol),
+      .limited_i   (limited_sol),
       .on_change_o (on_change),
-      .off_change_o(off_change)
+      .off_change_o(off_change),
+      .end_pos_o   (one_end_pos),
+      .held_pos_o  (one_held_pos),
+      .held_o      (one_held),
+      .single_o    (one_single),
+      .high_o      (one_high),
+      .duty_o      (one_duty),
+      .period_o    (one_period)
+  );
+
+  // STAGES 43 TO 46: TICKS A ONE-PHASE END CROSSES
+  ag_cbs_solver_crossing u_crossing (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .end_pos_i (one_end_pos),
+      .held_pos_i(one_held_pos),
+      .held_i    (one_held),
+      .single_i  (one_single),
+      .high_i    (one_high),
+      .duty_i    (one_duty),
+      .period_i  (one_period),
+      .extra_o   (end_extra)
   );
 
   // ASSERTIONS

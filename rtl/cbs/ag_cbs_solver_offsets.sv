@@ -39,6 +39,8 @@ module ag_cbs_solver_offsets
     output phase_mask_t                           take_o,
     output logic        [      MtW-1:0]           m1t_o,          // m1 T
     output logic        [      MtW-1:0]           m2t_o,          // m2 T
+    output logic        [      MtW-1:0]           rise_rate_o,    // m1 T / N
+    output logic        [      MtW-1:0]           fall_rate_o,    // m2 T / N
     output logic        [     CycW-1:0]           duty_o,         // D, Q0.20
     output logic        [       CycW:0]           duty_rest_o,    // 1 - D, Q1.20
     output logic        [     CycW-1:0]           duty_prod_o,    // D (1 - D), Q0.20
@@ -783,6 +785,16 @@ module ag_cbs_solver_offsets
       .rst_ni(rst_ni),
       .data_i({phase_d_q, take_d_q, m1t_d_q, m2t_d_q, duty_d_q, duty_rest_d_q, period_d_q}),
       .data_o({phase_o, take_o, m1t_o, m2t_o, duty_o, duty_rest_o, period_o})
+  );
+
+  ag_cbs_solver_delay #(
+      .Width(2 * MtW),
+      .Depth(StOut - 6)
+  ) u_delay_rates (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({rise_rate_f_q, fall_rate_f_q}),
+      .data_o({rise_rate_o, fall_rate_o})
   );
 
   ag_cbs_solver_delay #(

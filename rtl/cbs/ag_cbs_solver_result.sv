@@ -37,10 +37,13 @@ module ag_cbs_solver_result
     output logic signed [         TqW-1:0]        on_sol_o,
     output logic signed [         TqW-1:0]        hold_sol_o,
     output logic signed [         TqW-1:0]        off_sol_o,
+    output logic                                  high_sol_o,
+    output logic                                  limited_sol_o,
     // Stage 46
     input  logic                                  valid_last_i,
     input  logic signed [         TqW-1:0]        on_change_i,     // r_end / m1
     input  logic signed [         TqW-1:0]        off_change_i,    // -r_end / m2
+    input  logic signed [         TqW-1:0]        extra_i,         // ticks across a carrier part
     // Stage 24
     output cbs_sol_t                              early_o,
     // Stage 47
@@ -369,6 +372,8 @@ module ag_cbs_solver_result
   assign on_sol_o   = on_sol_q;
   assign off_sol_o  = off_sol_q;
   assign hold_sol_o = hold_sol_q;
+  assign high_sol_o = high_sol_q;
+  assign limited_sol_o = limited_sol_q;
 
   // STAGE 47: LAST INTERVAL MOVED BY THE TOTAL RIPPLE, RESULT
   logic signed [TqW-1:0] on_end;
@@ -414,8 +419,10 @@ module ag_cbs_solver_result
   logic over_on;
   logic over_off;
 
-  assign on_moved     = to_ticks((TqW + 1)'(on_end) + (high_end ? '0 : (TqW + 1)'(on_change_i)));
-  assign off_moved    = to_ticks((TqW + 1)'(off_end) + (high_end ? (TqW + 1)'(off_change_i) : '0));
+  assign on_moved     = to_ticks((TqW + 1)'(on_end) +
+                                 (high_end ? '0 : (TqW + 1)'(on_change_i) + (TqW + 1)'(extra_i)));
+  assign off_moved    = to_ticks((TqW + 1)'(off_end) +
+                                 (high_end ? (TqW + 1)'(off_change_i) + (TqW + 1)'(extra_i) : '0));
   assign hold_rounded = to_ticks((TqW + 1)'(hold_end));
 
   // The hold was limited before, so it cannot round above the tick range.

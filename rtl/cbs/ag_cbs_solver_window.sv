@@ -46,8 +46,14 @@ module ag_cbs_solver_window
     input  logic        [         RW-1:0]         rad_i,           // radicand of that side
     // Stage 13
     output logic                                  limited_o,       // P above the ramp margin
+    output logic        [       CycW-1:0]         ramp_fraction_o, // of the ramp bound, in cycles
+    // Stage 19
+    output logic        [       CycW-1:0]         start_fraction_o, // of G, in cycles
+    // Stage 22
+    input  logic signed [     CurW+3:0]         ripple_start_i,  // summed ripple at the hold's start
+    input  logic signed [     CurW+3:0]         ripple_takeover_i, // and at the takeover
     // Stage 23
-    output logic signed [     CurW+3:0]         hold_level_o,    // H, saturated where it is used
+    output logic signed [     CurW+3:0]         hold_level_o,    // level held, saturated where used
     output logic signed [        TqW-1:0]         first_o,         // first ramp of the limited solution
     output logic                                  lowered_o        // the hold bound lowered H
 );
@@ -635,6 +641,24 @@ module ag_cbs_solver_window
     bound_v_q      <= bound_u;
   end
 
+  // Side held to stage 22, and the fractions the hold average takes
+  logic high_v;
+  logic [CycW-1:0] ramp_fraction_m_q;
+
+  always_ff @(posedge clk_i) begin
+    ramp_fraction_m_q <= ramp_fraction;
+  end
+
+  ag_cbs_solver_delay #(
+      .Width(1),
+      .Depth(10)
+  ) u_delay_high_avg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(high_l_q),
+      .data_o(high_v)
+  );
+
   // STAGE 23: HOLD NO EARLIER THAN THE TAKEOVER
   // A start before the takeover means the hold is due at once, so the first
   // ramp has no length and the level is the present current, H = -x.
@@ -651,14 +675,21 @@ module ag_cbs_solver_window
   );
 
   logic start_past;
+  logic signed [CurW+3:0] level_start;
+  logic signed [CurW+3:0] ripple_start;
   logic signed [CurW+3:0] hold_level_w_q;
   tq_t first_w_q;
   logic lowered_w_q;
 
-  assign start_past = bound_v_q && (first_v_q < 0);
+  assign start_past   = bound_v_q && (first_v_q < 0);
+  assign level_start  = start_past ? (CurW + 4)'(present_v) <<< (CurFracW - 10) : hold_level_v_q;
+  assign ripple_start = (first_v_q < 0) ? ripple_takeover_i : ripple_start_i;
 
+  // The sum holds the level at the hold's start less the summed ripple there,
+  // on either side of the load. A hold that would start before the takeover
+  // starts there.
   always_ff @(posedge clk_i) begin
-    hold_level_w_q <= start_past ? (CurW + 4)'(present_v) <<< (CurFracW - 10) : hold_level_v_q;
+    hold_level_w_q <= high_v ? level_start - ripple_start : level_start + ripple_start;
     first_w_q      <= start_past ? '0 : first_v_q;
     lowered_w_q    <= lowered_v_q;
   end
@@ -672,6 +703,8 @@ module ag_cbs_solver_window
   assign hold_level_o = hold_level_w_q;
   assign first_o = first_w_q;
   assign lowered_o = lowered_w_q;
+  assign ramp_fraction_o = ramp_fraction_m_q;
+  assign start_fraction_o = earliest_s_q[CycW-1:0];
 
   // ASSERTIONS
   `AG_ASSERT_NEVER(StartAhead_A, !$isunknown(earliest_s_q) && earliest_s_q > 0)

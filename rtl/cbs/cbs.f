@@ -7,8 +7,10 @@ ${AG_ROOT}/rtl/cbs/ag_cbs_solver_instants.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver_carrier.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver_offsets.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver_window.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_average.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver_hold.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver_end.sv
+${AG_ROOT}/rtl/cbs/ag_cbs_solver_crossing.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver_result.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_solver.sv
 ${AG_ROOT}/rtl/cbs/ag_cbs_seq_excess.sv

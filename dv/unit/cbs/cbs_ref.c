@@ -47,7 +47,8 @@ enum {
   KIND_PROJECTION,
   KIND_FEW_PHASES,
   KIND_UNEVEN_TWO,
-  KIND_UNEVEN_THREE
+  KIND_UNEVEN_THREE,
+  KIND_ONE_PHASE
 };
 
 enum {
@@ -186,8 +187,9 @@ void cbs_ref_pick_config(int kind, int *l_nh, int *c_uf, int *esr_uohm, int *vin
       break;
     case KIND_UNEVEN_TWO:
     case KIND_UNEVEN_THREE:
+    case KIND_ONE_PHASE:
       /* carriers drawn apart from each other, so the sum keeps a ripple */
-      *phases = kind == KIND_UNEVEN_TWO ? 2 : 3;
+      *phases = kind == KIND_UNEVEN_TWO ? 2 : kind == KIND_UNEVEN_THREE ? 3 : 1;
       *l_nh = pick(60, 120);
       *i_max = pick(40, 220);
       *i_min = -pick(30, 220);
@@ -298,6 +300,7 @@ void cbs_ref_pick_state(int kind, int *seg, int *tau, int *code, int *isum, int 
       break;
     case KIND_UNEVEN_TWO:
     case KIND_UNEVEN_THREE:
+    case KIND_ONE_PHASE:
       /* mostly a free interval or a hold, where the sum follows the carriers */
       if (chance(5)) *i_load = chance(50) ? i_hi + pick(0, 200) : i_lo - pick(0, 200);
       delta = pick(-2 * scale, 2 * scale);
@@ -310,7 +313,7 @@ void cbs_ref_pick_state(int kind, int *seg, int *tau, int *code, int *isum, int 
 
   /* states next to the switching curve, from a free interval */
   if (kind != KIND_PROJECTION && kind != KIND_UNEVEN_TWO && kind != KIND_UNEVEN_THREE &&
-      chance(10)) {
+      kind != KIND_ONE_PHASE && chance(10)) {
     double m1 = model_cbs_m1(&cfg.plant) * TICK_S / I_LSB;  /* LSB per tick */
     double m2 = model_cbs_m2(&cfg.plant) * TICK_S / I_LSB;
     double c_gain = cfg.plant.c_f * V_LSB / (I_LSB * TICK_S);  /* LSB tick per LSB */
@@ -353,7 +356,7 @@ void cbs_ref_pick_carriers(int *period, int *mask, int *position0, int *position
   start = pick(0, *period - 1);
   for (int k = 0; k < 8; k++) {
     int position = (start + k * *period / cfg.phases + pick(-2, 2)) % *period;
-    if (cfg.kind == KIND_UNEVEN_TWO || cfg.kind == KIND_UNEVEN_THREE)
+    if (cfg.kind == KIND_UNEVEN_TWO || cfg.kind == KIND_UNEVEN_THREE || cfg.kind == KIND_ONE_PHASE)
       position = pick(0, *period - 1);
     *positions[k] = position < 0 ? position + *period : position;
     if (k < cfg.phases && chance(3)) *positions[k] = *period + pick(0, 400);
@@ -409,23 +412,36 @@ static int end_matches(const model_cbs_solution_t *trial, const model_cbs_detail
   int high = trial->high_first;
   double before = trial_detail->last_before_s / TICK_S;
   double band = 1.0 + 0.01 * before;
-  double slope = high ? model_cbs_m2(&cfg.plant) : model_cbs_m1(&cfg.plant);
+  int one_phase = options->carriers == 1 && cfg.plant.phases == 1;
   double first = high ? dut->t[0] : dut->t[2];
   double seen = high ? dut->t[2] : dut->t[0];
   double max_s = high ? cfg.plant.t_off_max_s : cfg.plant.t_on_max_s;
   if (options->carriers <= 0) return 0;
   /* The design ends at its instants before rounding, each within half a tick
-     of the one it reports */
+     of the one it reports. A limited result also takes the ripple at the end
+     of its hold, which is tried on the same grid. */
   for (int x = (int)ceil(before - band); x <= (int)floor(before + band); x++) {
     if (x < 0) continue;
     for (int quarter = -4; quarter <= 4; quarter++) {
-      int cut = 0;
-      double ripple, moved;
-      ripple = model_cbs_end_ripple(&cfg.plant, options,
-                                    (first + dut->t[1] + x + 0.25 * quarter) * TICK_S);
-      moved = model_cbs_limit_instant(x * TICK_S + (high ? -ripple : ripple) / slope, max_s, &cut) /
-              TICK_S;
-      if (fabs(seen - moved) <= 1.0 + 0.01 * moved) return 1;
+      for (int held = -4; held <= 4; held++) {
+        double end_s = (first + dut->t[1] + x + 0.25 * quarter) * TICK_S;
+        double ripple;
+        if (!trial->limited && held != 0) continue;
+        ripple = model_cbs_end_ripple(&cfg.plant, options, end_s);
+        if (trial->limited)
+          ripple -= model_cbs_end_ripple(&cfg.plant, options,
+                                         (first + dut->t[1] + 0.25 * held) * TICK_S);
+        /* at one phase a tie at a carrier edge or in the direction may go either way */
+        for (int variant = 0; variant < (one_phase ? 3 : 1); variant++) {
+          int cut = 0;
+          double moved = model_cbs_limit_instant(
+                             x * TICK_S + model_cbs_end_move(&cfg.plant, options, high, end_s,
+                                                             ripple, variant),
+                             max_s, &cut) /
+                         TICK_S;
+          if (fabs(seen - moved) <= 1.0 + 0.01 * moved) return 1;
+        }
+      }
     }
   }
   return 0;
@@ -503,7 +519,14 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
   rounds[0] = detail.rounded;
   if (!nominal.radicand_neg && fabs(detail.curve_s) <= band)
     sides[num_sides++] = !nominal.high_first;
-  if (fabs(detail.window_s) <= band) limits[num_limits++] = !nominal.limited;
+  /* The limit test compares P with H_r, and a hold bound can leave no hold
+     length to read that edge from, so P is compared as well */
+  if (fabs(detail.window_s) <= band ||
+      (detail.radicand > 0.0 &&
+       fabs(sqrt(detail.radicand) - detail.ramp_margin_a) /
+               (nominal.high_first ? model_cbs_m2(&cfg.plant) : model_cbs_m1(&cfg.plant)) <=
+           band))
+    limits[num_limits++] = !nominal.limited;
   if (detail.rounded >= 0) {
     double min_on = cfg.min_on * TICK_S;
     double t = detail.t_on_raw_s;
@@ -530,12 +553,13 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
     }
   }
 
-  /* A hold level within a tick of G of one current LSB may or may not be cut */
+  /* A held level within a tick of G of one current LSB may or may not be cut.
+     The level and the ripple at the hold's start both move with G. */
   level_mins[0] = I_LSB;
-  if (nominal.limited && detail.hold_level_a > 0.0 &&
-      fabs(detail.hold_level_a - I_LSB) <=
-          (nominal.high_first ? model_cbs_m1(&cfg.plant) : model_cbs_m2(&cfg.plant)) * TICK_S)
-    level_mins[num_levels++] = detail.hold_level_a < I_LSB ? 0.0 : 2.0 * detail.hold_level_a;
+  if (nominal.limited && detail.hold_average_a > 0.0 &&
+      fabs(detail.hold_average_a - I_LSB) <=
+          (model_cbs_m1(&cfg.plant) + model_cbs_m2(&cfg.plant)) * TICK_S)
+    level_mins[num_levels++] = detail.hold_average_a < I_LSB ? 0.0 : 2.0 * detail.hold_average_a;
 
   /* A position within a tick of an edge can flip a phase's test, and the
      hold shift G sets the hold's level, so both are also tried a tick off */
@@ -621,9 +645,10 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
              carriers.period, carriers.origin_ahead - carriers.takeover_ahead);
       for (int j = 0; j < options.carriers; j++) printf(" %.0f", options.position_s[j] / TICK_S);
       printf("\n  window: offsets %.2f/%.2f LSB, ramp margin %.2f LSB, hold shift %.2f ticks, "
-             "end ripple %.2f LSB\n",
+             "held level %.2f LSB less ripple %.2f LSB, end ripple %.2f LSB\n",
              detail.offset_max_a / I_LSB, detail.offset_min_a / I_LSB,
              detail.ramp_margin_a / I_LSB, detail.hold_shift_s / TICK_S,
+             detail.hold_level_a / I_LSB, detail.hold_ripple_a / I_LSB,
              detail.end_ripple_a / I_LSB);
     }
     for (int i = 0; i < 3; i++) err_ticks[i] = fabs(dut.t[i] - model_t[i]);

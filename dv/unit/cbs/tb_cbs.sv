@@ -106,6 +106,7 @@ module tb_cbs;
   localparam int KindFewPhases = 5;
   localparam int KindUnevenTwo = 6;
   localparam int KindUnevenThree = 7;
+  localparam int KindOnePhase = 8;
 
   // counters of the reference
   localparam int CountChecked = 0;
@@ -551,6 +552,13 @@ module tb_cbs;
       end
       "cbs_solve_uneven_three": begin
         run_configs(KindUnevenThree, 30, 200);
+        minimum = 5_000;
+        need("limited results", cbs_ref_count(CountLimited), 1_000);
+        need("projections over a free interval", cbs_ref_count(CountSegFree), 1_000);
+        need("projections over a hold", cbs_ref_count(CountSegFree + 3), 1_000);
+      end
+      "cbs_solve_one_phase": begin
+        run_configs(KindOnePhase, 30, 200);
         minimum = 5_000;
         need("limited results", cbs_ref_count(CountLimited), 1_000);
         need("projections over a free interval", cbs_ref_count(CountSegFree), 1_000);
