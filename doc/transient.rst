@@ -606,8 +606,12 @@ start has its switch node high through the dead time, so its ripple runs up to
 ``dead_lh`` ticks earlier than this count. A phase takes part in the bounds and the end condition when it is in
 the active mask and its position is below ``T``, so a phase that has had no
 carrier start since it became active is left out. No phase takes part while
-the solver falls back to the slope terms (Slope terms, below) or in the first
-clocks after a change of the period, before ``1 / T`` has been made from it.
+the background terms were made for another phase count than the request's
+(Slope terms, below) or in the first clocks after a change of the period,
+before ``1 / T`` has been made from it. A request that falls back to the slope
+terms only because a refresh for a new input voltage has not yet reached the
+background values still has its phases take part, at the accuracy of the
+slope terms.
 The positions, the mask, the period, the dead time and the present time
 ``now`` are sampled in the clock of the request. The position at an instant ``t`` is ::
 

@@ -113,6 +113,14 @@ module ag_cbs_solver
       (fine_inv_m2 == terms_i.inv_m2) && (fine_slope_down == terms_i.slope_down) &&
       (fine_n == req_i.n_active);
 
+  // A refresh of the terms for a new input voltage leaves the background
+  // values behind for a few clocks, often right at a trip. The phases still
+  // take part then, at the accuracy of the slope terms, as long as the terms
+  // were made for the request's phase count.
+  logic counted;
+
+  assign counted = fine_valid && terms_i.valid && (fine_n == req_i.n_active);
+
   // STAGE 1: STATE AND SLOPES
   logic signed [DiffW-1:0] tau_diff;
   logic        [ TauW-1:0] tau;
@@ -258,7 +266,7 @@ module ag_cbs_solver
     t_off_max_q <= cfg_i.t_off_max;
     t_hold_max_q <= cfg_i.t_hold_max;
     position_q <= position_lead;
-    take_q <= fine ? take : '0;
+    take_q <= counted ? take : '0;
     period_q <= period;
     inv_period_q <= inv_period;
     origin_q <= req_i.origin;
