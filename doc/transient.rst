@@ -1007,13 +1007,15 @@ position at the takeover times ``(m1 + m2) T / N`` is formed for every phase
 ahead of ``G`` (11 and 12), and with it the terms of a phase on its high part
 for no, one and two carries (19). Once ``G`` is known, each phase's side and
 term are chosen (20) and summed (21), and ``G``'s fraction times
-``(m1 + m2) T / N`` for every phase on its high part, less the same times
-``n m2 T / N``, completes ``r`` (22). The ripple at the takeover, for a hold
+``(m1 + m2) T / N`` for every phase on its high part (four shifted copies by
+their count), less the same times ``n m2 T / N``, completes ``r`` (22). The ripple at the takeover, for a hold
 due at once, is ready in stage 15, and ``L`` is registered in stage 23 in
 place of ``H``.
 
 The end condition forms the phase sums at ``t_end`` and at the hold's end in
-stage 42 and takes their difference in carry-save form in stage 43. At one
+stage 42 and takes their difference in carry-save form in stage 43, with
+eight cycles added so that the products take it unsigned, and takes the
+coefficients' eight cycles off again with the change (46). At one
 phase its coefficients are scaled by ``D`` and ``1 - D`` in stages 20 and 21,
 the phase's ``min(w, D) - D w`` at both instants and the ticks across each
 part of the carrier are formed in stages 43 to 45, and the ticks the end

@@ -120,8 +120,9 @@ module ag_cbs_solver_average
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_tk_prod
     ag_cbs_solver_mul #(
-        .AW(CycW + 1),
-        .BW(RateW)
+        .AW     (CycW + 1),
+        .BW     (RateW),
+        .APieces(3)
     ) u_mul_tk (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
@@ -459,39 +460,76 @@ module ag_cbs_solver_average
       .p_o   (start_v_prod)
   );
 
-  // Stage 21: sum of the phase terms
+  // Stage 21: sum of the phase terms less the constant terms
   sum_t terms_u_q;
-  phase_mask_t high_u_q;
-  sum_t constant_u;
+  sum_t constant_t;
 
   ag_cbs_solver_delay #(
       .Width(SumW),
-      .Depth(5)
+      .Depth(4)
   ) u_delay_constant (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i(constant_p_q),
-      .data_o(constant_u)
+      .data_o(constant_t)
   );
 
+  logic [3:0] highs_u_q;  // phases on their high part, up to eight
+
+  // The constant terms go in as a ninth word, complemented, whose one is
+  // added in the next stage.
+  function automatic sum_t total_less(sum_t terms[NumPhases], sum_t less);
+    word_t word[NumPhases+1];
+    word_t first[6];
+    word_t second[4];
+    word_t third[3];
+    word_t last[2];
+    for (int p = 0; p < NumPhases; p++) word[p] = word_t'(terms[p]);
+    word[NumPhases]        = ~word_t'(less);
+    {first[1], first[0]}   = compress(word[0], word[1], word[2]);
+    {first[3], first[2]}   = compress(word[3], word[4], word[5]);
+    {first[5], first[4]}   = compress(word[6], word[7], word[8]);
+    {second[1], second[0]} = compress(first[0], first[1], first[2]);
+    {second[3], second[2]} = compress(first[3], first[4], first[5]);
+    {third[1], third[0]}   = compress(second[0], second[1], second[2]);
+    third[2]               = second[3];
+    {last[1], last[0]}     = compress(third[0], third[1], third[2]);
+    return sum_t'(last[0] + last[1]);
+  endfunction
+
   always_ff @(posedge clk_i) begin
-    terms_u_q <= total(term_t_q);
-    high_u_q  <= high_t_q;
+    terms_u_q <= total_less(term_t_q, constant_t);
+    highs_u_q <= 4'($countones(high_t_q));
   end
 
-  // Stage 22: ripple at the hold's start
+  // Stage 22: ripple at the hold's start. The count of phases on their high
+  // part has four bits, so G's fraction times W for each of them is four
+  // shifted copies, reduced with the other terms in carry-save form.
   sum_t start_w;
-  sum_t start_terms[NumPhases];
   sum_t ripple_v_q;
+  word_t start_level0[6];
+  word_t start_level1[4];
+  word_t start_level2[3];
+  word_t start_level3[2];
 
   assign start_w = sum_t'(start_w_prod >>> 16);
 
   always_comb begin
-    for (int p = 0; p < NumPhases; p++) start_terms[p] = high_u_q[p] ? start_w : '0;
+    for (int b = 0; b < 4; b++) begin
+      start_level0[b] = highs_u_q[b] ? word_t'(start_w) << b : '0;
+    end
+    start_level0[4] = word_t'(terms_u_q);
+    start_level0[5] = ~word_t'(sum_t'(start_v_prod >>> 16));
+    {start_level1[1], start_level1[0]} = compress(start_level0[0], start_level0[1], start_level0[2]);
+    {start_level1[3], start_level1[2]} = compress(start_level0[3], start_level0[4], start_level0[5]);
+    {start_level2[1], start_level2[0]} = compress(start_level1[0], start_level1[1], start_level1[2]);
+    start_level2[2] = start_level1[3];
+    {start_level3[1], start_level3[0]} = compress(start_level2[0], start_level2[1], start_level2[2]);
   end
 
+  // The two complements each leave a one to add.
   always_ff @(posedge clk_i) begin
-    ripple_v_q <= terms_u_q + total(start_terms) - sum_t'(start_v_prod >>> 16) - constant_u;
+    ripple_v_q <= sum_t'(start_level3[0] + start_level3[1] + word_t'(2));
   end
 
   ag_cbs_solver_delay #(

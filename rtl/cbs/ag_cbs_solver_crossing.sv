@@ -98,7 +98,6 @@ module ag_cbs_solver_crossing
   );
 
   logic [CycW-1:0] end_pos_d;
-  logic [CycW-1:0] held_pos_d;
   logic held_pos_valid_d;
   logic single_d;
   logic high_d;
@@ -106,21 +105,44 @@ module ag_cbs_solver_crossing
   logic [PeriodW-1:0] period_d;
 
   ag_cbs_solver_delay #(
-      .Width(3 * CycW + 3 + PeriodW),
+      .Width(2 * CycW + 3 + PeriodW),
       .Depth(2)
   ) u_delay_end_pos (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({end_pos_i, held_pos_i, held_i, single_i, high_i, duty_i, period_i}),
-      .data_o({end_pos_d, held_pos_d, held_pos_valid_d, single_d, high_d, duty_d, period_d})
+      .data_i({end_pos_i, held_i, single_i, high_i, duty_i, period_i}),
+      .data_o({end_pos_d, held_pos_valid_d, single_d, high_d, duty_d, period_d})
+  );
+
+  // Stage 43: min(w, D) at both instants
+  logic [CycW-1:0] end_min_q;
+  logic [CycW-1:0] held_min_q;
+  logic [CycW-1:0] end_min_d;
+  logic [CycW-1:0] held_min_d;
+
+  always_ff @(posedge clk_i) begin
+    end_min_q  <= (end_pos_i < duty_i) ? end_pos_i : duty_i;
+    held_min_q <= (held_pos_i < duty_i) ? held_pos_i : duty_i;
+  end
+
+  ag_cbs_solver_delay #(
+      .Width(2 * CycW),
+      .Depth(1)
+  ) u_delay_min (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({end_min_q, held_min_q}),
+      .data_o({end_min_d, held_min_d})
   );
 
   // Stage 45: e_n, the room left in the part at the end either way, and the
   // ticks to cross a part
-  function automatic en_t ripple_part(logic [CycW-1:0] pos, logic [CycW-1:0] duty,
-                                      logic signed [CycProdW-1:0] pos_duty);
-    return ((pos < duty) ? en_t'(pos) : en_t'(duty)) - en_t'(pos_duty >>> CycW);
-  endfunction
+  en_t held_min_sel;
+  en_t held_duty_sel;
+
+  assign held_min_sel  = held_pos_valid_d ? en_t'(held_min_d) : '0;
+  assign held_duty_sel = held_pos_valid_d ? en_t'(held_duty_prod >>> CycW) :
+      -en_t'(duty_rest_prod >>> (CycW + 1));
 
   en_t short_q;
   en_t room_ahead_q;  // room in the running direction of the average's part
@@ -141,9 +163,7 @@ module ag_cbs_solver_crossing
   assign period_ticks = extra_t'({period_d, 4'b0000});
 
   always_ff @(posedge clk_i) begin
-    short_q <= ripple_part(end_pos_d, duty_d, end_duty_prod) -
-        (held_pos_valid_d ? ripple_part(held_pos_d, duty_d, held_duty_prod) :
-                            en_t'(duty_rest_prod >>> (CycW + 1)));
+    short_q <= en_t'(end_min_d) - en_t'(end_duty_prod >>> CycW) - held_min_sel + held_duty_sel;
     if (high_d) begin
       active_q     <= end_pos_d < duty_d;
       room_ahead_q <= en_t'(duty_d) - en_t'(end_pos_d);

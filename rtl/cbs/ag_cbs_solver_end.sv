@@ -282,7 +282,7 @@ module ag_cbs_solver_end
     single_j_q <= one_i && ($countones(take_i) == 1);
   end
 
-  // Coefficients at stage 19, scaled in stages 20 and 21, chosen in stage 22
+  // Coefficients at stage 19, scaled in stages 20 to 22, chosen in stage 23
   coef_t half_on_s;
   coef_t half_off_s;
   coef_t t_per_n_s;
@@ -341,8 +341,11 @@ module ag_cbs_solver_end
 
   for (genvar c = 0; c < 6; c++) begin : g_scale
     ag_cbs_solver_mul #(
-        .AW(TermCoefW + 1),
-        .BW(CycW + 1)
+        .AW     (TermCoefW + 1),
+        .BW     (CycW + 1),
+        .APieces(3),
+        .BPieces(3),
+        .Latency(3)
     ) u_mul_scale (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
@@ -357,7 +360,7 @@ module ag_cbs_solver_end
 
   ag_cbs_solver_delay #(
       .Width(6 * TermCoefW + 1),
-      .Depth(2)
+      .Depth(3)
   ) u_delay_plain (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -365,11 +368,11 @@ module ag_cbs_solver_end
       .data_o({plain_u[0], plain_u[1], plain_u[2], plain_u[3], plain_u[4], plain_u[5], single_u})
   );
 
-  coef_t chosen_v_q[6];
+  coef_t chosen_w_q[6];
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < 6; c++) begin
-      chosen_v_q[c] <= single_u ? TermCoefW'(scaled[c] >>> CycW) : plain_u[c];
+      chosen_w_q[c] <= single_u ? TermCoefW'(scaled[c] >>> CycW) : plain_u[c];
     end
   end
 
@@ -392,12 +395,12 @@ module ag_cbs_solver_end
 
   ag_cbs_solver_delay #(
       .Width(6 * TermCoefW),
-      .Depth(StCoef - 22)
+      .Depth(StCoef - 23)
   ) u_delay_coef (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({chosen_v_q[0], chosen_v_q[1], chosen_v_q[2], chosen_v_q[3], chosen_v_q[4],
-               chosen_v_q[5]}),
+      .data_i({chosen_w_q[0], chosen_w_q[1], chosen_w_q[2], chosen_w_q[3], chosen_w_q[4],
+               chosen_w_q[5]}),
       .data_o({t_per_n_on_e, cross_on_e, half_on_e, t_per_n_off_e, cross_off_e, half_off_e})
   );
 
@@ -540,16 +543,21 @@ module ag_cbs_solver_end
     return $signed(level6[0] + level6[1]);
   endfunction
 
-  logic signed [SumW-1:0] sum_on_q;
-  logic signed [SumW-1:0] sum_off_q;
+  logic [SumW-1:0] sum_on_q;  // end less hold's end, plus the bias
+  logic [SumW-1:0] sum_off_q;
   logic [PhaseCntW-1:0] count_on_sum_q;
   logic [PhaseCntW-1:0] count_off_sum_q;
   logic [PhaseCntW-1:0] held_on_sum_q;
   logic [PhaseCntW-1:0] held_off_sum_q;
 
+  // The differences lie within eight cycles either way, so they go to the
+  // products with eight cycles added, as unsigned words, and the coefficients'
+  // eight cycles are taken off again with the change.
+  localparam logic [SumW-1:0] Bias = SumW'(NumPhases) << CycW;
+
   always_ff @(posedge clk_i) begin
-    sum_on_q        <= difference(part_on_q, held_on_q);
-    sum_off_q       <= difference(part_off_q, held_off_q);
+    sum_on_q        <= difference(part_on_q, held_on_q) + Bias;
+    sum_off_q       <= difference(part_off_q, held_off_q) + Bias;
     count_on_sum_q  <= PhaseCntW'($countones(count_on_q));
     count_off_sum_q <= PhaseCntW'($countones(count_off_q));
     held_on_sum_q   <= PhaseCntW'($countones(held_count_on_q));
@@ -565,7 +573,6 @@ module ag_cbs_solver_end
   ag_cbs_solver_mul #(
       .AW     (TermCoefW + 1),
       .BW     (SumW),
-      .BSigned(1'b1),
       .APieces(3),
       .BPieces(3)
   ) u_mul_on_sum_on (
@@ -579,7 +586,6 @@ module ag_cbs_solver_end
   ag_cbs_solver_mul #(
       .AW     (TermCoefW + 1),
       .BW     (SumW),
-      .BSigned(1'b1),
       .APieces(3),
       .BPieces(3)
   ) u_mul_on_sum_off (
@@ -593,7 +599,6 @@ module ag_cbs_solver_end
   ag_cbs_solver_mul #(
       .AW     (TermCoefW + 1),
       .BW     (SumW),
-      .BSigned(1'b1),
       .APieces(3),
       .BPieces(3)
   ) u_mul_off_sum_on (
@@ -607,7 +612,6 @@ module ag_cbs_solver_end
   ag_cbs_solver_mul #(
       .AW     (TermCoefW + 1),
       .BW     (SumW),
-      .BSigned(1'b1),
       .APieces(3),
       .BPieces(3)
   ) u_mul_off_sum_off (
@@ -668,6 +672,19 @@ module ag_cbs_solver_end
     off_count_r_q <= count_neg_q ? -(TermW'(off_count_mag) <<< CycW) : TermW'(off_count_mag) <<< CycW;
   end
 
+  // The bias in Q.36 ticks, (coefficient less cross coefficient) times eight cycles
+  logic signed [TermW-1:0] on_bias_q;
+  logic signed [TermW-1:0] off_bias_q;
+  logic signed [TermW-1:0] on_bias_r_q;
+  logic signed [TermW-1:0] off_bias_r_q;
+
+  always_ff @(posedge clk_i) begin
+    on_bias_q    <= (TermW'(t_per_n_on_e) - TermW'(cross_on_e)) <<< (CycW + 3);
+    off_bias_q   <= (TermW'(t_per_n_off_e) - TermW'(cross_off_e)) <<< (CycW + 3);
+    on_bias_r_q  <= on_bias_q;
+    off_bias_r_q <= off_bias_q;
+  end
+
   // STAGE 46: CHANGES IN Q.4 TICKS
   localparam tq_t TqMax = {1'b0, {(TqW - 1) {1'b1}}};
   localparam tq_t TqMin = {1'b1, {(TqW - 1) {1'b0}}};
@@ -684,9 +701,9 @@ module ag_cbs_solver_end
 
   always_ff @(posedge clk_i) begin
     on_change_q <= to_tq((TermW + 2)'(on_term_on) - (TermW + 2)'(on_term_off) +
-                         (TermW + 2)'(on_count_r_q));
+                         (TermW + 2)'(on_count_r_q) - (TermW + 2)'(on_bias_r_q));
     off_change_q <= to_tq((TermW + 2)'(off_term_off) - (TermW + 2)'(off_term_on) -
-                          (TermW + 2)'(off_count_r_q));
+                          (TermW + 2)'(off_count_r_q) - (TermW + 2)'(off_bias_r_q));
   end
 
   // ONE PHASE, STAGE 42: THE PHASE AT THE END AND AT THE HOLD'S END

@@ -610,13 +610,28 @@ module ag_cbs_solver_offsets
   logic follow_c_q;
   logic follow_d_q;
   cyc_t [NumPhases-1:0] sample_d_q;  // carrier phase at the sample
+  cyc_t [NumPhases-1:0] sample_pos;
+  cyc_t [NumPhases-1:0] takeover_pos;
+  logic [NumPhases-1:0] sample_high_d_q;  // on the high side at the sample
+  logic [NumPhases-1:0] takeover_high_d_q;  // and at the takeover
+
+  // The sides are decided here, one stage ahead of the net cycles, to keep
+  // the compare off their subtractions.
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      takeover_pos[p] = pos_c_q[p] + takeover_c_q;
+      sample_pos[p]   = takeover_pos[p] - span_prod[27-:CycW];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     follow_b_q <= follow_i;
     follow_c_q <= follow_b_q;
     follow_d_q <= follow_c_q;
     for (int p = 0; p < NumPhases; p++) begin
-      sample_d_q[p] <= pos_c_q[p] + takeover_c_q - span_prod[27-:CycW];
+      sample_d_q[p]        <= sample_pos[p];
+      sample_high_d_q[p]   <= sample_pos[p] < duty_c_q;
+      takeover_high_d_q[p] <= takeover_pos[p] < duty_c_q;
     end
   end
 
@@ -630,10 +645,10 @@ module ag_cbs_solver_offsets
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
-      high_end[p]   = (phase_d_q[p] < duty_d_q) ? phase_d_q[p] : duty_d_q;
-      high_start[p] = (sample_d_q[p] < duty_d_q) ? sample_d_q[p] : duty_d_q;
-      low_end[p]    = (phase_d_q[p] < duty_d_q) ? '0 : phase_d_q[p] - duty_d_q;
-      low_start[p]  = (sample_d_q[p] < duty_d_q) ? '0 : sample_d_q[p] - duty_d_q;
+      high_end[p]   = takeover_high_d_q[p] ? phase_d_q[p] : duty_d_q;
+      high_start[p] = sample_high_d_q[p] ? sample_d_q[p] : duty_d_q;
+      low_end[p]    = takeover_high_d_q[p] ? '0 : phase_d_q[p] - duty_d_q;
+      low_start[p]  = sample_high_d_q[p] ? '0 : sample_d_q[p] - duty_d_q;
     end
   end
 
