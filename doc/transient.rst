@@ -544,6 +544,9 @@ Besides the request, the solver takes these inputs from the top:
    * - ``period_i``
      - ``DPWM_PERIOD`` as committed
      - carrier period ``T``
+   * - ``dead_lh_i``
+     - ``DPWM_DEAD`` low-to-high dead time as committed
+     - start of each phase's high side in its carrier
 
 Left unconnected, these inputs take no phase into the bounds or the end
 condition, and the solver behaves as with a window on the average current.
@@ -604,6 +607,22 @@ the low sides)::
   delta' = delta - s tau
   Q'     = Q + delta tau - s tau^2 / 2
 
+In a free interval or a hold every phase runs on its own carrier, so the sum
+also moves with the phases' ripple. The sum at the takeover differs from the
+projected one by the change of the mean ripple ``r(t) = (1 / N) sum of
+rip(theta_j(t))`` over the phases that take part (Carriers and phase offsets),
+and the deficit at the takeover is ::
+
+  delta_t = delta' - (r(takeover) - r(takeover - tau))   free interval or hold
+  delta_t = delta'                                       high or low side
+
+At one phase this is the phase's whole ripple, up to ``k T`` in a third of a
+period. The first interval, the ramp bound, the level of a hold that is due at
+once and the minimum on-time rule start from ``delta_t``. The side of the
+curve, the radicands and the hold's charge terms keep ``delta'`` and ``Q'``,
+which leave out the charge of that ripple, at most ``k T tau / (2 N)``. A
+later re-solve takes it into account.
+
 The difference ``takeover - ts`` is taken modulo 2^16. A takeover before the
 sample counts as ``tau = 0``, and ``tau`` saturates at 1023 ticks. A re-solve
 made in clock ``c`` plans its takeover at ``c + CbsLatency + 3``, the solver's
@@ -624,15 +643,23 @@ Carriers and phase offsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The solver follows each phase's carrier from the DPWM's carrier starts
-(``cstart``). The position ``p_j`` of phase ``j`` is the number of clocks since
-its last carrier start, and the period ``T`` is the committed switching period
-in ticks. A phase takes part in the bounds and the end condition when it is in
+(``cstart``). The DPWM raises a high side ``1 + dead_lh`` ticks after its
+carrier start, with a ``dead_lh`` of 0 acting as 1 (DPWM, Latency), so the
+position ``p_j`` of phase ``j`` is the number of clocks since its last carrier
+start less ``1 + dead_lh``, modulo ``T``. The period ``T`` is the committed
+switching period in ticks. A phase whose current is below zero at its carrier
+start has its switch node high through the dead time, so its ripple runs up to
+``dead_lh`` ticks earlier than this count. A phase takes part in the bounds and the end condition when it is in
 the active mask and its position is below ``T``, so a phase that has had no
 carrier start since it became active is left out. No phase takes part while
-the solver falls back to the slope terms (Slope terms, below) or in the first
-clocks after a change of the period, before ``1 / T`` has been made from it.
-The positions, the mask, the period and the present time ``now`` are sampled
-in the clock of the request. The position at an instant ``t`` is ::
+the background terms were made for another phase count than the request's
+(Slope terms, below) or in the first clocks after a change of the period,
+before ``1 / T`` has been made from it. A request that falls back to the slope
+terms only because a refresh for a new input voltage has not yet reached the
+background values still has its phases take part, at the accuracy of the
+slope terms.
+The positions, the mask, the period, the dead time and the present time
+``now`` are sampled in the clock of the request. The position at an instant ``t`` is ::
 
   theta_j(t) = (p_j + (t - now)) mod T
 
@@ -664,11 +691,11 @@ the same computation, for steps up and releases alike.
 
 High side first, with ``D = Vo / Vin``::
 
-  P = sqrt(D (delta'^2 + 2 m1 Q')),  t_on = (delta' + P) / m1,  t_off = P / m2
+  P = sqrt(D (delta'^2 + 2 m1 Q')),  t_on = (delta_t + P) / m1,  t_off = P / m2
 
 Low side first::
 
-  P = sqrt((1 - D) (delta'^2 - 2 m2 Q')),  t_off = (P - delta') / m2,  t_on = P / m1
+  P = sqrt((1 - D) (delta'^2 - 2 m2 Q')),  t_off = (P - delta_t) / m2,  t_on = P / m1
 
 We use ``k = D m1 = (1 - D) m2 = m1 m2 / (m1 + m2)`` and form both radicands
 from the same products::
@@ -730,8 +757,8 @@ Ramp bound
 The ramp margin gives the latest end of the first ramp, in ticks from the
 takeover::
 
-  t_r = (H_r + delta') / m1    high first
-  t_r = (H_r - delta') / m2    low first
+  t_r = (H_r + delta_t) / m1    high first
+  t_r = (H_r - delta_t) / m2    low first
 
 Hold bound
 ^^^^^^^^^^
@@ -770,31 +797,47 @@ The hold cannot start before the takeover. When ``t_r`` is zero or below, the
 summed current is already past the ramp bound at the takeover, no earlier
 start exists and ``G`` is zero. Otherwise, when ``t_r + G`` is below zero, the
 hold is due at once and ``G`` becomes ``-t_r``. The first ramp then has no
-length and the hold runs at the present current, ``H = -delta'`` high first
-and ``H = delta'`` low first. This is the usual case for a re-solve made in a
+length and the hold runs at the present current, ``H = -delta_t`` high first
+and ``H = delta_t`` low first. This is the usual case for a re-solve made in a
 hold, whose phases already run on their carriers. The hold margin is then ::
 
   H = H_r + m1 G    high first
   H = H_r + m2 G    low first
 
-With ``H`` the limited solution is, high first ::
+The first ramp ends with the sum at ``i_load + H`` (high first), but from
+there every phase runs on its own carrier, so over the hold the sum stays on
+average at that level less the summed ripple ``r(t_s)`` at the hold's start
+``t_s = takeover + t_on``, or at the takeover when the first ramp has no
+length. The level held is ::
 
-  t_on   = (H + delta') / m1
-  t_hold = (Q' - (H^2 - delta'^2) / (2 m1) - H^2 / (2 m2)) / H
-  t_off  = H / m2
+  L = H - r(t_s)    high first
+  L = H + r(t_s)    low first
+
+At one phase ``r`` is the phase's whole ripple, up to half of ``k T`` either
+way. With ``L`` the limited solution is, high first ::
+
+  t_on   = (H + delta_t) / m1
+  t_hold = (Q' - (L^2 - delta'^2) / (2 m1) - L^2 / (2 m2)) / L
+  t_off  = L / m2
 
 and low first ::
 
-  t_off  = (H - delta') / m2
-  t_hold = (-Q' - (H^2 - delta'^2) / (2 m2) - H^2 / (2 m1)) / H
-  t_on   = H / m1
+  t_off  = (H - delta_t) / m2
+  t_hold = (-Q' - (L^2 - delta'^2) / (2 m2) - L^2 / (2 m1)) / L
+  t_on   = L / m1
+
+The ramps' charge is taken at ``L`` as well, which leaves
+``(H^2 - L^2) / (2 m)`` of the first ramp's charge and the ripple's charge over
+a part period of the hold to the re-solves. The last ramp starts from
+``L + r`` at the hold's end, which the end condition takes into account.
 
 ``limited`` is set. The hold bound is applied only when ``H_r`` and ``t_r``
 are both above zero.
-When ``H`` is zero or negative, or below one current LSB (the load alone, or
+When ``L`` is zero or negative, or below one current LSB (the load alone, or
 the load with the hold's ripple, is outside the window), the hold is
-``T_HOLD_MAX`` and ``cut`` is set. With no phase taking part, ``G`` and
-``o_mean`` are zero and the window is the plain ``N I_MAX`` and ``N I_MIN``.
+``T_HOLD_MAX`` and ``cut`` is set. With no phase taking part, ``G``, ``o_mean``
+and ``r`` are zero, the window is the plain ``N I_MAX`` and ``N I_MIN`` and
+``L`` is ``H``.
 
 The solver's ``hold_duty`` is ``duty_ff`` in every result, the duty of a
 lossless stage. The sequencer loads the DPWM with the preset duty of Handback
@@ -809,10 +852,13 @@ ticks, the hold would run up to one tick a period short of the preset duty.
 
 The bound uses the ripple of the steady carrier, not the sensed phase
 currents, so a balance error between the phases is not seen, and the offsets
-of a re-solve made after a hold has started are still those at the origin. A
-carrier position at an edge (``q_j`` within a tick of 0 or ``D T``) or an
-excess within a tick's slope of the threshold can flip a phase's test, so a
-check there compares with both outcomes.
+of a re-solve made after a hold has started are still those at the origin. In
+a hold each phase keeps its offset at the hold's start less its ripple there,
+plus its ripple as it goes on. The request does not carry the hold's start,
+and offsets taken at the takeover alone leave out that first part, which is
+the larger error after a ramp. A carrier position at an edge (``q_j`` within a
+tick of 0 or ``D T``) or an excess within a tick's slope of the threshold can
+flip a phase's test, so a check there compares with both outcomes.
 
 A phase may pass its window by at most 1.0 A from the takeover to the
 handback. This covers the
@@ -832,12 +878,37 @@ with ``t_end = takeover + t_on + t_hold + t_off``. The instants in ``t_end``
 are those after the minimum on-time rule and the maxima but before rounding to
 ticks (an instant above its maximum counts as the maximum, a negative one as
 zero), so that the rounding of one instant does not move the end. The last
-interval is then adjusted so that the summed current ends at ``i_load + r_end``
-instead of ``i_load``. A high-first ``t_off`` becomes ``t_off - r_end / m2``
-and a low-first ``t_on`` becomes ``t_on + r_end / m1``, both from the same
-unrounded instants, and is then rounded and limited. ``cut`` is set if the
-adjusted instant is above its maximum. ``t_end`` is not recomputed after the
+ramp of a limited result starts ``L + r_held`` above the load (high first) or
+``L - r_held`` below it (low first), with ``r_held`` the same sum at the hold's end
+``t_end - t_off`` (high first) or ``t_end - t_on`` (low first), and ``r_held``
+is zero for an unlimited result. The sum therefore falls short of
+``i_load + r_end`` by ``e = r_end - r_held``. The last interval is adjusted by
+that shortfall: a high-first ``t_off`` becomes ``t_off - e / m2`` and a
+low-first ``t_on`` becomes ``t_on + e / m1``, both from the same unrounded
+instants, and is then rounded and limited. ``cut`` is set if the adjusted
+instant is above its maximum. ``t_end`` is not recomputed after the
 adjustment, and the little charge the adjustment moves is not balanced again.
+
+Over the last ramp the summed average moves by ``(m1 + m2) / N`` a tick for
+every phase that is on the part of its carrier that runs against the ramp
+(its high part under a low-side ramp, its low part under a high-side one), and
+stands still for the others. ``m2`` (or ``m1``) is that rate on average over a
+period, which serves with several phases. At one phase (``N`` of one and one
+phase taking part) the average stands still for the whole other part, up to
+``(1 - D) T``, so the move is made exactly. With ``w`` the phase's position at
+``t_end``, the move is ``-e / (m1 + m2)`` high first and ``e / (m1 + m2)`` low
+first, and the end additionally crosses
+
+- the rest of the part it stands on when ``w`` lies on the part that holds the
+  average (to the next part where it moves, forward, or the last one,
+  backward),
+- the whole part that holds the average when the move does not fit in the
+  part where ``w`` lies.
+
+Either end of a part that holds the average gives the same average and, at
+``e`` near zero, the same charge, so a tie at ``e = 0`` or at the edge of a
+part may go either way. The shortfall ``e`` is at most ``k T`` at one phase
+and so always fits in one part where the average moves.
 
 ``r_end`` is within half the peak-to-peak ripple of one phase either way
 (about 3.8 A at one phase on the default plant) and is small with eight
@@ -865,8 +936,8 @@ below the minimum on-time, after rounding to ticks, becomes zero when it is
 below half the minimum on-time and the minimum on-time otherwise, and ``t_off``
 is recomputed from the rounded ``t_on'``:
 
-- low first: ``t_off = (m1 t_on' - delta') / m2``,
-- high first: ``t_off = max(0, m1 t_on' - delta') / m2``.
+- low first: ``t_off = (m1 t_on' - delta_t) / m2``,
+- high first: ``t_off = max(0, m1 t_on' - delta_t) / m2``.
 
 The rule applies to limited solutions as well, because a short ramp to the
 window stretched by the gate guard leaves the same error. Their hold is kept,
@@ -904,7 +975,10 @@ is split by stage into these files:
      - Carrier phases and offsets
    * - ``rtl/cbs/ag_cbs_solver_window.sv``
      - 3 to 23
-     - Ramp margins, limit test, hold bound and ``H``
+     - Ramp margins, limit test, hold bound, ``H`` and ``L``
+   * - ``rtl/cbs/ag_cbs_solver_average.sv``
+     - 10 to 22
+     - Summed ripple at the hold's start and at the takeover
    * - ``rtl/cbs/ag_cbs_solver_sqrt.sv``
      - 12 to 17
      - Square root
@@ -920,6 +994,9 @@ is split by stage into these files:
    * - ``rtl/cbs/ag_cbs_solver_end.sv``
      - 2 to 46
      - End condition
+   * - ``rtl/cbs/ag_cbs_solver_crossing.sv``
+     - 43 to 46
+     - Ticks a one-phase end crosses
    * - ``rtl/cbs/ag_cbs_solver_mul.sv``, ``rtl/cbs/ag_cbs_solver_delay.sv``
      - any
      - Multiplier from registered part products, delay line
@@ -928,10 +1005,10 @@ Products wider than about 18 by 18 bits are formed from registered part
 products of their operand halves and added up in the following clock. The
 widest operand of ``D delta'^2``, ``x^2 / m`` and the ramp bound in cycles is
 cut in three pieces instead, so that no part product is wider than 29 bits.
-``k Q'``, ``A / H``, the two products of ``H`` and the four products of the end
+``k Q'``, ``A / L``, the two products of ``L`` and the four products of the end
 condition's sums cut both operands in three pieces, which leaves nine part
 products of at most 13 by 13 bits. ``delta'^2``, ``D delta'^2``, ``k Q'``,
-``A / H`` and the products of ``H`` take a third clock, in which the low and
+``A / L`` and the products of ``L`` take a third clock, in which the low and
 high halves of the sum are added apart and joined by the carry of the low
 half. The radicands are added the same way over stages 10 and 11.
 
@@ -957,7 +1034,41 @@ edge, and the time each phase needs before its edge is then
 normalized offset below the extreme and ``rate`` equal to ``1 - D`` high first
 and ``D`` low first. No divide is needed per phase.
 
-The reciprocals of ``m1``, ``m2`` and ``H`` use the shared table-seeded Newton
+The ripple carried to the takeover needs no product per phase either. Up to a
+constant, ``rip`` of a phase ``w`` cycles into its carrier is
+``m1 T min(w, D) - m2 T max(w - D, 0)``, so the change over the phases is
+``m1 T`` times their net high-side cycles less ``m2 T`` times their net
+low-side cycles. Each phase's position at the sample is its position at the
+takeover less ``tau / T`` (3 and 4), the net cycles are formed per phase (5)
+and summed in carry-save form (6), and the two sums are multiplied by
+``m1 T / N`` and ``m2 T / N`` (7 and 8) and subtracted (9). The window takes
+``delta_t`` in stage 10 with its margins, and the first interval of the
+unlimited instants in stage 12.
+
+The summed ripple at the hold's start is formed the same way, as
+``rip(w) = (m1 + m2) T min(w, D) - m2 T w - k T / 2`` summed over the phases.
+Each phase's position there is its position at the takeover plus the
+fractions of the ramp bound and of ``G``, less one cycle for each carry. Its
+position at the takeover times ``(m1 + m2) T / N`` is formed for every phase
+ahead of ``G`` (11 and 12), and with it the terms of a phase on its high part
+for no, one and two carries (19). Once ``G`` is known, each phase's side and
+term are chosen (20) and summed (21), and ``G``'s fraction times
+``(m1 + m2) T / N`` for every phase on its high part (four shifted copies by
+their count), less the same times ``n m2 T / N``, completes ``r`` (22). The ripple at the takeover, for a hold
+due at once, is ready in stage 15, and ``L`` is registered in stage 23 in
+place of ``H``.
+
+The end condition forms the phase sums at ``t_end`` and at the hold's end in
+stage 42 and takes their difference in carry-save form in stage 43, with
+eight cycles added so that the products take it unsigned, and takes the
+coefficients' eight cycles off again with the change (46). At one
+phase its coefficients are scaled by ``D`` and ``1 - D`` in stages 20 and 21,
+the phase's ``min(w, D) - D w`` at both instants and the ticks across each
+part of the carrier are formed in stages 43 to 45, and the ticks the end
+crosses are chosen in stage 46 and added to the last interval with its change
+in stage 47.
+
+The reciprocals of ``m1``, ``m2`` and ``L`` use the shared table-seeded Newton
 reciprocal (8 clocks), and ``1 / T`` comes from one that runs in the background
 on the committed period. ``1 / (m T)`` is the plant's inverse slope times
 ``1 / T``, which keeps the ramp bound exact over many cycles. The slope ratios
@@ -986,14 +1097,15 @@ would delay the unlimited instants by nine clocks.
        ``m2 T`` and ``1 / (m T)`` from the plant's inverse slopes (3)
    * - 4 to 9
      - ``s tau^2`` (4), ``Q'`` summed (5) and saturated (6), ``delta'^2`` (6);
-       carrier phases at the origin and the takeover (4), ripple products (5
-       and 6), offsets normalized and in current and their sum (7), their
-       extremes and their mean (8 and 9)
+       carrier phases at the origin, the takeover and the sample (4), ripple
+       products (5 and 6), offsets normalized and in current and their sum
+       (7), their extremes and their mean (8 and 9); ripple carried to the
+       takeover (5 to 9)
    * - 7 to 9
      - ``k Q'`` and ``D delta'^2``
    * - 10 and 11
      - ``R_high`` and ``R_low``; reciprocals of ``m1`` and ``m2`` ready (9);
-       ramp margins ``H_r`` and ``H_r + delta'``, ``H_r - delta'`` of both
+       ramp margins ``H_r`` and ``H_r + delta_t``, ``H_r - delta_t`` of both
        sides (10); ramp bound in cycles (11 and 12)
    * - 12 and 13
      - side of the curve, operands of the first interval, root normalization and
@@ -1007,20 +1119,22 @@ would delay the unlimited instants by nine clocks.
        (19); root ready (17); ``P`` (18), ``x + P`` (19) and the unlimited
        instants (20 to 23)
    * - 20 to 24
-     - ``m G`` and ``G T`` (20 and 21); ``H`` and the first ramp of the
-       limited solution (22), a start before the takeover moved to it (23);
-       early result register (24)
+     - ``m G`` and ``G T`` (20 and 21); each phase at the hold's start (20),
+       the summed ripple there (21 and 22); ``H`` and the first ramp of the
+       limited solution (22), a start before the takeover moved to it and the
+       level held ``L`` (23); early result register (24)
    * - 24 to 37
-     - ``1 / H`` (24 to 31), ``H / (2 k)`` and ``H / m_second`` (25 to 27),
-       ``A / H`` (33 to 35), hold and last ramp (36 and 37)
+     - ``1 / L`` (24 to 31), ``L / (2 k)`` and ``L / m_second`` (25 to 27),
+       ``A / L`` (33 to 35), hold and last ramp (36 and 37)
    * - 38
      - limited or unlimited solution, ordered as high and low side, in ticks
    * - 39
      - minimum on-time rule; maxima, flags
    * - 40 to 46
-     - end instant (40) and in cycles (41), each phase's part of its carrier
-       there (42), sums on each side of the carrier (43), terms (44 and 45),
-       change of each interval (46)
+     - end instant and the hold's end (40) and in cycles (41), each phase's
+       part of its carrier at both (42), sums on each side of the carrier at
+       the end less at the hold's end (43), terms (44 and 45), change of each
+       interval and the ticks one phase crosses (46)
    * - 47
      - last interval moved, rounded and limited; result register
 
@@ -1051,7 +1165,7 @@ The main word lengths, in the units above:
      - Q0.20, signed Q2.20
    * - ``o_max``, ``o_min``, ``H_r``, ``H``
      - signed Q17.12
-   * - ``1 / H``
+   * - ``1 / L``
      - Q0.30
    * - instants before rounding
      - signed Q15.4

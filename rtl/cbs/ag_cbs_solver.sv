@@ -13,6 +13,7 @@ module ag_cbs_solver
     input  phase_mask_t                 cstart_i = '0,    // carrier starts of the DPWM
     input  phase_mask_t                 active_i = '0,
     input  period_t                     period_i = period_t'(333),
+    input  logic         [   DeadW-1:0] dead_lh_i = '0,   // low-to-high dead time of the DPWM
     input  cbs_req_t                    req_i,
     output cbs_sol_t                    early_o,     // unlimited instants of the request
     output cbs_sol_t                    sol_o
@@ -112,6 +113,14 @@ module ag_cbs_solver
       (fine_inv_m2 == terms_i.inv_m2) && (fine_slope_down == terms_i.slope_down) &&
       (fine_n == req_i.n_active);
 
+  // A refresh of the terms for a new input voltage leaves the background
+  // values behind for a few clocks, often right at a trip. The phases still
+  // take part then, at the accuracy of the slope terms, as long as the terms
+  // were made for the request's phase count.
+  logic counted;
+
+  assign counted = fine_valid && terms_i.valid && (fine_n == req_i.n_active);
+
   // STAGE 1: STATE AND SLOPES
   logic signed [DiffW-1:0] tau_diff;
   logic        [ TauW-1:0] tau;
@@ -172,9 +181,24 @@ module ag_cbs_solver
       .inv_ok_o    (inv_period_ok)
   );
 
+  // A high side reaches the gates 1 + dead_lh ticks after its carrier start
+  // (a dead_lh of 0 acts as 1), so each position is taken from that instant
+  // on, modulo T. Only phases that take part are read, and those are below T.
+  period_t lead;
+  period_t [NumPhases-1:0] position_lead;
+
+  assign lead = period_t'(dead_lh_i == '0 ? 2 : 32'(dead_lh_i) + 1);
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      position_lead[p] = (position[p] >= lead) ? position[p] - lead : position[p] + period - lead;
+    end
+  end
+
   logic signed [DeltaW-1:0] delta_q;
   logic signed [DvW-1:0] dv_q;
   logic [TauW-1:0] tau_q;
+  logic follow_q;  // the phases run on their carriers until the takeover
   logic signed [SW-1:0] slope_q;
   logic [MW-1:0] m1_q;
   logic [MW-1:0] m2_q;
@@ -217,6 +241,7 @@ module ag_cbs_solver
     delta_q <= DeltaW'(req_i.i_load) - DeltaW'(req_i.isum);
     dv_q <= $signed({1'b0, req_i.vref}) - $signed({1'b0, req_i.code});
     tau_q <= tau;
+    follow_q <= (req_i.seg == CbsSegFree) || (req_i.seg == CbsSegHold);
     slope_q <= slope;
     m1_q <= m1;
     m2_q <= m2;
@@ -240,8 +265,8 @@ module ag_cbs_solver
     t_on_max_q <= cfg_i.t_on_max;
     t_off_max_q <= cfg_i.t_off_max;
     t_hold_max_q <= cfg_i.t_hold_max;
-    position_q <= position;
-    take_q <= fine ? take : '0;
+    position_q <= position_lead;
+    take_q <= counted ? take : '0;
     period_q <= period;
     inv_period_q <= inv_period;
     origin_q <= req_i.origin;
@@ -363,10 +388,13 @@ module ag_cbs_solver
   logic signed [CurW-1:0] o_max;
   logic signed [CurW-1:0] o_min;
   logic signed [CurW-1:0] o_mean;
+  logic signed [CurW-1:0] carried;
   logic [NumPhases-1:0][CycW-1:0] phase_takeover;
   phase_mask_t take_f;
   logic [MtW-1:0] m1t_f;
   logic [MtW-1:0] m2t_f;
+  logic [MtW-1:0] rise_rate_f;
+  logic [MtW-1:0] fall_rate_f;
   logic [CycW-1:0] duty_f;
   logic [CycW:0] duty_rest_f;
   logic [CycW-1:0] duty_prod_f;
@@ -386,16 +414,21 @@ module ag_cbs_solver
       .m2_i        (m2_q),
       .duty_i      (duty_wide_q),
       .n_i         (n_q),
+      .tau_i       (tau_q),
+      .follow_i    (follow_q),
       .offset_o    (offset),
       .offset_max_o(offset_max),
       .offset_min_o(offset_min),
       .o_max_o     (o_max),
       .o_min_o     (o_min),
       .o_mean_o    (o_mean),
+      .carried_o   (carried),
       .phase_o     (phase_takeover),
       .take_o      (take_f),
       .m1t_o       (m1t_f),
       .m2t_o       (m2t_f),
+      .rise_rate_o (rise_rate_f),
+      .fall_rate_o (fall_rate_f),
       .duty_o      (duty_f),
       .duty_rest_o (duty_rest_f),
       .duty_prod_o (duty_prod_f),
@@ -421,6 +454,10 @@ module ag_cbs_solver
   // The window takes the side and its radicand straight from the stage 11
   // registers of the state, one clock ahead of the side registers below.
   logic limited_m;
+  logic [CycW-1:0] ramp_fraction;
+  logic [CycW-1:0] start_fraction;
+  logic signed [CurW+3:0] ripple_start;
+  logic signed [CurW+3:0] ripple_takeover;
   logic signed [CurW+3:0] hold_level;
   logic signed [TqW-1:0] first_limited;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -448,6 +485,7 @@ module ag_cbs_solver
       .o_max_i      (o_max),
       .o_min_i      (o_min),
       .o_mean_i     (o_mean),
+      .carried_i    (carried),
       .phase_i      (phase_takeover),
       .take_i       (take_f),
       .m1t_i        (m1t_f),
@@ -459,9 +497,29 @@ module ag_cbs_solver
       .high_i       (side_high),
       .rad_i        (rad_negative ? RW'(0) : RW'(rad_side)),
       .limited_o    (limited_m),
+      .ramp_fraction_o (ramp_fraction),
+      .start_fraction_o(start_fraction),
+      .ripple_start_i  (ripple_start),
+      .ripple_takeover_i(ripple_takeover),
       .hold_level_o (hold_level),
       .first_o      (first_limited),
       .lowered_o    (lowered)
+  );
+
+  // STAGES 10 TO 22: SUMMED RIPPLE WHERE A HOLD STARTS
+  ag_cbs_solver_average u_average (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rise_rate_i      (rise_rate_f),
+      .fall_rate_i      (fall_rate_f),
+      .phase_i          (phase_takeover),
+      .take_i           (take_f),
+      .duty_i           (duty_f),
+      .duty_prod_i      (duty_prod_f),
+      .ramp_fraction_i  (ramp_fraction),
+      .start_fraction_i (start_fraction),
+      .ripple_start_o   (ripple_start),
+      .ripple_takeover_o(ripple_takeover)
   );
 
   // STAGE 12: SIDE OF THE SWITCHING CURVE
@@ -472,6 +530,45 @@ module ag_cbs_solver
   assign side_high    = (delta_p >= 0) ? (rad_high >= 0) : (rad_low <= 0);
   assign rad_side     = side_high ? rad_high : rad_low;
   assign rad_negative = rad_side < 0;
+
+  // The side, the radicand and the hold's charge terms are those of the
+  // sampled sum. The first interval and the minimum on-time rule start from
+  // the sum at the takeover, which carries the ripple of the phases that ran
+  // on their carriers.
+  logic signed [CurW-1:0] carried_k;
+
+  ag_cbs_solver_delay #(
+      .Width(CurW),
+      .Depth(StSide - 1 - StTerms)
+  ) u_delay_carried (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(carried),
+      .data_o(carried_k)
+  );
+
+  localparam x_t XMax = {1'b0, {(XW - 1) {1'b1}}};
+  localparam z_t ZMax = {1'b0, {(ZW - 1) {1'b1}}};
+
+  logic signed [ZW:0] carried_z;
+  logic signed [ZW:0] taken_high;  // delta' at the takeover
+  logic signed [ZW:0] taken_low;
+  logic signed [ZW:0] off_zero_taken;
+  logic signed [ZW:0] off_min_taken;
+
+  function automatic x_t x_sat(logic signed [ZW:0] value);
+    return (value > (ZW + 1)'(XMax)) ? XMax : (value < -(ZW + 1)'(XMax)) ? -XMax : x_t'(value);
+  endfunction
+
+  function automatic z_t z_sat(logic signed [ZW:0] value);
+    return (value > (ZW + 1)'(ZMax)) ? ZMax : (value < -(ZW + 1)'(ZMax)) ? -ZMax : z_t'(value);
+  endfunction
+
+  assign carried_z      = carried_k >>> 2;
+  assign taken_high     = (ZW + 1)'(delta_p) - carried_z;
+  assign taken_low      = carried_z - (ZW + 1)'(delta_p);
+  assign off_zero_taken = (ZW + 1)'(off_zero) + carried_z;
+  assign off_min_taken  = (ZW + 1)'(off_min) + carried_z;
 
   x_t              x_i_q;
   q_t              q_i_q;
@@ -484,12 +581,12 @@ module ag_cbs_solver
   always_ff @(posedge clk_i) begin
     fine_i_q         <= fine_h;
     high_i_q         <= side_high;
-    x_i_q            <= side_high ? delta_p : -delta_p;
+    x_i_q            <= x_sat(side_high ? taken_high : taken_low);
     q_i_q            <= side_high ? charge_p : (charge_p == QMin) ? QMax : -charge_p;
     xsq_i_q          <= delta_sq;
     rad_negative_i_q <= rad_negative;
-    off_zero_i_q     <= off_zero;
-    off_min_i_q      <= off_min;
+    off_zero_i_q     <= z_sat(off_zero_taken);
+    off_min_i_q      <= z_sat(off_min_taken);
   end
 
   // SQUARE ROOT, READY IN STAGE 17
@@ -578,6 +675,16 @@ module ag_cbs_solver
   );
 
   // STAGES 24 TO 39 AND 47: EARLY RESULT, LIMITS AND RESULT
+  logic signed [TqW-1:0] end_extra;
+  logic [CycW-1:0] one_end_pos;
+  logic [CycW-1:0] one_held_pos;
+  logic one_held;
+  logic one_single;
+  logic one_high;
+  logic [CycW-1:0] one_duty;
+  period_t one_period;
+  logic high_sol;
+  logic limited_sol;
   logic signed [TqW-1:0] on_sol;
   logic signed [TqW-1:0] hold_sol;
   logic signed [TqW-1:0] off_sol;
@@ -612,9 +719,12 @@ module ag_cbs_solver
       .on_sol_o      (on_sol),
       .hold_sol_o    (hold_sol),
       .off_sol_o     (off_sol),
+      .high_sol_o    (high_sol),
+      .limited_sol_o (limited_sol),
       .valid_last_i  (valid_q[CbsLatency-1]),
       .on_change_i   (on_change),
       .off_change_i  (off_change),
+      .extra_i       (end_extra),
       .early_o       (early_o),
       .sol_o         (sol_o)
   );
@@ -637,8 +747,31 @@ module ag_cbs_solver
       .t_on_i      (on_sol),
       .t_hold_i    (hold_sol),
       .t_off_i     (off_sol),
+      .high_i      (high_sol),
+      .limited_i   (limited_sol),
       .on_change_o (on_change),
-      .off_change_o(off_change)
+      .off_change_o(off_change),
+      .end_pos_o   (one_end_pos),
+      .held_pos_o  (one_held_pos),
+      .held_o      (one_held),
+      .single_o    (one_single),
+      .high_o      (one_high),
+      .duty_o      (one_duty),
+      .period_o    (one_period)
+  );
+
+  // STAGES 43 TO 46: TICKS A ONE-PHASE END CROSSES
+  ag_cbs_solver_crossing u_crossing (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .end_pos_i (one_end_pos),
+      .held_pos_i(one_held_pos),
+      .held_i    (one_held),
+      .single_i  (one_single),
+      .high_i    (one_high),
+      .duty_i    (one_duty),
+      .period_i  (one_period),
+      .extra_o   (end_extra)
   );
 
   // ASSERTIONS

@@ -32,6 +32,7 @@ module ag_cbs_solver_window
     input  logic signed [       CurW-1:0]         o_max_i,
     input  logic signed [       CurW-1:0]         o_min_i,
     input  logic signed [       CurW-1:0]         o_mean_i,        // sum of o_j over N
+    input  logic signed [       CurW-1:0]         carried_i,       // ripple carried to the takeover
     input  logic        [NumPhases-1:0][CycW-1:0] phase_i,
     input  phase_mask_t                           take_i,
     input  logic        [        MtW-1:0]         m1t_i,
@@ -45,8 +46,14 @@ module ag_cbs_solver_window
     input  logic        [         RW-1:0]         rad_i,           // radicand of that side
     // Stage 13
     output logic                                  limited_o,       // P above the ramp margin
+    output logic        [       CycW-1:0]         ramp_fraction_o, // of the ramp bound, in cycles
+    // Stage 19
+    output logic        [       CycW-1:0]         start_fraction_o, // of G, in cycles
+    // Stage 22
+    input  logic signed [     CurW+3:0]         ripple_start_i,  // summed ripple at the hold's start
+    input  logic signed [     CurW+3:0]         ripple_takeover_i, // and at the takeover
     // Stage 23
-    output logic signed [     CurW+3:0]         hold_level_o,    // H, saturated where it is used
+    output logic signed [     CurW+3:0]         hold_level_o,    // level held, saturated where used
     output logic signed [        TqW-1:0]         first_o,         // first ramp of the limited solution
     output logic                                  lowered_o        // the hold bound lowered H
 );
@@ -93,6 +100,12 @@ module ag_cbs_solver_window
 
   function automatic a_t a_sat(logic signed [AW+3:0] value);
     return (value > (AW + 4)'(AMax)) ? AMax : (value < (AW + 4)'(AMin)) ? AMin : a_t'(value);
+  endfunction
+
+  function automatic logic signed [XW-1:0] x_sat(logic signed [AW+3:0] value);
+    localparam logic signed [XW-1:0] XMax = {1'b0, {(XW - 1) {1'b1}}};
+    return (value > (AW + 4)'(XMax)) ? XMax : (value < -(AW + 4)'(XMax)) ? -XMax :
+        XW'(value);
   endfunction
 
   function automatic tq_t tq_sat(logic signed [TrW+1:0] value);
@@ -149,7 +162,8 @@ module ag_cbs_solver_window
   // STAGE 10: RAMP MARGINS AND THE CURRENT TO THE RAMP BOUND
   // H_r = N I_MAX - o_max + o_mean - i_load on the high side, and
   // i_load - N I_MIN + o_min - o_mean on the low side, and a = H_r + delta' or
-  // H_r - delta' from the same terms.
+  // H_r - delta' from the same terms. The ramp starts from the sum at the
+  // takeover, so the ripple carried there is taken off delta'.
   logic signed [XW-1:0] delta_i;
 
   ag_cbs_solver_delay #(
@@ -185,11 +199,19 @@ module ag_cbs_solver_window
   assign margin_high = base_high - (CurW + 4)'(o_max_i) + (CurW + 4)'(o_mean_i);
   assign margin_low  = base_low + (CurW + 4)'(o_min_i) - (CurW + 4)'(o_mean_i);
 
+  logic signed [AW+3:0] carried_ten;
+  logic signed [XW-1:0] delta_j_q;  // delta' at the takeover
+
+  assign carried_ten = carried_i >>> (CurFracW - 10);
+
   always_ff @(posedge clk_i) begin
     hr_high_j_q <= cur_sat(margin_high);
     hr_low_j_q  <= cur_sat(margin_low);
-    a_high_j_q  <= a_sat((AW + 4)'(margin_high >>> (CurFracW - 10)) + (AW + 4)'(delta_i));
-    a_low_j_q   <= a_sat((AW + 4)'(margin_low >>> (CurFracW - 10)) - (AW + 4)'(delta_i));
+    a_high_j_q  <= a_sat((AW + 4)'(margin_high >>> (CurFracW - 10)) + (AW + 4)'(delta_i) -
+                         carried_ten);
+    a_low_j_q   <= a_sat((AW + 4)'(margin_low >>> (CurFracW - 10)) - (AW + 4)'(delta_i) +
+                         carried_ten);
+    delta_j_q   <= x_sat((AW + 4)'(delta_i) - carried_ten);
     cyc_m1_j_q  <= cyc_m1_j;
     cyc_m2_j_q  <= cyc_m2_j;
   end
@@ -296,7 +318,7 @@ module ag_cbs_solver_window
   logic signed [XW-1:0] delta_l;
 
   ag_cbs_solver_delay #(
-      .Width(NumPhases * EW + 2 * EW + NumPhases * CycW + NumPhases + 3 * CycW + 1 + 2 * MtW + PeriodW + XW),
+      .Width(NumPhases * EW + 2 * EW + NumPhases * CycW + NumPhases + 3 * CycW + 1 + 2 * MtW + PeriodW),
       .Depth(3)
   ) u_delay_side_terms (
       .clk_i (clk_i),
@@ -312,8 +334,7 @@ module ag_cbs_solver_window
         duty_prod_i,
         m1t_i,
         m2t_i,
-        period_i,
-        delta_i
+        period_i
       }),
       .data_o({
         offset_l,
@@ -326,9 +347,18 @@ module ag_cbs_solver_window
         duty_prod_l,
         m1t_l,
         m2t_l,
-        period_l,
-        delta_l
+        period_l
       })
+  );
+
+  ag_cbs_solver_delay #(
+      .Width(XW),
+      .Depth(2)
+  ) u_delay_delta_l (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(delta_j_q),
+      .data_o(delta_l)
   );
 
   logic signed [CycProdW-1:0] ramp_sel;
@@ -611,6 +641,24 @@ module ag_cbs_solver_window
     bound_v_q      <= bound_u;
   end
 
+  // Side held to stage 22, and the fractions the hold average takes
+  logic high_v;
+  logic [CycW-1:0] ramp_fraction_m_q;
+
+  always_ff @(posedge clk_i) begin
+    ramp_fraction_m_q <= ramp_fraction;
+  end
+
+  ag_cbs_solver_delay #(
+      .Width(1),
+      .Depth(10)
+  ) u_delay_high_avg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(high_l_q),
+      .data_o(high_v)
+  );
+
   // STAGE 23: HOLD NO EARLIER THAN THE TAKEOVER
   // A start before the takeover means the hold is due at once, so the first
   // ramp has no length and the level is the present current, H = -x.
@@ -627,14 +675,21 @@ module ag_cbs_solver_window
   );
 
   logic start_past;
+  logic signed [CurW+3:0] level_start;
+  logic signed [CurW+3:0] ripple_start;
   logic signed [CurW+3:0] hold_level_w_q;
   tq_t first_w_q;
   logic lowered_w_q;
 
-  assign start_past = bound_v_q && (first_v_q < 0);
+  assign start_past   = bound_v_q && (first_v_q < 0);
+  assign level_start  = start_past ? (CurW + 4)'(present_v) <<< (CurFracW - 10) : hold_level_v_q;
+  assign ripple_start = (first_v_q < 0) ? ripple_takeover_i : ripple_start_i;
 
+  // The sum holds the level at the hold's start less the summed ripple there,
+  // on either side of the load. A hold that would start before the takeover
+  // starts there.
   always_ff @(posedge clk_i) begin
-    hold_level_w_q <= start_past ? (CurW + 4)'(present_v) <<< (CurFracW - 10) : hold_level_v_q;
+    hold_level_w_q <= high_v ? level_start - ripple_start : level_start + ripple_start;
     first_w_q      <= start_past ? '0 : first_v_q;
     lowered_w_q    <= lowered_v_q;
   end
@@ -648,6 +703,8 @@ module ag_cbs_solver_window
   assign hold_level_o = hold_level_w_q;
   assign first_o = first_w_q;
   assign lowered_o = lowered_w_q;
+  assign ramp_fraction_o = ramp_fraction_m_q;
+  assign start_fraction_o = earliest_s_q[CycW-1:0];
 
   // ASSERTIONS
   `AG_ASSERT_NEVER(StartAhead_A, !$isunknown(earliest_s_q) && earliest_s_q > 0)
