@@ -649,14 +649,18 @@ bits (``k = 1 / (inv_m1 + inv_m2)`` and ``D = k inv_m1``). These values and
 
 - they were made for the request's phase count (``inv_m2 slope_down`` is near
   ``1 / N``),
-- neither inverse is saturated (``m`` at least 1/16 current LSB per tick),
-- the background values were made from the same ``inv_m1``, ``inv_m2`` and
-  ``slope_down`` that the request sees (they follow a change after 14 clocks).
+- neither inverse is saturated (``m`` at least 1/16 current LSB per tick).
+
+The background values follow a refresh of the terms after 14 clocks. A request
+in that gap takes them together with the ``inv_m1`` and ``inv_m2`` they were
+made from, so its phases take part in the current window as at any other
+clock. The set is one refresh old, which moves an instant by far less than a
+tick.
 
 Otherwise the solver falls back to ``N slope_up``, ``N slope_down``,
 ``duty_ff`` and its own reciprocals of ``m1`` and ``m2``. The fallback keeps the
-solver correct through a refresh of the terms and a change of the phase count,
-at the accuracy of the slope terms.
+solver correct through a change of the phase count, at the accuracy of the
+slope terms.
 
 Current window
 ~~~~~~~~~~~~~~

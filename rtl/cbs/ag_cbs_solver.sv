@@ -80,8 +80,10 @@ module ag_cbs_solver
   // The plant's inverse slopes are exact to 24 bits, while N times the slope
   // terms is only as good as those, so the slopes, k and D derived from the
   // former are used whenever they were made for the request's phase count.
+  // They trail a refresh of the terms by 14 clocks, and a request in that gap
+  // takes them together with the inverse slopes they were made from, so that
+  // its phases still take part in the window.
   logic                 fine_valid;
-  slope_t               fine_slope_down;
   inv_plant_t           fine_inv_m1;
   inv_plant_t           fine_inv_m2;
   phase_cnt_t           fine_n;
@@ -97,7 +99,6 @@ module ag_cbs_solver
       .rst_ni      (rst_ni),
       .terms_i     (terms_i),
       .valid_o     (fine_valid),
-      .slope_down_o(fine_slope_down),
       .inv_m1_o    (fine_inv_m1),
       .inv_m2_o    (fine_inv_m2),
       .n_o         (fine_n),
@@ -108,9 +109,7 @@ module ag_cbs_solver
       .duty_o      (fine_duty)
   );
 
-  assign fine = fine_valid && terms_i.valid && (fine_inv_m1 == terms_i.inv_m1) &&
-      (fine_inv_m2 == terms_i.inv_m2) && (fine_slope_down == terms_i.slope_down) &&
-      (fine_n == req_i.n_active);
+  assign fine = fine_valid && terms_i.valid && (fine_n == req_i.n_active);
 
   // STAGE 1: STATE AND SLOPES
   logic signed [DiffW-1:0] tau_diff;
@@ -208,8 +207,8 @@ module ag_cbs_solver
   isum_val_t i_load_q;
 
   always_ff @(posedge clk_i) begin
-    inv_m1_q <= terms_i.inv_m1;
-    inv_m2_q <= terms_i.inv_m2;
+    inv_m1_q <= fine ? fine_inv_m1 : terms_i.inv_m1;
+    inv_m2_q <= fine ? fine_inv_m2 : terms_i.inv_m2;
     fine_q <= fine;
     k_fine_q <= fine_k;
     duty_fine_q <= fine_duty;

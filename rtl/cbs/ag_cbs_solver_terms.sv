@@ -10,8 +10,7 @@ module ag_cbs_solver_terms
     input  logic                     rst_ni,
     input  plant_terms_t             terms_i,
     output logic                     valid_o,
-    output slope_t                   slope_down_o,  // terms the outputs were made from
-    output logic         [InvMW-1:0] inv_m1_o,
+    output logic         [InvMW-1:0] inv_m1_o,      // inverse slopes the outputs were made from
     output logic         [InvMW-1:0] inv_m2_o,
     output phase_cnt_t               n_o,           // phase count the inverse slopes were made for
     output logic         [   MW-1:0] m1_o,
@@ -179,13 +178,13 @@ module ag_cbs_solver_terms
   end
 
   ag_cbs_solver_delay #(
-      .Width(2 * InvMW + SlopeW),
+      .Width(2 * InvMW),
       .Depth(Depth + 1)
   ) u_delay_src (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({terms_i.inv_m1, terms_i.inv_m2, terms_i.slope_down}),
-      .data_o({inv_m1_o, inv_m2_o, slope_down_o})
+      .data_i({terms_i.inv_m1, terms_i.inv_m2}),
+      .data_o({inv_m1_o, inv_m2_o})
   );
 
   ag_cbs_solver_delay #(
