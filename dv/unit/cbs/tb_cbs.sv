@@ -442,6 +442,48 @@ module tb_cbs;
     drain();
   endtask
 
+  // REFRESH
+  // A Vin beat one LSB off refreshes the plant terms, and the solver's own
+  // terms follow that refresh 14 clocks later. Limited requests in the 12
+  // clocks after the refresh are solved with the set from before it, so the
+  // model keeps the old Vin for them, and their phases must still take part
+  // in the window.
+  localparam int RefreshGap = 12;
+
+  task automatic refresh_requests(int configs, int per_config);
+    for (int k = 0; k < configs; k++) begin
+      apply_config(KindLimited);
+      for (int n = 0; n < per_config; n++) begin
+        plant_terms_t old_terms;
+        int waited;
+        int new_code;
+        new_code = c_vin_code + ((n % 2 == 0) ? 1 : -1);
+        old_terms = terms;
+        step();
+        vin.beat = 1'b1;
+        vin.ok   = 1'b1;
+        vin.code = vincode_t'(new_code);
+        vin.ts   = now;
+        step();
+        vin.beat = 1'b0;
+        waited = 0;
+        while (terms.inv_m1 == old_terms.inv_m1 && terms.inv_m2 == old_terms.inv_m2 &&
+               waited < RefreshClocks) begin
+          step();
+          waited++;
+        end
+        if (waited >= RefreshClocks) fail("no refresh of the plant terms after a Vin change");
+        burst(KindLimited, RefreshGap, 0);
+        drain();
+        c_vin_code = new_code;
+        cfg_plant.vin_mv = 16'(c_vin_code * VinMvPerLsb);
+        vin_code = vincode_t'(c_vin_code);
+        cbs_ref_config(c_l_nh, c_c_uf, c_esr_uohm, c_vin_code, c_vref, c_phases, c_i_max, c_i_min,
+                       c_t_on_max, c_t_off_max, c_t_hold_max, c_min_on, c_headroom);
+      end
+    end
+  endtask
+
   // RESET
   task automatic reset(int clocks);
     rst_n = 1'b0;
@@ -556,6 +598,11 @@ module tb_cbs;
         need("projections over a high-side interval", cbs_ref_count(CountSegFree + 1), 1_000);
         need("projections over a low-side interval", cbs_ref_count(CountSegFree + 2), 1_000);
         need("projections over a hold", cbs_ref_count(CountSegFree + 3), 1_000);
+      end
+      "cbs_solve_refresh": begin
+        refresh_requests(30, 16);
+        minimum = 3_000;
+        need("limited results", cbs_ref_count(CountLimited), 1_000);
       end
       "cbs_solve_throughput": begin
         throughput();
