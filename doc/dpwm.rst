@@ -58,6 +58,10 @@ Ports
      - Latest cycle average of phase p's current, 93.75 mA per LSB, from the
        phase manager. 0 for a phase that is not active, and 1023 for a phase
        that has joined and has no average yet.
+   * - ``isum_i``
+     - in
+     - Summed current of the sense front end, one beat with every voltage
+       beat. Used by the hold loop only.
    * - ``duty_ff_i``
      - in
      - Vo / Vin, Q0.16, from the plant terms.
@@ -439,12 +443,13 @@ During the hold, phase p asks for the high side while its own carrier is below
 ``max(K_h[p] - C[p], 0)``, with the phase's dead-time compensation of the cycle,
 and for the low side otherwise. The hold's on-time
 ``T_h = floor(hold_duty * P / 2^12)`` has 4 fraction bits and uses the period
-in force when the load was seen. ``K_h[p]`` is ``T_h >> 4`` plus a carry that
-each phase forms at every carrier start by the rule of the modulator's dither,
-from a 4-bit hold accumulator of its own. The accumulator moves in and outside
-a hold and is cleared with dither off. The hold duty therefore goes through the
-same dither and compensation as the modulator's, and a long hold keeps the mean
-on-time of the modulator at that duty.
+in force when the load was seen. Each phase adds the hold trim ``u[p]`` (below)
+to it and limits the sum to the on-time range, ``T_p = T_h + u[p]``.
+``K_h[p]`` is ``T_p >> 4`` plus a carry that each phase forms at every carrier
+start by the rule of the modulator's dither, from a 4-bit hold accumulator of
+its own. The accumulator moves in and outside a hold and is cleared with dither
+off. The hold duty therefore goes through the same dither and compensation as
+the modulator's.
 
 The override reports its progress in ``override_state_o`` in every cycle, from
 its own registers:
@@ -476,6 +481,38 @@ intervals are all 0 acts as an abort. Neither ``kill_i`` nor ``run_i`` stops the
 sequencer, though they still act on the gates. Disabled phases stay off. An
 enabled phase that has not started follows the sequence like the others,
 because the solver counts every active phase.
+
+Hold loop
+~~~~~~~~~
+
+The hold duty is a preset, and an error of a tick a period moves every phase's
+current by a tick's worth of the high-side slope each period, so a hold of
+thousands of ticks would leave its level. A loop on the summed current
+(``isum_i``) therefore trims the hold's on-time of every phase by the same
+amount:
+
+- the first beat of ``isum_i`` with ``ok`` high in the hold gives the target
+  ``I_t``,
+- windows of ``P`` cycles follow that beat back to back, and each window's
+  mean ``I_w`` of the valid beats in it is formed (the count's reciprocal to
+  six bits),
+- at the end of each window, with ``e = I_w - I_t`` and
+  ``g = N (slope_up + slope_down)``, the number of enabled phases ``N`` and
+  the integral term ``s``, the loop sets ``s = s - e / (8 g)`` and
+  ``u = s - e / (2 g)``, both in ticks with 4 fraction bits and limited to
+  +/-255 (just under 16 ticks).
+
+``g`` is the change of the summed current in one period for a tick of on-time
+on every phase, and its reciprocal is taken from the leading one and the five
+bits below it. The trim is ready five cycles after the window ends, and each
+phase takes it at its next carrier start and keeps it for that cycle. A window
+of one period holds every phase's ripple once, so the ripple cancels in the
+mean and a difference between the phases does not reach the trim. With a delay
+of about a period the loop stays damped for errors of ``g`` from 0.7 to 1.5.
+
+Outside a hold the target, the windows, ``s`` and ``u`` are cleared, and a
+phase drops its trim in the first cycle without the hold, so a hold always
+starts from the untrimmed on-time.
 
 Return to the carrier
 ~~~~~~~~~~~~~~~~~~~~~

@@ -547,6 +547,8 @@ module tb_top;
   `TB_TEST("evcap_cap_arm_read", test_evcap_cap_arm_read())
   `TB_TEST("rotation_in_event", test_rotation_in_event())
   `TB_TEST("tdet_window_commit", test_tdet_window_commit())
+  `TB_TEST("tob_hold_window_release", test_tob_hold_window_release())
+  `TB_TEST("tob_hold_window_ramp", test_tob_hold_window_ramp())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its

@@ -15,6 +15,7 @@ module ag_dpwm
     input  phase_mask_t                 oc_cut_i,
     input  logic                        low_disable_i,
     input  ival_t       [NumPhases-1:0] iph_avg_i,
+    input  isum_t                       isum_i,
     input  duty_t                       duty_ff_i,
     input  slope_t                      slope_up_i,
     input  slope_t                      slope_down_i,
@@ -94,8 +95,38 @@ module ag_dpwm
       .comp_o       (dead_comp)
   );
 
+  // HOLD LOOP
+  localparam int unsigned HoldTrimW = 9;  // signed ticks with 4 fraction bits
+
+  phase_mask_t                 phase_enable;
+  logic                        hold_running;
+  logic signed [HoldTrimW-1:0] hold_trim;
+  phase_cnt_t                  enabled_count;
+
+  assign hold_running = override_busy & override_hold;
+
+  always_comb begin
+    enabled_count = '0;
+    for (int p = 0; p < NumPhases; p++) begin
+      enabled_count = enabled_count + phase_cnt_t'(phase_enable[p]);
+    end
+  end
+
+  ag_dpwm_hold_loop #(
+      .HoldTrimW(HoldTrimW)
+  ) u_hold_loop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .hold_i      (hold_running),
+      .period_i    (period),
+      .phases_i    (enabled_count),
+      .isum_i      (isum_i),
+      .slope_up_i  (slope_up_i),
+      .slope_down_i(slope_down_i),
+      .trim_o      (hold_trim)
+  );
+
   // PHASES
-  phase_mask_t phase_enable;
   phase_mask_t modulator_high;
   phase_mask_t hold_high;
   phase_mask_t ask_high;
@@ -123,7 +154,9 @@ module ag_dpwm
   end
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_phase
-    ag_dpwm_modulator u_modulator (
+    ag_dpwm_modulator #(
+        .HoldTrimW(HoldTrimW)
+    ) u_modulator (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .duty_i        (duty_i[p]),
@@ -134,6 +167,8 @@ module ag_dpwm
         .release_i     (override_release),
         .min_on_i      (cfg_i.min_on),
         .hold_time_i   (hold_time),
+        .hold_i        (hold_running),
+        .hold_trim_i   (hold_trim),
         .dead_comp_i   (dead_comp[p]),
         .high_o        (modulator_high[p]),
         .hold_high_o   (hold_high[p])

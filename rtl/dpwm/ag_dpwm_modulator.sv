@@ -1,20 +1,24 @@
 // Trailing-edge modulator of one phase with sigma-delta dither of the on-time fraction.
 module ag_dpwm_modulator
   import ag_pkg::*;
-(
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  duty_t                  duty_i,
-    input  period_t                period_ahead_i,  // in force three cycles later
-    input  logic                   cstart_next_i,
-    input  logic                   dither_en_i,
-    input  logic                   enable_i,
-    input  logic                   release_i,       // override ends at this edge
-    input  logic    [MinTimeW-1:0] min_on_i,
-    input  ontime_t                hold_time_i,
-    input  logic    [     DeadW:0] dead_comp_i,     // dead time the current hands to the high side
-    output logic                   high_o,
-    output logic                   hold_high_o
+#(
+    parameter int unsigned HoldTrimW = 9
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  duty_t                   duty_i,
+    input  period_t                 period_ahead_i,  // in force three cycles later
+    input  logic                    cstart_next_i,
+    input  logic                    dither_en_i,
+    input  logic                    enable_i,
+    input  logic                    release_i,       // override ends at this edge
+    input  logic    [ MinTimeW-1:0] min_on_i,
+    input  ontime_t                 hold_time_i,
+    input  logic                    hold_i,          // the override runs its hold
+    input  logic    [HoldTrimW-1:0] hold_trim_i,     // signed, Q.4 ticks
+    input  logic    [      DeadW:0] dead_comp_i,     // dead time the current hands to the high side
+    output logic                    high_o,
+    output logic                    hold_high_o
 );
 
   `include "ag_assert.svh"
@@ -162,26 +166,58 @@ module ag_dpwm_modulator
     end
   end
 
-  // HOLD DITHER
+  // HOLD ON-TIME
   // A hold can last thousands of ticks, so its on-time fraction is dithered
   // like the modulator's, by an accumulator of its own that moves at every
   // carrier start. A truncated hold ran up to a tick a cycle short of the
-  // modulator at the same duty.
+  // modulator at the same duty. The trim of the hold's current loop is taken
+  // at the carrier start and kept for the cycle, and it is dropped when the
+  // hold ends, so the next hold starts without it.
+  localparam int unsigned TrimmedW = OnTimeW + 2;
+  localparam ontime_t OnTimeMax = '1;
+
+  typedef logic signed [TrimmedW-1:0] trimmed_t;
+
   logic        [OnTimeFracW-1:0] hold_acc_q;
   logic                          hold_carry_q;
+  logic        [  HoldTrimW-1:0] hold_trim_q;
+  logic        [  HoldTrimW-1:0] trim_now;
+  trimmed_t                      trimmed;
+  ontime_t                       hold_on;
   dither_sum_t                   hold_sum;
   carrier_t                      hold_ticks;
 
-  assign hold_sum   = dither_sum_t'(hold_acc_q) + dither_sum_t'(hold_time_i[OnTimeFracW-1:0]);
-  assign hold_ticks = carrier_t'(hold_time_i[OnTimeW-1:OnTimeFracW]) + carrier_t'(hold_carry_q);
+  assign trim_now = cstart_next_i ? hold_trim_i : hold_trim_q;
+  assign trimmed  = trimmed_t'({2'b00, hold_time_i}) + trimmed_t'(signed'(trim_now));
+
+  always_comb begin
+    if (trimmed < 0) begin
+      hold_on = '0;
+    end else if (trimmed > trimmed_t'({2'b00, OnTimeMax})) begin
+      hold_on = OnTimeMax;
+    end else begin
+      hold_on = ontime_t'(trimmed);
+    end
+  end
+
+  assign hold_sum   = dither_sum_t'(hold_acc_q) + dither_sum_t'(hold_on[OnTimeFracW-1:0]);
+  assign hold_ticks = carrier_t'(hold_on[OnTimeW-1:OnTimeFracW]) + carrier_t'(hold_carry_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_acc_q   <= '0;
       hold_carry_q <= 1'b0;
-    end else if (cstart_next_i) begin
-      hold_acc_q   <= dither_en_i ? hold_sum[OnTimeFracW-1:0] : '0;
-      hold_carry_q <= dither_en_i & hold_sum[OnTimeFracW];
+      hold_trim_q  <= '0;
+    end else begin
+      if (cstart_next_i) begin
+        hold_acc_q   <= dither_en_i ? hold_sum[OnTimeFracW-1:0] : '0;
+        hold_carry_q <= dither_en_i & hold_sum[OnTimeFracW];
+      end
+      if (cstart_next_i) begin
+        hold_trim_q <= hold_trim_i;
+      end else if (!hold_i) begin
+        hold_trim_q <= '0;
+      end
     end
   end
 

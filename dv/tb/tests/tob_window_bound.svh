@@ -208,3 +208,45 @@ task automatic test_tob_window_provisional();
     bound_step(op, high, where, events, killed);
   end
 endtask
+
+// LONG HOLDS AT THE WINDOW
+// The cases above with 60,000 clocks at the load before each step, so the
+// conduction slope has settled when the event comes.
+localparam int HoldSteadyClocks = 60_000;
+localparam int HoldWindowSteps = 4;
+
+task automatic test_tob_hold_window_release();
+  tb_op_t op;
+  int events;
+  bit killed;
+  tb_watchdog(6_000_000);
+  op = tb_op(6, 998, 12000, 1000, 30.0 / (6 * RatedPhaseAmps));
+  bound_start(op, tb_op(8, 1000, 12000, 1000, 0.0), 'h106, 1450, 600);
+  bound_window(295, -14);
+  killed = 1'b0;
+  for (int n = 0; n < HoldWindowSteps && !killed; n++) begin
+    tob_load_slow(128.0, HoldSteadyClocks * ClockPs / 1.0e6);
+    bound_step(op, 30.0, $sformatf("tob_hold_window_release release %0d", n), events, killed);
+  end
+  if (!killed) tob_expect_recovered(1.0, "tob_hold_window_release");
+endtask
+
+task automatic test_tob_hold_window_ramp();
+  tb_op_t op;
+  int events;
+  bit killed;
+  tb_watchdog(6_000_000);
+  op = tb_op(6, 1328, 12000, 1000, 30.0 / (6 * RatedPhaseAmps));
+  bound_start(op, tb_op(8, 1000, 12000, 1000, 0.0), 'h106, 1450, 600);
+  bound_window(285, -4);
+  killed = 1'b0;
+  for (int n = 0; n < HoldWindowSteps && !killed; n++) begin
+    tb_wait_clocks(HoldSteadyClocks);
+    bound_step(op, 128.0, $sformatf("tob_hold_window_ramp step %0d", n), events, killed);
+    if (killed) break;
+    tb_load(30.0, HoldRampClocks * ClockPs / 1000.0);
+    tb_wait_clocks(HoldRampClocks);
+    tob_wait_closed(400_000);
+  end
+  if (!killed) tob_expect_recovered(1.0, "tob_hold_window_ramp");
+endtask

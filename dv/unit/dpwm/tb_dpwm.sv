@@ -34,6 +34,7 @@ module tb_dpwm;
   phase_mask_t                 oc_cut;
   logic                        low_disable;
   ival_t       [NumPhases-1:0] iph_avg;
+  isum_t                       isum;
   duty_t                       duty_ff;
   slope_t                      slope_up;
   slope_t                      slope_down;
@@ -63,6 +64,7 @@ module tb_dpwm;
       .oc_cut_i       (oc_cut),
       .low_disable_i  (low_disable),
       .iph_avg_i      (iph_avg),
+      .isum_i         (isum),
       .duty_ff_i      (duty_ff),
       .slope_up_i     (slope_up),
       .slope_down_i   (slope_down),
@@ -458,6 +460,7 @@ module tb_dpwm;
   initial begin
     rst_n          = 1'b0;
     errors         = 0;
+    isum           = '0;
     compare_en     = 1'b0;
     track_en       = 1'b0;
     kill_left      = 0;

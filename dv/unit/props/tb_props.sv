@@ -33,6 +33,7 @@ module tb_props;
   phase_mask_t                 oc_cut;
   logic                        low_disable;
   ival_t       [NumPhases-1:0] iph_avg;
+  isum_t                       isum;
   duty_t                       duty_ff;
   slope_t                      slope_up;
   slope_t                      slope_down;
@@ -59,6 +60,7 @@ module tb_props;
       .oc_cut_i       (oc_cut),
       .low_disable_i  (low_disable),
       .iph_avg_i      (iph_avg),
+      .isum_i         (isum),
       .duty_ff_i      (duty_ff),
       .slope_up_i     (slope_up),
       .slope_down_i   (slope_down),
@@ -140,6 +142,7 @@ module tb_props;
     oc_cut = '0;
     low_disable = 1'b0;
     duty_ff = duty_t'(16'h1555);
+    isum = '0;
     slope_up = slope_t'($urandom);
     slope_down = slope_t'($urandom);
     for (int p = 0; p < NumPhases; p++) begin

@@ -1,0 +1,321 @@
+// Common trim of the override's hold on-time that keeps the summed current at its hold level.
+module ag_dpwm_hold_loop
+  import ag_pkg::*;
+#(
+    parameter int unsigned HoldTrimW = 9
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        hold_i,        // the override runs its hold
+    input  period_t                     period_i,
+    input  phase_cnt_t                  phases_i,      // enabled phases
+    input  isum_t                       isum_i,
+    input  slope_t                      slope_up_i,
+    input  slope_t                      slope_down_i,
+    output logic signed [HoldTrimW-1:0] trim_o         // ticks, 4 fraction bits
+);
+
+  `include "ag_assert.svh"
+
+  // WIDTHS
+  localparam int unsigned CountW = 7;
+  localparam int unsigned AccW = ISumW + CountW;
+  localparam int unsigned MantW = 5;  // bits below the leading one
+  localparam int unsigned EntryW = 10;  // 1 / (1 + m / 32), Q1.9
+  localparam int unsigned EntryFracW = 9;
+  localparam int unsigned CountExpW = $clog2(CountW);
+  localparam int unsigned SlopeSumW = SlopeW + 1;
+  localparam int unsigned GainSumW = SlopeSumW + PhaseCntW;
+  localparam int unsigned GainExpW = $clog2(GainSumW);
+  localparam int unsigned MeanProdW = AccW + EntryW + 1;
+  localparam int unsigned ErrW = ISumW + 1;
+  localparam int unsigned TickProdW = ErrW + EntryW + 1;
+  // A trim of u ticks on N phases moves the summed current by
+  // u N (slope_up + slope_down) a period. The error in current LSB times
+  // 2^(4 + SlopeFracW) / (N slope sum) is therefore the trim in Q.4 ticks that
+  // cancels it in one period.
+  localparam int unsigned TickShift = OnTimeFracW + SlopeFracW - EntryFracW;
+  localparam int unsigned TickWideW = TickProdW + TickShift;
+  localparam int unsigned PropShift = 1;  // proportional gain 1/2
+  localparam int unsigned IntegShift = 3;  // integral gain 1/8
+
+  typedef logic [CountW-1:0] count_t;
+  typedef logic signed [AccW-1:0] acc_t;
+  typedef logic [EntryW-1:0] entry_t;
+  typedef logic signed [MeanProdW-1:0] mean_prod_t;
+  typedef logic signed [ErrW-1:0] err_t;
+  typedef logic signed [TickWideW-1:0] tick_wide_t;
+  typedef logic signed [HoldTrimW-1:0] trim_t;
+  typedef logic signed [HoldTrimW:0] trim_sum_t;
+  typedef logic [GainSumW-1:0] gain_sum_t;
+
+  localparam trim_t TrimMax = trim_t'((1 << (HoldTrimW - 1)) - 1);
+  localparam trim_t TrimMin = -TrimMax;
+
+  // 1 / (1 + m / 32) in Q1.9, so a count below 64 is inverted to within the
+  // rounding of the entry
+  function automatic entry_t recip_entry(input logic [MantW-1:0] mant);
+    case (mant)
+      5'd0: return 10'd512;
+      5'd1: return 10'd496;
+      5'd2: return 10'd482;
+      5'd3: return 10'd468;
+      5'd4: return 10'd455;
+      5'd5: return 10'd443;
+      5'd6: return 10'd431;
+      5'd7: return 10'd420;
+      5'd8: return 10'd410;
+      5'd9: return 10'd400;
+      5'd10: return 10'd390;
+      5'd11: return 10'd381;
+      5'd12: return 10'd372;
+      5'd13: return 10'd364;
+      5'd14: return 10'd356;
+      5'd15: return 10'd349;
+      5'd16: return 10'd341;
+      5'd17: return 10'd334;
+      5'd18: return 10'd328;
+      5'd19: return 10'd321;
+      5'd20: return 10'd315;
+      5'd21: return 10'd309;
+      5'd22: return 10'd303;
+      5'd23: return 10'd298;
+      5'd24: return 10'd293;
+      5'd25: return 10'd287;
+      5'd26: return 10'd282;
+      5'd27: return 10'd278;
+      5'd28: return 10'd273;
+      5'd29: return 10'd269;
+      5'd30: return 10'd264;
+      default: return 10'd260;
+    endcase
+  endfunction
+
+  function automatic trim_t trim_sat_wide(input tick_wide_t value);
+    if (value > tick_wide_t'(TrimMax)) begin
+      return TrimMax;
+    end else if (value < tick_wide_t'(TrimMin)) begin
+      return TrimMin;
+    end else begin
+      return trim_t'(value);
+    end
+  endfunction
+
+  function automatic trim_t trim_sat(input trim_sum_t value);
+    if (value > trim_sum_t'(TrimMax)) begin
+      return TrimMax;
+    end else if (value < trim_sum_t'(TrimMin)) begin
+      return TrimMin;
+    end else begin
+      return trim_t'(value);
+    end
+  endfunction
+
+  // LOOP GAIN
+  // The slope sum moves with Vin and the phase count alone, so its reciprocal
+  // is formed in the background: the leading one and the five bits below it,
+  // then a table.
+  logic       [SlopeSumW-1:0] slope_sum_q;
+  phase_cnt_t                 phases_q;
+  gain_sum_t                  gain_sum_q;
+  logic       [ GainExpW-1:0] gain_exp;
+  logic       [    MantW-1:0] gain_mant;
+  logic       [ GainExpW-1:0] gain_exp_q;
+  entry_t                     gain_entry_q;
+
+  always_comb begin
+    gain_exp = '0;
+    for (int i = 0; i < GainSumW; i++) begin
+      if (gain_sum_q[i]) begin
+        gain_exp = GainExpW'(i);
+      end
+    end
+  end
+
+  assign gain_mant = MantW'((gain_sum_q << (GainSumW - 1 - int'(gain_exp))) >> (GainSumW - 1 - MantW));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slope_sum_q  <= '0;
+      phases_q     <= '0;
+      gain_sum_q   <= '0;
+      gain_exp_q   <= '0;
+      gain_entry_q <= '0;
+    end else begin
+      slope_sum_q  <= SlopeSumW'(slope_up_i) + SlopeSumW'(slope_down_i);
+      phases_q     <= phases_i;
+      gain_sum_q   <= gain_sum_t'(slope_sum_q) * gain_sum_t'(phases_q);
+      gain_exp_q   <= gain_exp;
+      gain_entry_q <= (gain_sum_q == '0) ? '0 : recip_entry(gain_mant);
+    end
+  end
+
+  // WINDOWS
+  // The first valid sum of the hold is the level the hold keeps. Windows of
+  // one period follow it back to back, so every phase's ripple cancels in a
+  // window's mean and a difference between the phases does not reach the
+  // trim.
+  logic    take;
+  logic    target_valid_q;
+  err_t    target_q;
+  period_t clocks_q;
+  logic    window_end;
+  acc_t    acc_q;
+  count_t  count_q;
+
+  assign take = isum_i.beat && isum_i.ok;
+
+  // The window is timed by its own count, not by the beat's timestamp
+  logic unused_ts;
+  assign unused_ts  = ^isum_i.ts;
+  assign window_end = target_valid_q && clocks_q == period_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_valid_q <= 1'b0;
+      target_q       <= '0;
+      clocks_q       <= '0;
+      acc_q          <= '0;
+      count_q        <= '0;
+    end else if (!hold_i) begin
+      target_valid_q <= 1'b0;
+      target_q       <= '0;
+      clocks_q       <= '0;
+      acc_q          <= '0;
+      count_q        <= '0;
+    end else if (!target_valid_q) begin
+      if (take) begin
+        target_valid_q <= 1'b1;
+        target_q       <= err_t'(isum_i.amps);
+        clocks_q       <= period_t'(1);
+      end
+    end else if (window_end) begin
+      clocks_q <= period_t'(1);
+      acc_q    <= take ? acc_t'(isum_i.amps) : '0;
+      count_q  <= take ? count_t'(1) : '0;
+    end else begin
+      clocks_q <= clocks_q + period_t'(1);
+      if (take && count_q != '1) begin
+        acc_q   <= acc_q + acc_t'(isum_i.amps);
+        count_q <= count_q + count_t'(1);
+      end
+    end
+  end
+
+  // WINDOW MEAN
+  logic                       closed;
+  logic                       closed_q;
+  acc_t                       closed_sum_q;
+  logic       [CountExpW-1:0] count_exp;
+  logic       [CountExpW-1:0] count_exp_q;
+  entry_t                     count_entry_q;
+  logic                       mean_valid_q;
+  err_t                       mean_q;
+  mean_prod_t                 mean_prod;
+
+  assign closed = hold_i && window_end && count_q != '0;
+
+  always_comb begin
+    count_exp = '0;
+    for (int i = 0; i < CountW; i++) begin
+      if (count_q[i]) begin
+        count_exp = CountExpW'(i);
+      end
+    end
+  end
+
+  assign mean_prod = mean_prod_t'(closed_sum_q) * mean_prod_t'(signed'({1'b0, count_entry_q}));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_q      <= 1'b0;
+      closed_sum_q  <= '0;
+      count_exp_q   <= '0;
+      count_entry_q <= '0;
+      mean_valid_q  <= 1'b0;
+      mean_q        <= '0;
+    end else begin
+      closed_q     <= closed;
+      mean_valid_q <= closed_q && hold_i;
+      if (closed) begin
+        closed_sum_q <= acc_q;
+        count_exp_q <= count_exp;
+        count_entry_q <= recip_entry(
+            MantW'((count_q << (CountW - 1 - int'(count_exp))) >> (CountW - 1 - MantW))
+        );
+      end
+      if (closed_q) begin
+        mean_q <= err_t'(mean_prod >>> (EntryFracW + int'(count_exp_q)));
+      end
+    end
+  end
+
+  // ERROR
+  logic err_valid_q;
+  err_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+    end else if (!hold_i) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+    end else begin
+      err_valid_q <= mean_valid_q;
+      if (mean_valid_q) begin
+        err_q <= mean_q - target_q;
+      end
+    end
+  end
+
+  // TRIM
+  // A proportional and an integral term, both in ticks, applied at each
+  // phase's next carrier start. The window's mean lags the trim by about a
+  // period, and these gains keep the loop damped for gain errors from 0.7 to
+  // 1.5 at every phase count.
+  tick_wide_t tick_wide;
+  logic       step_valid_q;
+  trim_t      prop_q;
+  trim_t      integ_step_q;
+  trim_t      integ_q;
+  trim_t      integ_next;
+  trim_t      trim_q;
+
+  assign tick_wide = tick_wide_t'(err_q) * tick_wide_t'(signed'({1'b0, gain_entry_q})) <<< TickShift;
+  assign integ_next = trim_sat(trim_sum_t'(integ_q) - trim_sum_t'(integ_step_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+      prop_q       <= '0;
+      integ_step_q <= '0;
+      integ_q      <= '0;
+      trim_q       <= '0;
+    end else if (!hold_i) begin
+      step_valid_q <= 1'b0;
+      prop_q       <= '0;
+      integ_step_q <= '0;
+      integ_q      <= '0;
+      trim_q       <= '0;
+    end else begin
+      step_valid_q <= err_valid_q;
+      if (err_valid_q) begin
+        prop_q       <= trim_sat_wide(tick_wide >>> (int'(gain_exp_q) + PropShift));
+        integ_step_q <= trim_sat_wide(tick_wide >>> (int'(gain_exp_q) + IntegShift));
+      end
+      if (step_valid_q) begin
+        integ_q <= integ_next;
+        trim_q  <= trim_sat(trim_sum_t'(integ_next) - trim_sum_t'(prop_q));
+      end
+    end
+  end
+
+  assign trim_o = trim_q;
+
+  // CHECKS
+  `AG_ASSERT(NoTrimOutsideHold, !hold_i |=> trim_q == '0)
+  `AG_ASSERT_NEVER(TrimPastLimit, trim_q > TrimMax || trim_q < TrimMin)
+  `AG_COVER(CoverTrimmed, hold_i && trim_q != '0)
+
+endmodule
