@@ -57,7 +57,16 @@ Ports
      - in
      - Latest cycle average of phase p's current, 93.75 mA per LSB, from the
        phase manager. 0 for a phase that is not active, and 1023 for a phase
-       that has joined and has no average yet.
+       that has joined and has no average yet. Not used while the
+       compensation takes the phase's latest sample (Dead-time compensation).
+   * - ``iph_i[p]``
+     - in
+     - Checked current samples of phase p from the sense front end, each with
+       its strobe time. Used by the dead-time compensation, see there.
+   * - ``now_i``
+     - in
+     - The sense front end's time base, one count a clock, against which the
+       strobe times are read.
    * - ``isum_i``
      - in
      - Summed current of the sense front end, one beat with every voltage
@@ -213,38 +222,89 @@ time at a threshold of the phase's own current moves a phase that crosses it by
 ``dead_lh / P`` of duty away from the others, faster than the balance loop
 pulls it back, and the phases split.
 
-The prediction uses the phase's current ``A`` from the phase manager (its cycle
-average, or during an override its latest sample), half the ripple ``h`` and
-the reciprocal ``r`` of the up slope, in ticks per current LSB::
+Each edge is predicted from the phase's current. Outside an override the
+phase manager's cycle average ``A`` is the current halfway between valley and
+peak. During an override a phase has no cycle average, and a single sample
+near the valley taken as the mean would compensate a valley that is well above
+zero, so in a hold the valley is predicted from the phase's latest sample
+instead. With half the ripple ``h`` and the reciprocal ``r`` of the up slope,
+in ticks per current LSB, the valley below zero ``V`` and the compensation
+``C`` are, in ticks::
 
-    on  = floor(duty_ff * P / 2^16)
-    h   = min(floor(slope_down * (P - on) / 2^13), 1023)
-    r   = min(floor(E[m] * 2^(14 - e)), 2^17 - 1)
-    C   = lim((h - A) * r + 2^10, dead_lh) + lim(2^10 - (h + A) * r, dead_hl)
+  V = (h - A) r                               from the cycle average
+  V = q d - u - S r                           from the latest sample
+  C = lim(V + 1/2, dead_lh) + lim(V - 2 h r + 1/2, dead_hl)
 
-    lim(x, d) = 0 when x < 0, otherwise min(floor(x / 2^11), max(d, 1))
+  on  = floor(duty_ff * P / 2^16)
+  h   = min(floor(slope_down * (P - on) / 2^13), 1023)
+  r   = min(floor(E[m] * 2^(14 - e)), 2^17 - 1)
+  q   = min(floor(slope_down * r / 2^7), 2^18 - 1)
 
-``P`` is the period in force. For ``r`` the up slope is written as
-``(1 + m / 32) * 2^e`` with ``e`` the position of its leading one and ``m`` the
-five bits below it (zeros fill in below bit 0), and
-``E[m] = round(2^10 / (2 + (2m + 1) / 32))`` is ``1 / (1 + m / 32)`` at the
-middle of its 1/32 step in units of 2^-9. An up slope of 0 gives
-``r = 2^17 - 1``. Each edge therefore takes ``(h - A) / slope_up`` or
-``-(h + A) / slope_up`` ticks, rounded half up, and nothing at a current
-above zero. The error of ``r`` is at most 1.6% for up slopes below 8 LSB per
-tick (0.75 A per tick) and at most 3.3% above.
+  lim(x, d) = 0 when x < 0, otherwise min(floor(x), max(d, 1))
+
+with ``r`` in units of 2^-11 and ``q`` in units of 2^-16, and each product
+cut to 2^-11 of a tick. ``P`` is the period in force. For ``r`` the up slope is written as ``(1 + m / 32) * 2^e`` with
+``e`` the position of its leading one and ``m`` the five bits below it (zeros
+fill in below bit 0), and ``E[m] = round(2^10 / (2 + (2m + 1) / 32))`` is
+``1 / (1 + m / 32)`` at the middle of its 1/32 step in units of 2^-9. An up
+slope of 0 gives ``r = 2^17 - 1``. ``q`` is the down slope in ticks of the up
+slope. The error of ``r`` is at most 1.6% for up slopes below 8 LSB per tick
+(0.75 A per tick) and at most 3.3% above.
+
+The latest sample ``S`` is moved from its strobe to the edge. It rises for
+``u`` ticks, the clocks from its strobe to the last cycle with the high side
+on, and falls for ``d`` ticks, the clocks from there (or from the strobe, if
+that came later) to the edge. The edge is the phase's next carrier start, or
+the start of a hold that follows the running low interval and comes first
+(Override). Each phase keeps:
+
+- ``S`` and its age ``a``, the clocks since its strobe. A beat of ``iph_i[p]``
+  with ``ok`` high sets ``S`` to its current and ``a`` to ``now_i - ts``
+  (modulo 2^16, limited to 1023), and ``a`` then counts up to 1023,
+- ``f``, the clocks since the high side was last on, up to 1023.
+
+With the carrier ``c`` and the override's ``remain`` of the same cycle, the
+phase is ``E = P - c`` ticks from its carrier start (0 for a carrier at or
+past ``P``). When a hold follows the running low interval and ``remain`` is
+below ``E``, the edge is the hold's start, ``e = remain`` ticks away, and
+``c_0 = c + remain`` is the phase's carrier there. Otherwise the edge is the
+carrier start, ``e = E`` and ``c_0 = 0``. Then ``u = a - min(a, f)`` and
+``d = min(min(a, f) + e, 1023)``.
+
+The sample is used while the override runs its hold, or a low interval that a
+hold follows, the phase is enabled and has a sample, and ``a`` is below 1023.
+Otherwise the cycle average is used.
+
+For a hold that starts part-way through a phase's pulse, the pulse starts a
+new low-to-high edge at ``c_0`` that the steady carrier does not have. Its
+node must still fall where the steady pulse's node falls, so that pulse takes::
+
+  C_0 = C(V + c_0) + lim(V + 1/2, dead_lh)
+        - min(c_0 + lim(V + c_0 + 1/2, dead_lh), max(dead_lh, 1))
+
+where ``C(x)`` is ``C`` formed from the valley ``x``. ``V + c_0`` is the
+valley of the steady carrier, one that was on the high side for ``c_0``
+ticks. ``C_0`` can be negative, and it then lengthens the pulse. With
+``c_0 = 0``, ``C_0 = C``.
 
 The terms come out of registered stages:
 
 - ``h`` in cycle n + 3 is formed from ``P`` of cycle n, ``duty_ff`` of cycle
   n - 1 and ``slope_down`` of cycle n + 1,
 - ``r`` in cycle n is formed from ``slope_up`` of cycle n - 3,
-- ``C`` in cycle n + 4 is formed from ``A`` of cycle n, ``r`` of cycles n and
-  n + 1 (the products ``h r`` and ``A r``), ``h`` of cycle n, and the dead
-  times and ``dt_comp_en`` of cycle n + 3.
+- ``q`` in cycle n + 1 is formed from ``slope_down`` of cycle n - 1 and ``r``
+  of cycle n,
+- ``C`` in cycle n + 4 is formed from the source, ``A`` or ``S``, with ``u``
+  and ``d``, all from ``a``, ``f``, ``c``, ``P``, ``remain``, ``A`` and the
+  override's state of cycle n, from ``r`` and ``q`` of cycle n + 1 (the
+  products ``S r``, ``A r`` and ``q d``), ``h`` and ``r`` of cycle n (the
+  product ``h r``), and from the dead times and ``dt_comp_en`` of cycle n + 3,
+- ``C_0`` in cycle n + 5 is formed from the same terms and ``c_0`` of cycle n,
+  with the dead times and ``dt_comp_en`` of cycle n + 3 for ``lim(V + 1/2,
+  dead_lh)`` and of cycle n + 4 for the rest.
 
-With ``dt_comp_en`` low, ``C`` is 0. The dead times count at least one tick, as
-the guard holds them.
+With ``dt_comp_en`` low, ``C`` and ``C_0`` are 0. The dead times count at least
+one tick, as the guard holds them.
 
 At its carrier start a phase takes ``C`` of that cycle from the pulse it
 starts, as given under Pulse skipping. Every phase uses its own current, so
@@ -440,8 +500,13 @@ the earliest, and each interval loses its dead time at the start. A high side
 already on at the load still keeps its minimum on-time.
 
 During the hold, phase p asks for the high side while its own carrier is below
-``max(K_h[p] - C[p], 0)``, with the phase's dead-time compensation of the cycle,
-and for the low side otherwise. The hold's on-time
+``K_h[p] - C_h[p]``, and for the low side otherwise. ``C_h[p]`` is the
+compensation ``C`` that the phase takes at each carrier start and keeps for the
+cycle, because later samples lie on the pulse itself. In the first cycle of a
+hold that follows a low interval every phase takes ``C_0`` of that cycle
+instead (Dead-time compensation) and keeps it until its next carrier start, so
+a phase whose carrier is still inside its on-time delivers the rest of its
+pulse as the steady carrier would. The hold's on-time
 ``T_h = floor(hold_duty * P / 2^12)`` has 4 fraction bits and uses the period
 in force when the load was seen. Each phase adds the hold trim ``u[p]`` (below)
 to it and limits the sum to the on-time range, ``T_p = T_h + u[p]``.
@@ -582,9 +647,10 @@ its own feature from the pins. A standalone guard is driven with random
 requests, kills, cuts, low disables and timing fields that change while it runs,
 and is compared with a model of the guard rules alone.
 
-Outside ``dpwm_random`` and ``dpwm_dead_comp`` every phase current is 200 LSB
-(18.75 A) against a half ripple of about 40 LSB, so no edge is compensated and the pulse widths
-that the tests measure are those of the uncompensated on-time.
+Outside ``dpwm_random``, ``dpwm_dead_comp`` and ``dpwm_dead_comp_sample`` every
+phase current is 200 LSB (18.75 A) against a half ripple of about 40 LSB and no
+sample beat comes, so no edge is compensated and the pulse widths that the
+tests measure are those of the uncompensated on-time.
 
 .. list-table::
    :header-rows: 1
@@ -613,13 +679,23 @@ that the tests measure are those of the uncompensated on-time.
        LSB. Then on-times above and below a ``min_on`` of 30 with both edges
        compensated: no pulse above it is skipped, and the widths and counts of
        the pulses follow Pulse skipping.
+   * - ``dpwm_dead_comp_sample``
+     - A hold after a low interval, with one sample a period on every phase,
+       strobed 60 or 200 ticks before its carrier start and seen 12 clocks
+       later, and the cycle average equal to the sample as during an override.
+       The compensation read from every hold pulse after the first period is
+       within one tick of the valley that the sample reaches along the down
+       slope, from ``(q d - S) / slope_up`` with both edges limited to their
+       dead times.
    * - ``dpwm_random``
      - Random duty jumps, active masks, ``run_i``, low disable, kills, OC cuts,
        override loads and aborts, timing fields and commits. Minimum on-times
        up to 255 against short on-times exercise pulse skipping. Phase currents
-       on both sides of the ripple, plant terms and ``dt_comp_en`` change at
-       random, so the compensation of either edge and the compensated hold
-       are compared with the model.
+       on both sides of the ripple, sample beats of any age (some marked not
+       ok), plant terms and ``dt_comp_en`` change at random, so the
+       compensation of either edge from either source, the hold's latched and
+       part-way compensation and the compensated hold are compared with the
+       model.
    * - ``dpwm_guard_fuzz``
      - Random requests into one guard, with both switches requested at times,
        and timing fields that change every few cycles.
@@ -657,16 +733,19 @@ Results
    * - Run
      - Result
    * - Every test, seed 1, in the simulator
-     - 12 of 12 pass
+     - 15 of 15 pass
    * - ``dpwm_random``, seeds 2 to 6, in the simulator
      - 5 of 5 pass
 
 The unit proofs (``make formal``, jobs ``dpwm`` and ``gate_guard``) pass with
-the graded compensation and the skipping on the uncompensated on-time. The
-graded compensation has not been through synthesis yet. Its stages are
-registered on both sides, and the widest of them is one 11 by 17 bit product
-per phase. The last synthesis of the block, with the earlier compensation, met
-3.0 ns at the slow corner with 52.0 ps of setup slack by ideal clocks. The runs
+the compensation from the advanced sample, the hold's part-way compensation
+and the skipping on the uncompensated on-time. Neither the graded compensation
+nor the compensation from the sample has been through synthesis yet. Their
+stages are registered on both sides. Each phase has two products in one stage,
+11 by 17 bits (the current and ``r``) and 10 by 18 bits (``d`` and ``q``), and
+a four-input add of 30 bits in the next. The last synthesis of the block, with
+the earlier compensation, met 3.0 ns at the slow corner with 52.0 ps of setup
+slack by ideal clocks. The runs
 in Verilator and the 60-seed run have not been repeated since the compensation
 was added. The last figures before it were 660 of 660 over seeds 1 to 60, and
 7,222 cells and 846 registers for the unit alone.

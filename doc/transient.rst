@@ -765,14 +765,18 @@ high-side slope a phase in every period. For the same reason the DPWM dithers
 the hold's on-time as it does the modulator's (DPWM, Override). Cut to whole
 ticks, the hold would run up to one tick a period short of the preset duty.
 
-The preset is no better than its pre-event mean and the learned slope, and near
-zero current the dead-time compensation of the hold works from single samples,
-so the hold duty can be a few ticks off. In a 128 A to 30 A release at six
-phases the summed current fell by 10 A in the first period of the hold. The
-DPWM therefore closes a loop around the hold (DPWM, Hold loop). It keeps the
-summed current at its value at the start of the hold by a trim of the on-time
-that is common to every phase, taken once a period from the period's mean. A
-difference between the phases is left as it is.
+The preset is no better than its pre-event mean and the learned slope, and a
+release's hold starts with the output above the reference, so the hold duty can
+be a few ticks short. The DPWM therefore closes a loop around the hold (DPWM,
+Hold loop). It keeps the summed current at its value at the start of the hold
+by a trim of the on-time that is common to every phase, taken once a period
+from the period's mean. A difference between the phases is left as it is.
+
+Each phase of the hold keeps the level the bound assumes only if its pulses
+lose no more than the steady carrier's. The dead-time compensation of the hold
+is therefore taken from each phase's latest sample moved to its valley, and a
+phase that the hold starts part-way through its on-time after a low interval
+gets back the dead time of the new edge (DPWM, Dead-time compensation).
 
 The bound uses the ripple of the steady carrier, not the sensed phase
 currents, so a balance error between the phases is not seen, and the offsets

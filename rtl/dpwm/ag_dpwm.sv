@@ -15,6 +15,8 @@ module ag_dpwm
     input  phase_mask_t                 oc_cut_i,
     input  logic                        low_disable_i,
     input  ival_t       [NumPhases-1:0] iph_avg_i,
+    input  isample_t    [NumPhases-1:0] iph_i,
+    input  ts_t                         now_i,
     input  isum_t                       isum_i,
     input  duty_t                       duty_ff_i,
     input  slope_t                      slope_up_i,
@@ -35,6 +37,7 @@ module ag_dpwm
   // CARRIER
   period_t     period;
   period_t     period_ahead;
+  phase_mask_t cstart;
   phase_mask_t cstart_next;
 
   ag_dpwm_carrier u_carrier (
@@ -47,7 +50,7 @@ module ag_dpwm
       .period_o      (period),
       .period_ahead_o(period_ahead),
       .wrap_o        (wrap_o),
-      .cstart_o      (cstart_o),
+      .cstart_o      (cstart),
       .cstart_next_o (cstart_next)
   );
 
@@ -61,6 +64,7 @@ module ag_dpwm
   logic     override_first;
   logic     override_last;
   tick_t    override_remain;
+  logic     override_hold_next;
 
   ag_dpwm_override u_override (
       .clk_i      (clk_i),
@@ -75,35 +79,67 @@ module ag_dpwm
       .seg_o      (override_seg),
       .first_o    (override_first),
       .last_o     (override_last),
-      .remain_o   (override_remain)
+      .remain_o   (override_remain),
+      .hold_next_o(override_hold_next)
   );
 
   // DEAD-TIME COMPENSATION
-  logic [NumPhases-1:0][DeadW:0] dead_comp;
+  localparam int unsigned PartialW = DeadW + 3;
 
-  ag_dpwm_dead_comp u_dead_comp (
+  logic hold_running;
+
+  assign hold_running = override_busy & override_hold;
+
+  phase_mask_t                                  phase_enable;
+  logic        [NumPhases-1:0][   PeriodW:0]    carrier;
+  logic        [NumPhases-1:0][     DeadW:0]    dead_comp;
+  logic        [NumPhases-1:0][PartialW-1:0]    partial_comp;
+
+  ag_dpwm_dead_comp #(
+      .PartialW(PartialW)
+  ) u_dead_comp (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .enable_i     (cfg_i.dt_comp_en),
+      .dt_comp_en_i (cfg_i.dt_comp_en),
       .dead_hl_i    (cfg_i.dead_hl),
       .dead_lh_i    (cfg_i.dead_lh),
       .period_i     (period),
       .duty_ff_i    (duty_ff_i),
       .slope_up_i   (slope_up_i),
       .slope_down_i (slope_down_i),
+      .enable_i     (phase_enable),
       .iph_avg_i    (iph_avg_i),
-      .comp_o       (dead_comp)
+      .iph_i        (iph_i),
+      .now_i        (now_i),
+      .high_i       (pwmh_o),
+      .carrier_i    (carrier),
+      .hold_i       (hold_running),
+      .hold_next_i  (override_hold_next),
+      .remain_i     (override_remain),
+      .comp_o       (dead_comp),
+      .partial_o    (partial_comp)
   );
 
   // HOLD LOOP
   localparam int unsigned HoldTrimW = 9;  // signed ticks with 4 fraction bits
 
-  phase_mask_t                 phase_enable;
-  logic                        hold_running;
   logic signed [HoldTrimW-1:0] hold_trim;
   phase_cnt_t                  enabled_count;
 
-  assign hold_running = override_busy & override_hold;
+  // A hold that follows a low interval starts a new pulse on every phase whose
+  // carrier is still inside its on-time.
+  logic low_interval_q;
+  logic hold_start;
+
+  assign hold_start = hold_running & low_interval_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_interval_q <= 1'b0;
+    end else begin
+      low_interval_q <= override_busy & !override_high & !override_hold;
+    end
+  end
 
   always_comb begin
     enabled_count = '0;
@@ -155,7 +191,8 @@ module ag_dpwm
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_phase
     ag_dpwm_modulator #(
-        .HoldTrimW(HoldTrimW)
+        .HoldTrimW(HoldTrimW),
+        .PartialW (PartialW)
     ) u_modulator (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -170,8 +207,11 @@ module ag_dpwm
         .hold_i        (hold_running),
         .hold_trim_i   (hold_trim),
         .dead_comp_i   (dead_comp[p]),
+        .hold_start_i  (hold_start),
+        .partial_comp_i(partial_comp[p]),
         .high_o        (modulator_high[p]),
-        .hold_high_o   (hold_high[p])
+        .hold_high_o   (hold_high[p]),
+        .carrier_o     (carrier[p])
     );
 
     always_comb begin
@@ -204,6 +244,7 @@ module ag_dpwm
   end
 
   // STATUS
+  assign cstart_o        = cstart;
   assign switching_o     = run_i & !kill_i & (|active_i);
   assign override_busy_o = override_busy;
   assign override_state_o = '{

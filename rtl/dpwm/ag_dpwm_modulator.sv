@@ -2,7 +2,8 @@
 module ag_dpwm_modulator
   import ag_pkg::*;
 #(
-    parameter int unsigned HoldTrimW = 9
+    parameter int unsigned HoldTrimW = 9,
+    parameter int unsigned PartialW  = DeadW + 3
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -17,8 +18,11 @@ module ag_dpwm_modulator
     input  logic                    hold_i,          // the override runs its hold
     input  logic    [HoldTrimW-1:0] hold_trim_i,     // signed, Q.4 ticks
     input  logic    [      DeadW:0] dead_comp_i,     // dead time the current hands to the high side
+    input  logic                    hold_start_i,    // first hold cycle after a low interval
+    input  logic    [ PartialW-1:0] partial_comp_i,  // signed, for the pulse the hold starts in
     output logic                    high_o,
-    output logic                    hold_high_o
+    output logic                    hold_high_o,
+    output logic    [    PeriodW:0] carrier_o
 );
 
   `include "ag_assert.svh"
@@ -221,9 +225,37 @@ module ag_dpwm_modulator
     end
   end
 
+  // HOLD COMPENSATION
+  // The compensation of the hold's pulse is taken at the carrier start and
+  // kept for the cycle, because later samples lie on the pulse itself. A hold
+  // that starts part-way through the pulse after a low interval gives that
+  // pulse a new low-to-high edge, and it takes the compensation formed for
+  // it, which can lengthen the pulse.
+  localparam int unsigned HoldEndW = CarrierW + 2;
+
+  typedef logic signed [HoldEndW-1:0] hold_end_t;
+
+  logic      [PartialW-1:0] hold_comp_q;
+  logic      [PartialW-1:0] hold_comp;
+  hold_end_t                hold_end;
+
+  assign hold_comp = hold_start_i ? partial_comp_i : hold_comp_q;
+  assign hold_end  = hold_end_t'({2'b00, hold_ticks}) - hold_end_t'(signed'(hold_comp));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_comp_q <= '0;
+    end else if (cstart_next_i) begin
+      hold_comp_q <= PartialW'(dead_comp_i);
+    end else if (hold_start_i) begin
+      hold_comp_q <= partial_comp_i;
+    end
+  end
+
   // REQUESTS
   assign high_o      = armed_q & (carrier_q < on_ticks_q);
-  assign hold_high_o = carrier_q < less_comp(hold_ticks, carrier_t'(dead_comp_i));
+  assign hold_high_o = hold_end_t'({2'b00, carrier_q}) < hold_end;
+  assign carrier_o   = carrier_q;
 
   // CHECKS
   `AG_ASSERT_NEVER(CarrierOverflow, armed_q && (carrier_q == CarrierTop))

@@ -14,7 +14,8 @@ module ag_dpwm_override
     output cbs_seg_e  seg_o,        // kind of the running interval
     output logic      first_o,      // the running interval is the first of the sequence
     output logic      last_o,       // the running interval is the last of the sequence
-    output tick_t     remain_o      // clocks of the running interval from this one on
+    output tick_t     remain_o,     // clocks of the running interval from this one on
+    output logic      hold_next_o   // a hold follows the running low interval
 );
 
   `include "ag_assert.svh"
@@ -113,6 +114,7 @@ module ag_dpwm_override
   assign first_o = segment_q == SegFirst;
   assign last_o = segment_q == SegLast;
   assign remain_o = remain_q;
+  assign hold_next_o = segment_q == SegFirst && !high_first_q && hold_len_q != '0;
 
   always_comb begin
     if (hold_o) begin

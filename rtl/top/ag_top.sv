@@ -486,6 +486,8 @@ module ag_top
     .oc_cut_i        (oc_cut),
     .low_disable_i   (low_disable),
     .iph_avg_i       (iph_avg),
+    .iph_i           (iph),
+    .now_i           (now),
     .isum_i          (isum),
     .duty_ff_i       (terms.duty_ff),
     .slope_up_i      (terms.slope_up),

@@ -34,6 +34,10 @@ module tb_dpwm;
   phase_mask_t                 oc_cut;
   logic                        low_disable;
   ival_t       [NumPhases-1:0] iph_avg;
+  isample_t    [NumPhases-1:0] iph;
+  ts_t                         now;  // sense time base, one count a clock
+
+  assign now = ts_t'(cycle);
   isum_t                       isum;
   duty_t                       duty_ff;
   slope_t                      slope_up;
@@ -64,6 +68,8 @@ module tb_dpwm;
       .oc_cut_i       (oc_cut),
       .low_disable_i  (low_disable),
       .iph_avg_i      (iph_avg),
+      .iph_i          (iph),
+      .now_i          (now),
       .isum_i         (isum),
       .duty_ff_i      (duty_ff),
       .slope_up_i     (slope_up),
@@ -105,6 +111,8 @@ module tb_dpwm;
       .oc_cut_i       (oc_cut),
       .low_disable_i  (low_disable),
       .iph_avg_i      (iph_avg),
+      .iph_i          (iph),
+      .now_i          (now),
       .duty_ff_i      (duty_ff),
       .slope_up_i     (slope_up),
       .slope_down_i   (slope_down),
@@ -461,6 +469,7 @@ module tb_dpwm;
     rst_n          = 1'b0;
     errors         = 0;
     isum           = '0;
+    iph            = '0;
     compare_en     = 1'b0;
     track_en       = 1'b0;
     kill_left      = 0;
@@ -482,6 +491,7 @@ module tb_dpwm;
       "dpwm_dither_restart": test_dither_restart();
       "dpwm_dead":       test_dead();
       "dpwm_dead_comp":  test_dead_comp();
+      "dpwm_dead_comp_sample": test_dead_comp_sample();
       "dpwm_random":     test_random();
       "dpwm_guard_fuzz": test_guard_fuzz();
       "dpwm_override":   test_override();

@@ -15,6 +15,8 @@ module tb_dpwm_model
     input  phase_mask_t                 oc_cut_i,
     input  logic                        low_disable_i,
     input  ival_t       [NumPhases-1:0] iph_avg_i,
+    input  isample_t    [NumPhases-1:0] iph_i,
+    input  ts_t                         now_i,
     input  duty_t                       duty_ff_i,
     input  slope_t                      slope_up_i,
     input  slope_t                      slope_down_i,
@@ -34,6 +36,8 @@ module tb_dpwm_model
   localparam int PeriodMax = 667;
   localparam int CaptureLead = 4;
   localparam int CarrierTop = 2047;
+  localparam int AgeMax = 1023;
+  localparam int RatioMax = (1 << 18) - 1;
 
   typedef enum int {
     KindHigh,
@@ -74,11 +78,33 @@ module tb_dpwm_model
   longint half_ticks;
   longint valley_base;
   longint peak_base;
+  longint sample_peak_base;
+  int ratio;  // slope_down / slope_up, Q2.16
+  int sample[NumPhases];
+  int age[NumPhases];
+  int fall[NumPhases];
+  bit known[NumPhases];
+  bit mode[NumPhases];
   int amps[NumPhases];
+  int reach[NumPhases];
+  int up[NumPhases];
+  int start[NumPhases];
+  bit mode2[NumPhases];
   longint amps_ticks[NumPhases];
+  longint drop[NumPhases];
+  int up2[NumPhases];
+  int start2[NumPhases];
+  int start3[NumPhases];
+  int valley_ticks4[NumPhases];
   longint valley[NumPhases];
   longint peak[NumPhases];
+  longint start_valley[NumPhases];
+  longint start_peak[NumPhases];
+  int start4[NumPhases];
   int dead_comp[NumPhases];
+  int partial_comp[NumPhases];
+  int hold_comp[NumPhases];
+  bit low_interval;
 
   // OVERRIDE STATE
   int seq_count;  // intervals left, the current one first
@@ -91,6 +117,7 @@ module tb_dpwm_model
 
   // REQUESTS THIS CYCLE
   gate_t [NumPhases-1:0] request;
+  gate_t [NumPhases-1:0] gate;
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
@@ -100,7 +127,8 @@ module tb_dpwm_model
       if (seq_count != 0) begin
         high = seq_kind[0] == KindHigh
             || (seq_kind[0] == KindHold
-                && carrier[p] < less_comp(hold_time / 16 + hold_carry[p], dead_comp[p]));
+                && carrier[p] < hold_time / 16 + hold_carry[p]
+                                - (low_interval ? partial_comp[p] : hold_comp[p]));
       end else begin
         high = armed[p] && carrier[p] < on_ticks[p];
       end
@@ -199,6 +227,9 @@ module tb_dpwm_model
       half_ticks      <= 0;
       valley_base     <= 0;
       peak_base       <= 0;
+      sample_peak_base <= 0;
+      ratio           <= 0;
+      low_interval    <= 0;
       for (int p = 0; p < NumPhases; p++) begin
         offset[p]          <= 0;
         captured_offset[p] <= 0;
@@ -212,10 +243,29 @@ module tb_dpwm_model
         armed[p]           <= 0;
         started[p]         <= 0;
         dead_comp[p]       <= 0;
+        partial_comp[p]    <= 0;
+        hold_comp[p]       <= 0;
+        sample[p]          <= 0;
+        age[p]             <= AgeMax;
+        fall[p]            <= AgeMax;
+        known[p]           <= 0;
+        mode[p]            <= 0;
         amps[p]            <= 0;
+        reach[p]           <= 0;
+        up[p]              <= 0;
+        start[p]           <= 0;
+        mode2[p]           <= 0;
         amps_ticks[p]      <= 0;
+        drop[p]            <= 0;
+        up2[p]             <= 0;
+        start2[p]          <= 0;
+        start3[p]          <= 0;
+        valley_ticks4[p]   <= 0;
         valley[p]          <= 0;
         peak[p]            <= 0;
+        start_valley[p]    <= 0;
+        start_peak[p]      <= 0;
+        start4[p]          <= 0;
       end
     end else begin
       // half ripple of the down slope over the off-time, and the edges per phase
@@ -234,13 +284,86 @@ module tb_dpwm_model
       half_ticks    <= longint'(half_ripple) * recip;
       valley_base   <= half_ticks + 1024;
       peak_base     <= 1024 - half_ticks;
+      sample_peak_base <= 1024 - 2 * half_ticks;
+      ratio         <= (longint'(ripple_slope) * recip / 128 > RatioMax) ? RatioMax
+                       : int'(longint'(ripple_slope) * recip / 128);
+      low_interval  <= seq_count != 0 && seq_kind[0] == KindLow;
       for (int p = 0; p < NumPhases; p++) begin
-        amps[p]       <= int'(iph_avg_i[p]);
+        bit enabled;
+        bit sample_mode;
+        int to_start;
+        bit hold_first;
+        bit hold_next;
+        int low_part;
+        int span;
+        int lead;
+        int valley_ticks;
+        int peak_ticks;
+        int start_valley_ticks;
+        int start_peak_ticks;
+        longint vbase;
+        longint pbase;
+
+        // latest sample, its age and the clocks since the high side was on
+        enabled = run_i && active_i[p];
+        if (!enabled) begin
+          known[p] <= 0;
+          age[p]   <= AgeMax;
+        end else if (iph_i[p].beat && iph_i[p].ok) begin
+          sample[p] <= int'(iph_i[p].amps);
+          known[p]  <= 1;
+          age[p]    <= (int'(ts_t'(now_i - iph_i[p].ts)) > AgeMax) ? AgeMax
+                       : int'(ts_t'(now_i - iph_i[p].ts));
+        end else if (age[p] != AgeMax) begin
+          age[p] <= age[p] + 1;
+        end
+        fall[p] <= gate[p].high ? 0 : (fall[p] == AgeMax ? AgeMax : fall[p] + 1);
+
+        // stage 1
+        hold_next   = seq_count >= 2 && seq_kind[0] == KindLow && seq_place[0] == 0
+                      && seq_kind[1] == KindHold;
+        sample_mode = (seq_count != 0 && seq_kind[0] == KindHold || hold_next)
+                      && known[p] && age[p] != AgeMax;
+        to_start    = carrier[p] < period ? period - carrier[p] : 0;
+        hold_first  = hold_next && seq_left[0] < to_start;
+        low_part    = age[p] < fall[p] ? age[p] : fall[p];
+        span        = low_part + (hold_first ? seq_left[0] : to_start);
+        mode[p]     <= sample_mode;
+        amps[p]     <= sample_mode ? sample[p] : int'(iph_avg_i[p]);
+        reach[p]    <= !sample_mode ? 0 : (span > AgeMax ? AgeMax : span);
+        up[p]       <= sample_mode ? age[p] - low_part : 0;
+        start[p]    <= hold_first ? carrier[p] + seq_left[0] : 0;
+
+        // stage 2
+        mode2[p]      <= mode[p];
         amps_ticks[p] <= longint'(amps[p]) * recip;
-        valley[p]     <= valley_base - amps_ticks[p];
-        peak[p]       <= peak_base - amps_ticks[p];
-        dead_comp[p]  <= cfg_i.dt_comp_en ? edge_ticks(valley[p], int'(cfg_i.dead_lh))
-                                            + edge_ticks(peak[p], int'(cfg_i.dead_hl)) : 0;
+        drop[p]       <= longint'(reach[p]) * ratio / 32;
+        up2[p]        <= up[p];
+        start2[p]     <= start[p];
+
+        // stage 3
+        vbase = mode2[p] ? 1024 : valley_base;
+        pbase = mode2[p] ? sample_peak_base : peak_base;
+        valley[p] <= vbase + drop[p] - longint'(up2[p]) * 2048 - amps_ticks[p];
+        peak[p]   <= pbase + drop[p] - longint'(up2[p]) * 2048 - amps_ticks[p];
+        start3[p] <= start2[p];
+
+        // stage 4
+        valley_ticks    = edge_ticks(valley[p], int'(cfg_i.dead_lh));
+        peak_ticks      = edge_ticks(peak[p], int'(cfg_i.dead_hl));
+        dead_comp[p]    <= cfg_i.dt_comp_en ? valley_ticks + peak_ticks : 0;
+        valley_ticks4[p] <= valley_ticks;
+        start_valley[p] <= valley[p] + longint'(start3[p]) * 2048;
+        start_peak[p]   <= peak[p] + longint'(start3[p]) * 2048;
+        start4[p]       <= start3[p];
+
+        // stage 5
+        start_valley_ticks = edge_ticks(start_valley[p], int'(cfg_i.dead_lh));
+        start_peak_ticks   = edge_ticks(start_peak[p], int'(cfg_i.dead_hl));
+        lead = start4[p] + start_valley_ticks;
+        if (lead > at_least_one(int'(cfg_i.dead_lh))) lead = at_least_one(int'(cfg_i.dead_lh));
+        partial_comp[p] <= cfg_i.dt_comp_en ? start_valley_ticks + start_peak_ticks
+                                              + valley_ticks4[p] - lead : 0;
       end
 
       // master count and capture
@@ -325,6 +448,8 @@ module tb_dpwm_model
         member[p] <= next_member;
         next_carrier = cstart_next ? 0 : (carrier[p] == CarrierTop ? CarrierTop : carrier[p] + 1);
         next_ticks   = on_ticks[p];
+        if (cstart_next) hold_comp[p] <= dead_comp[p];
+        else if (seq_count != 0 && seq_kind[0] == KindHold && low_interval) hold_comp[p] <= partial_comp[p];
         if (cstart_next) begin
           if (cfg_i.dither_en) begin
             hold_acc[p]   <= (hold_acc[p] + hold_time % 16) % 16;
@@ -375,7 +500,6 @@ module tb_dpwm_model
   end
 
   // GUARDS
-  gate_t [NumPhases-1:0] gate;
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_guard
     tb_guard_model u_guard (

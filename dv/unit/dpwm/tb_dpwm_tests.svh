@@ -436,6 +436,102 @@
     comp_skip(24, -100, 4, 48 - 8 - 4);
   endtask
 
+  // COMPENSATION FROM AN ADVANCED SAMPLE
+  // In a hold each phase gets one sample a period, strobed 60 or 200 ticks
+  // before its carrier start and seen 12 clocks later, while the cycle average
+  // holds the same value, as the phase manager gives it during an override.
+  // The compensation read from each hold pulse must follow the valley that the
+  // sample reaches along the down slope, not the sample taken as the mean.
+  localparam int SampleLatency = 12;
+
+  task automatic test_dead_comp_sample();
+    int  period;
+    int  hold_ticks;
+    int  half;
+    int  ages   [NumPhases];
+    int  below  [NumPhases];
+    int  amps   [NumPhases];
+    int  carrier[NumPhases];
+    int  pending[NumPhases];
+    ts_t strobe [NumPhases];
+    real up_slope;
+    real down_slope;
+
+    period        = 333;
+    hold_ticks    = 40;
+    cfg.period    = period_t'(period);
+    cfg.dither_en = 1'b0;
+    cfg.dead_hl   = 6;
+    cfg.dead_lh   = 6;
+    cfg.min_on    = 5;
+    cfg.min_off   = 5;
+    up_slope      = real'(slope_up) / 4096.0;
+    down_slope    = real'(slope_down) / 4096.0;
+    half          = int'(slope_down) * (period - int'(duty_ff) * period / 65536) / 8192;
+    below         = '{18, 9, 4, -2, 15, 7, 2, -5};
+    for (int p = 0; p < NumPhases; p++) begin
+      ages[p]    = p < NumPhases / 2 ? 60 : 200;
+      amps[p]    = int'($floor(down_slope * real'(ages[p]) + 0.5)) - below[p];
+      carrier[p] = -1;
+      pending[p] = 0;
+      iph_avg[p] = ival_t'(200);
+    end
+    wait_wraps(2);
+
+    pulse_load(1'b0, 0, 14 * period, 240, (hold_ticks * 16 * 4096 + period - 1) / period);
+    for (int cycle_in = 0; dut_busy; cycle_in++) begin
+      for (int p = 0; p < NumPhases; p++) begin
+        carrier[p] = dut_cstart[p] ? 0 : (carrier[p] < 0 ? -1 : carrier[p] + 1);
+        iph[p] = '0;
+        if (pending[p] > 0) begin
+          pending[p]--;
+          if (pending[p] == 0) begin
+            iph[p].beat = 1'b1;
+            iph[p].ok   = 1'b1;
+            iph[p].amps = ival_t'(amps[p]);
+            iph[p].ts   = strobe[p];
+            iph_avg[p]  = ival_t'(amps[p]);
+          end
+        end
+        if (carrier[p] == period - ages[p]) begin
+          strobe[p]  = now;
+          pending[p] = SampleLatency;
+        end
+      end
+      if (cycle_in == 240 + 2 * period) clear_logs();
+      step();
+    end
+    iph = '0;
+
+    for (int p = 0; p < NumPhases; p++) begin
+      int  seen;
+      int  expected;
+      int  pulses;
+      real valley_below;
+      valley_below = down_slope * real'(ages[p]) - real'(amps[p]);
+      expected = ideal_edge(valley_below, up_slope, int'(cfg.dead_lh))
+               + ideal_edge(valley_below - 2.0 * real'(half), up_slope, int'(cfg.dead_hl));
+      pulses = 0;
+      for (int j = 0; j < high_rise_log[p].size(); j++) begin
+        for (int k = 0; k < high_fall_log[p].size(); k++) begin
+          if (high_fall_log[p][k] > high_rise_log[p][j]) begin
+            seen = hold_ticks - at_least_one(int'(cfg.dead_lh))
+                 - (high_fall_log[p][k] - high_rise_log[p][j]);
+            pulses++;
+            if (seen > expected + 1 || seen < expected - 1) begin
+              fail($sformatf("phase %0d, sample %0d LSB %0d ticks before its edge: %0d ticks compensated, %0d expected",
+                             p, amps[p], ages[p], seen, expected));
+            end
+            break;
+          end
+        end
+      end
+      if (pulses < 8) fail($sformatf("phase %0d: %0d hold pulses measured", p, pulses));
+    end
+    for (int p = 0; p < NumPhases; p++) iph_avg[p] = ival_t'(200);
+    wait_idle();
+  endtask
+
   // RANDOM AND CORRUPTED INPUTS
   int kill_left;
   int cut_left [NumPhases];
@@ -491,6 +587,15 @@
 
     // phase currents on both sides of the ripple, for the dead-time compensation
     if (random_range(0, 999) < 5) iph_avg[random_range(0, NumPhases - 1)] = ival_t'(random_range(-150, 150));
+    for (int p = 0; p < NumPhases; p++) begin
+      iph[p] = '0;
+      if (chance(10)) begin
+        iph[p].beat = 1'b1;
+        iph[p].ok   = !chance(10);
+        iph[p].amps = ival_t'(random_range(-150, 150));
+        iph[p].ts   = now - ts_t'(chance(5) ? random_range(0, 65535) : random_range(0, 40));
+      end
+    end
     if (random_range(0, 9999) < 10) begin
       cfg.dt_comp_en = chance(80);
       duty_ff        = duty_t'(random_range(0, 'hFFFF));

@@ -33,6 +33,8 @@ module tb_props;
   phase_mask_t                 oc_cut;
   logic                        low_disable;
   ival_t       [NumPhases-1:0] iph_avg;
+  isample_t    [NumPhases-1:0] iph;
+  ts_t                         now;
   isum_t                       isum;
   duty_t                       duty_ff;
   slope_t                      slope_up;
@@ -60,6 +62,8 @@ module tb_props;
       .oc_cut_i       (oc_cut),
       .low_disable_i  (low_disable),
       .iph_avg_i      (iph_avg),
+      .iph_i          (iph),
+      .now_i          (now),
       .isum_i         (isum),
       .duty_ff_i      (duty_ff),
       .slope_up_i     (slope_up),
@@ -143,6 +147,8 @@ module tb_props;
     low_disable = 1'b0;
     duty_ff = duty_t'(16'h1555);
     isum = '0;
+    iph = '0;
+    now = '0;
     slope_up = slope_t'($urandom);
     slope_down = slope_t'($urandom);
     for (int p = 0; p < NumPhases; p++) begin
@@ -210,7 +216,15 @@ module tb_props;
       for (int p = 0; p < NumPhases; p++) begin
         if (chance(20)) duty[p] = duty_t'($urandom);
         if (chance(20)) iph_avg[p] = ival_t'($urandom);
+        iph[p] = '0;
+        if (chance(100)) begin
+          iph[p].beat = 1'b1;
+          iph[p].ok   = chance(900);
+          iph[p].amps = ival_t'($urandom);
+          iph[p].ts   = now - ts_t'($urandom_range(0, 40));
+        end
       end
+      now = now + ts_t'(1);
       if (chance(5)) duty_ff = duty_t'($urandom);
       if (chance(5)) slope_up = slope_t'($urandom);
       if (chance(5)) slope_down = slope_t'($urandom);
