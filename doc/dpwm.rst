@@ -575,6 +575,29 @@ of one period holds every phase's ripple once, so the ripple cancels in the
 mean and a difference between the phases does not reach the trim. With a delay
 of about a period the loop stays damped for errors of ``g`` from 0.7 to 1.5.
 
+A release's hold starts with the output above the reference and the preset
+duty a few ticks short, and the summed current falls by several amperes in
+the periods before the integral has found the error. In a hold that follows a
+low interval, with ``N`` of three or more enabled phases and as many
+interleave slots (``n_slots_i``), the loop therefore also measures the slope
+at the start. The summed ripple repeats every slot there, so:
+
+- two windows of ``W = floor(P / N)`` cycles follow the target beat, and the
+  means ``I_1`` and ``I_2`` of their valid beats strobed in the hold (``ts``
+  at or after ``now_i`` of the hold's first cycle, modulo 2^16) are formed as
+  above,
+- at the end of the second, the loop sets ``s = s - (3/4) N (I_2 - I_1) / g``,
+  with ``u`` set from the new ``s`` and the proportional term in force.
+
+``N (I_2 - I_1)`` is the change of the summed current over a period, so the
+step is three quarters of the on-time error in ticks. A window without a beat
+gives no mean, and then no slope is taken. A period's window never ends in
+the same cycle as a slot window, because two slots end before the first
+period does. ``floor(P / N)`` is ``(P * R[N]) >> 16`` with the constants of
+the master carrier. The slope is not taken after a high interval, because the
+first period of a hold after a step up lies at the window's upper bound, and
+there the step raised the phases' first peaks.
+
 Outside a hold the target, the windows, ``s`` and ``u`` are cleared, and a
 phase drops its trim in the first cycle without the hold, so a hold always
 starts from the untrimmed on-time.

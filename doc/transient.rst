@@ -770,7 +770,9 @@ release's hold starts with the output above the reference, so the hold duty can
 be a few ticks short. The DPWM therefore closes a loop around the hold (DPWM,
 Hold loop). It keeps the summed current at its value at the start of the hold
 by a trim of the on-time that is common to every phase, taken once a period
-from the period's mean. A difference between the phases is left as it is.
+from the period's mean, and after a low interval it also takes most of the
+slope it sees in the first two slots at once. A difference between the phases
+is left as it is.
 
 Each phase of the hold keeps the level the bound assumes only if its pulses
 lose no more than the steady carrier's. The dead-time compensation of the hold

@@ -154,9 +154,12 @@ module ag_dpwm
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .hold_i      (hold_running),
+      .after_low_i (hold_start),
       .period_i    (period),
       .phases_i    (enabled_count),
+      .slots_i     (n_slots_i),
       .isum_i      (isum_i),
+      .now_i       (now_i),
       .slope_up_i  (slope_up_i),
       .slope_down_i(slope_down_i),
       .trim_o      (hold_trim)

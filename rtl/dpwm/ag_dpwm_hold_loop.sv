@@ -7,9 +7,12 @@ module ag_dpwm_hold_loop
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        hold_i,        // the override runs its hold
+    input  logic                        after_low_i,   // first cycle of a hold after a low interval
     input  period_t                     period_i,
     input  phase_cnt_t                  phases_i,      // enabled phases
+    input  phase_cnt_t                  slots_i,       // interleave slot count
     input  isum_t                       isum_i,
+    input  ts_t                         now_i,
     input  slope_t                      slope_up_i,
     input  slope_t                      slope_down_i,
     output logic signed [HoldTrimW-1:0] trim_o         // ticks, 4 fraction bits
@@ -38,6 +41,12 @@ module ag_dpwm_hold_loop
   localparam int unsigned TickWideW = TickProdW + TickShift;
   localparam int unsigned PropShift = 1;  // proportional gain 1/2
   localparam int unsigned IntegShift = 3;  // integral gain 1/8
+  localparam int unsigned RateW = ErrW + PhaseCntW;
+  localparam int unsigned RateProdW = RateW + EntryW + 1;
+  localparam int unsigned RateWideW = RateProdW + TickShift;
+  localparam int unsigned SlotRecipW = 17;
+  localparam int unsigned SpanProdW = PeriodW + SlotRecipW;
+  localparam int unsigned SlotMinPhases = 3;
 
   typedef logic [CountW-1:0] count_t;
   typedef logic signed [AccW-1:0] acc_t;
@@ -48,6 +57,9 @@ module ag_dpwm_hold_loop
   typedef logic signed [HoldTrimW-1:0] trim_t;
   typedef logic signed [HoldTrimW:0] trim_sum_t;
   typedef logic [GainSumW-1:0] gain_sum_t;
+  typedef logic signed [RateW-1:0] rate_t;
+  typedef logic signed [RateWideW-1:0] rate_wide_t;
+  typedef logic [SlotRecipW-1:0] slot_recip_t;
 
   localparam trim_t TrimMax = trim_t'((1 << (HoldTrimW - 1)) - 1);
   localparam trim_t TrimMin = -TrimMax;
@@ -101,6 +113,28 @@ module ag_dpwm_hold_loop
     end
   endfunction
 
+  function automatic trim_t rate_sat_wide(input rate_wide_t value);
+    if (value > rate_wide_t'(TrimMax)) begin
+      return TrimMax;
+    end else if (value < rate_wide_t'(TrimMin)) begin
+      return TrimMin;
+    end else begin
+      return trim_t'(value);
+    end
+  endfunction
+
+  // ceil(2^16 / N), exact for floor(P / N) at every period
+  function automatic slot_recip_t slot_recip(input phase_cnt_t count);
+    case (count)
+      phase_cnt_t'(3): return slot_recip_t'(21846);
+      phase_cnt_t'(4): return slot_recip_t'(16384);
+      phase_cnt_t'(5): return slot_recip_t'(13108);
+      phase_cnt_t'(6): return slot_recip_t'(10923);
+      phase_cnt_t'(7): return slot_recip_t'(9363);
+      default: return slot_recip_t'(8192);
+    endcase
+  endfunction
+
   function automatic trim_t trim_sat(input trim_sum_t value);
     if (value > trim_sum_t'(TrimMax)) begin
       return TrimMax;
@@ -147,6 +181,32 @@ module ag_dpwm_hold_loop
       gain_sum_q   <= gain_sum_t'(slope_sum_q) * gain_sum_t'(phases_q);
       gain_exp_q   <= gain_exp;
       gain_entry_q <= (gain_sum_q == '0) ? '0 : recip_entry(gain_mant);
+    end
+  end
+
+  // SLOT WINDOWS
+  // With three phases or more, spread evenly over as many slots, the summed
+  // ripple repeats every slot, so a window of one slot, floor(P / N), cancels
+  // it as well.
+  logic                        slot_windows_q;
+  slot_recip_t                 slot_recip_q;
+  period_t                     period_q;
+  period_t                     slot_len_q;
+  logic        [SpanProdW-1:0] span_product;
+
+  assign span_product = SpanProdW'(period_q) * SpanProdW'(slot_recip_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_windows_q <= 1'b0;
+      slot_recip_q   <= '0;
+      period_q       <= '0;
+      slot_len_q     <= '0;
+    end else begin
+      slot_windows_q <= phases_q == slots_i && phases_q >= phase_cnt_t'(SlotMinPhases);
+      slot_recip_q   <= slot_recip(phases_q);
+      period_q       <= period_i;
+      slot_len_q     <= period_t'(span_product >> 16);
     end
   end
 
@@ -202,8 +262,81 @@ module ag_dpwm_hold_loop
     end
   end
 
+  // EARLY SLOPE
+  // Two windows of one slot each follow the target beat. The change between
+  // their means is the summed current's slope, which an on-time a few ticks
+  // off gives from the start, so the integral takes most of it at once
+  // instead of over several periods. A beat arrives about a dozen clocks
+  // after its strobe, and the first beats of a hold still carry the ramp
+  // before it, so these windows take only beats strobed in the hold.
+  logic    [1:0] early_q;  // the first or second early window runs
+  period_t       early_clocks_q;
+  acc_t          early_acc_q;
+  count_t        early_count_q;
+  logic          early_end;
+  logic          early_take;
+  logic          hold_q;
+  ts_t           start_ts_q;
+  ts_t           since_start;
+  logic          after_low_q;
+
+  assign early_end   = early_q != 2'd0 && early_clocks_q == slot_len_q;
+  assign since_start = isum_i.ts - start_ts_q;
+  assign early_take  = take && !since_start[TsW-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q      <= 1'b0;
+      start_ts_q  <= '0;
+      after_low_q <= 1'b0;
+    end else begin
+      hold_q <= hold_i;
+      if (hold_i && !hold_q) begin
+        start_ts_q  <= now_i;
+        after_low_q <= after_low_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q        <= '0;
+      early_clocks_q <= '0;
+      early_acc_q    <= '0;
+      early_count_q  <= '0;
+    end else if (!hold_i) begin
+      early_q        <= '0;
+      early_clocks_q <= '0;
+      early_acc_q    <= '0;
+      early_count_q  <= '0;
+    end else if (!target_valid_q) begin
+      if (take && slot_windows_q && after_low_q) begin
+        early_q        <= 2'd1;
+        early_clocks_q <= period_t'(1);
+      end
+    end else if (early_end) begin
+      early_q        <= (early_q == 2'd1) ? 2'd2 : 2'd0;
+      early_clocks_q <= period_t'(1);
+      early_acc_q    <= early_take ? acc_t'(isum_i.amps) : '0;
+      early_count_q  <= early_take ? count_t'(1) : '0;
+    end else if (early_q != 2'd0) begin
+      early_clocks_q <= early_clocks_q + period_t'(1);
+      if (early_take && early_count_q != '1) begin
+        early_acc_q   <= early_acc_q + acc_t'(isum_i.amps);
+        early_count_q <= early_count_q + count_t'(1);
+      end
+    end
+  end
+
   // WINDOW MEAN
+  // A period's window and an early one never close together with three
+  // phases or more, because two slots end before the period does.
   logic                       closed;
+  logic                       closed_early;
+  logic                       closed_early_q;
+  acc_t                       closed_acc;
+  count_t                     closed_count;
+  logic                       mean_early_q;
   logic                       closed_q;
   acc_t                       closed_sum_q;
   logic       [CountExpW-1:0] count_exp;
@@ -213,12 +346,15 @@ module ag_dpwm_hold_loop
   err_t                       mean_q;
   mean_prod_t                 mean_prod;
 
-  assign closed = hold_i && window_end && count_q != '0;
+  assign closed_early = hold_i && early_end && early_count_q != '0 && !window_end;
+  assign closed       = (hold_i && window_end && count_q != '0) || closed_early;
+  assign closed_acc   = closed_early ? early_acc_q : acc_q;
+  assign closed_count = closed_early ? early_count_q : count_q;
 
   always_comb begin
     count_exp = '0;
     for (int i = 0; i < CountW; i++) begin
-      if (count_q[i]) begin
+      if (closed_count[i]) begin
         count_exp = CountExpW'(i);
       end
     end
@@ -228,20 +364,24 @@ module ag_dpwm_hold_loop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      closed_q      <= 1'b0;
-      closed_sum_q  <= '0;
-      count_exp_q   <= '0;
-      count_entry_q <= '0;
-      mean_valid_q  <= 1'b0;
-      mean_q        <= '0;
+      closed_q       <= 1'b0;
+      closed_early_q <= 1'b0;
+      mean_early_q   <= 1'b0;
+      closed_sum_q   <= '0;
+      count_exp_q    <= '0;
+      count_entry_q  <= '0;
+      mean_valid_q   <= 1'b0;
+      mean_q         <= '0;
     end else begin
-      closed_q     <= closed;
-      mean_valid_q <= closed_q && hold_i;
+      closed_q       <= closed;
+      closed_early_q <= closed_early;
+      mean_valid_q   <= closed_q && hold_i;
+      mean_early_q   <= closed_early_q;
       if (closed) begin
-        closed_sum_q <= acc_q;
+        closed_sum_q <= closed_acc;
         count_exp_q <= count_exp;
         count_entry_q <= recip_entry(
-            MantW'((count_q << (CountW - 1 - int'(count_exp))) >> (CountW - 1 - MantW))
+            MantW'((closed_count << (CountW - 1 - int'(count_exp))) >> (CountW - 1 - MantW))
         );
       end
       if (closed_q) begin
@@ -251,20 +391,39 @@ module ag_dpwm_hold_loop
   end
 
   // ERROR
-  logic err_valid_q;
-  err_t err_q;
+  // N times the change between the early means is the slope over a period.
+  logic  err_valid_q;
+  err_t  err_q;
+  logic  early_seen_q;
+  err_t  early_mean_q;
+  logic  rate_valid_q;
+  rate_t rate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_q       <= '0;
+      err_valid_q  <= 1'b0;
+      err_q        <= '0;
+      early_seen_q <= 1'b0;
+      early_mean_q <= '0;
+      rate_valid_q <= 1'b0;
+      rate_q       <= '0;
     end else if (!hold_i) begin
-      err_valid_q <= 1'b0;
-      err_q       <= '0;
+      err_valid_q  <= 1'b0;
+      err_q        <= '0;
+      early_seen_q <= 1'b0;
+      early_mean_q <= '0;
+      rate_valid_q <= 1'b0;
+      rate_q       <= '0;
     end else begin
-      err_valid_q <= mean_valid_q;
-      if (mean_valid_q) begin
+      err_valid_q  <= mean_valid_q && !mean_early_q;
+      rate_valid_q <= mean_valid_q && mean_early_q && early_seen_q;
+      if (mean_valid_q && !mean_early_q) begin
         err_q <= mean_q - target_q;
+      end
+      if (mean_valid_q && mean_early_q) begin
+        early_seen_q <= 1'b1;
+        early_mean_q <= mean_q;
+        rate_q <= (rate_t'(mean_q) - rate_t'(early_mean_q)) * rate_t'(signed'({1'b0, phases_q}));
       end
     end
   end
@@ -273,8 +432,12 @@ module ag_dpwm_hold_loop
   // A proportional and an integral term, both in ticks, applied at each
   // phase's next carrier start. The window's mean lags the trim by about a
   // period, and these gains keep the loop damped for gain errors from 0.7 to
-  // 1.5 at every phase count.
+  // 1.5 at every phase count. The early slope enters the integral once, at
+  // three quarters, which keeps it from overshooting when the gain is high.
   tick_wide_t tick_wide;
+  rate_wide_t rate_wide;
+  trim_t      rate_ticks;
+  trim_t      rate_quarter;
   logic       step_valid_q;
   trim_t      prop_q;
   trim_t      integ_step_q;
@@ -282,7 +445,10 @@ module ag_dpwm_hold_loop
   trim_t      integ_next;
   trim_t      trim_q;
 
-  assign tick_wide = tick_wide_t'(err_q) * tick_wide_t'(signed'({1'b0, gain_entry_q})) <<< TickShift;
+  assign tick_wide    = tick_wide_t'(err_q) * tick_wide_t'(signed'({1'b0, gain_entry_q})) <<< TickShift;
+  assign rate_wide    = rate_wide_t'(rate_q) * rate_wide_t'(signed'({1'b0, gain_entry_q})) <<< TickShift;
+  assign rate_ticks = rate_sat_wide(rate_wide >>> int'(gain_exp_q));
+  assign rate_quarter = rate_ticks >>> 2;
   assign integ_next = trim_sat(trim_sum_t'(integ_q) - trim_sum_t'(integ_step_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,10 +465,12 @@ module ag_dpwm_hold_loop
       integ_q      <= '0;
       trim_q       <= '0;
     end else begin
-      step_valid_q <= err_valid_q;
+      step_valid_q <= err_valid_q || rate_valid_q;
       if (err_valid_q) begin
         prop_q       <= trim_sat_wide(tick_wide >>> (int'(gain_exp_q) + PropShift));
         integ_step_q <= trim_sat_wide(tick_wide >>> (int'(gain_exp_q) + IntegShift));
+      end else if (rate_valid_q) begin
+        integ_step_q <= rate_ticks - rate_quarter;
       end
       if (step_valid_q) begin
         integ_q <= integ_next;
