@@ -722,14 +722,18 @@ bits (``k = 1 / (inv_m1 + inv_m2)`` and ``D = k inv_m1``). These values and
 
 - they were made for the request's phase count (``inv_m2 slope_down`` is near
   ``1 / N``),
-- neither inverse is saturated (``m`` at least 1/16 current LSB per tick),
-- the background values were made from the same ``inv_m1``, ``inv_m2`` and
-  ``slope_down`` that the request sees (they follow a change after 14 clocks).
+- neither inverse is saturated (``m`` at least 1/16 current LSB per tick).
+
+The background values follow a refresh of the terms after 14 clocks. A request
+in that gap takes them together with the ``inv_m1`` and ``inv_m2`` they were
+made from, so its phases take part in the current window as at any other
+clock. The set is one refresh old, which moves an instant by far less than a
+tick.
 
 Otherwise the solver falls back to ``N slope_up``, ``N slope_down``,
 ``duty_ff`` and its own reciprocals of ``m1`` and ``m2``. The fallback keeps the
-solver correct through a refresh of the terms and a change of the phase count,
-at the accuracy of the slope terms.
+solver correct through a change of the phase count, at the accuracy of the
+slope terms.
 
 Current window
 ~~~~~~~~~~~~~~
@@ -849,6 +853,21 @@ lose ``dead_lh`` ticks of every pulse and drift by that many ticks of the
 high-side slope a phase in every period. For the same reason the DPWM dithers
 the hold's on-time as it does the modulator's (DPWM, Override). Cut to whole
 ticks, the hold would run up to one tick a period short of the preset duty.
+
+The preset is no better than its pre-event mean and the learned slope, and a
+release's hold starts with the output above the reference, so the hold duty can
+be a few ticks short. The DPWM therefore closes a loop around the hold (DPWM,
+Hold loop). It keeps the summed current at its value at the start of the hold
+by a trim of the on-time that is common to every phase, taken once a period
+from the period's mean, and after a low interval it also takes most of the
+slope it sees in the first two slots at once. A difference between the phases
+is left as it is.
+
+Each phase of the hold keeps the level the bound assumes only if its pulses
+lose no more than the steady carrier's. The dead-time compensation of the hold
+is therefore taken from each phase's latest sample moved to its valley, and a
+phase that the hold starts part-way through its on-time after a low interval
+gets back the dead time of the new edge (DPWM, Dead-time compensation).
 
 The bound uses the ripple of the steady carrier, not the sensed phase
 currents, so a balance error between the phases is not seen, and the offsets

@@ -561,6 +561,8 @@ module tb_top;
   `TB_TEST("false_trip_opposite_step", test_false_trip_opposite_step())
   `TB_TEST("tob_land_cap_tries", test_tob_land_cap_tries())
   `TB_TEST("false_trip_opposite_latency", test_false_trip_opposite_latency())
+  `TB_TEST("tob_hold_window_release", test_tob_hold_window_release())
+  `TB_TEST("tob_hold_window_ramp", test_tob_hold_window_ramp())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
