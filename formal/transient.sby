@@ -18,7 +18,7 @@ cover: smtbmc bitwuzla
 # a loaded module. Read in one piece the design calls the package's saturating
 # adder at two widths, and read_slang stops on the clash of their names.
 read_slang -D FORMAL -D SYNTHESIS -I . ag_pkg.sv ag_cbs_seq_excess.sv --top ag_cbs_seq_excess
-read_slang -D FORMAL -D SYNTHESIS -I . ag_pkg.sv ag_regs_pkg.sv ag_regs_shadow.sv ag_cbs_seq_load.sv ag_cbs_seq_trip.sv ag_cbs_seq_progress.sv ag_tdet_divide.sv ag_cbs_seq_zero.sv ag_cbs_seq_land.sv ag_cbs_seq_removal.sv ag_cbs_seq_solve.sv ag_cbs_seq_fsm.sv ag_cbs_seq.sv ag_dpwm_override.sv ag_transient_formal.sv ag_transient_props.sv bind.sv --top ag_transient_formal
+read_slang -D FORMAL -D SYNTHESIS -I . ag_pkg.sv ag_regs_pkg.sv ag_regs_shadow.sv ag_cbs_seq_load.sv ag_cbs_seq_trip.sv ag_cbs_seq_progress.sv ag_newton_seed.sv ag_newton_recip.sv ag_tdet_divide.sv ag_cbs_seq_zero.sv ag_cbs_seq_land.sv ag_cbs_seq_removal.sv ag_cbs_seq_solve.sv ag_cbs_seq_fsm.sv ag_cbs_seq.sv ag_dpwm_override.sv ag_transient_formal.sv ag_transient_props.sv bind.sv --top ag_transient_formal
 prep -top ag_transient_formal
 
 [files]
@@ -30,6 +30,8 @@ prep -top ag_transient_formal
 ../rtl/cbs/ag_cbs_seq_excess.sv
 ../rtl/cbs/ag_cbs_seq_trip.sv
 ../rtl/cbs/ag_cbs_seq_progress.sv
+../rtl/common/ag_newton_seed.sv
+../rtl/common/ag_newton_recip.sv
 ../rtl/tdet/ag_tdet_divide.sv
 ../rtl/cbs/ag_cbs_seq_zero.sv
 ../rtl/cbs/ag_cbs_seq_land.sv
