@@ -1496,12 +1496,14 @@ usable beat, taken before the beat updates it). The two are equal only where
 the filtered capacitor current is zero, and there ``isum_f`` is the load
 whatever ``r`` is. The sequencer therefore keeps its own ``isum_f``, restarted
 a clock after each accepted trip on the trip's working load, which keeps the
-step's transient within ``(1 - r)`` times the error of that estimate. From the
-ninth usable beat after the trip it fits the points ``x = isum_f - i_base`` and
-``y = i_load - isum_f`` of up to 511 usable beats by least squares. They lie on
-``y = -r (x - x_0)``, so ::
+step's transient within ``(1 - r)`` times the error of that estimate. The first
+24 usable beats after the trip still carry the step's own transient, so from the
+25th on it fits the points ``x = isum_f - i_base`` and ``y = i_load - isum_f``
+of up to 511 usable beats by least squares. They lie on ``y = -r (x - x_0)``,
+so ::
 
   x_0 = (Sy Sxx - Sx Sxy) / (Sx Sy - n Sxy)
+  1/r = (n Sxx - Sx Sx) / (Sx Sy - n Sxy)
 
 over the sums of the points (``x`` and ``y`` saturated to 14 bits), formed once
 16 points are in, rounded, and only where the denominator is above zero. The
@@ -1509,7 +1511,9 @@ load ``i_base + x_0`` is given only when ``x_0`` lies between the smallest and
 the largest ``x`` of the fit, that is once the filtered summed current has
 passed the load, because a value outside them is extrapolated from points on
 one side of it, where the noise and the transient weigh most. It comes about
-20 clocks after the point's beat.
+20 clocks after the point's beat. The ratio of a fit that gave such a load
+follows a clock later in Q3.12, limited to ``1/r`` between 1/4 and 4, and is
+kept until the next one or the next accepted trip.
 
 After a landing, every usable beat after a new such load sets ``i_work`` to it
 and takes ``i_work - i_base`` as the estimate used, as a refresh does. Before
@@ -1519,6 +1523,17 @@ summed current lay within 107 current LSB (10 A) of the held load mean sets
 mean is off by at most that distance. An outlier pair or the end of a code
 offset disturbs the mean for the eight samples after it, where the summed
 current does not meet it.
+
+The solver forms its charge deficit with the programmed C_eff, so on a wrong
+C_eff a landing would bring the current to the load with the output still off
+the reference, the charge deficit being off by the factor ``r``. Once a fit has
+given a load, every later request of the landed event therefore carries the
+plant terms with ``c_gain`` replaced by ``floor(c_gain / r)`` (the product of
+``c_gain`` and the ratio, truncated and saturated to 24 bits), which scales
+the charge and its ESR term alike. Before that, and in every event that has
+not landed, the requests carry the plant terms as they are. The scaled
+``c_gain`` is registered, so a new ratio applies to requests from the clock
+after it.
 
 The sequence then ends and hands back as usual. A removal alone would hand back
 with the charge the override added still on the output, about 40 mV after an

@@ -97,6 +97,7 @@ module ag_transient_formal
   logic            preset;
   duty_t           preset_duty;
   isum_val_t       i_work;
+  plant_terms_t    solve_terms;
 
   ag_cbs_seq u_seq (
       .clk_i           (clk_i),
@@ -119,6 +120,7 @@ module ag_transient_formal
       .sol_i           (sol_i),
       .early_i         (early_i),
       .req_o           (req_o),
+      .solve_terms_o   (solve_terms),
       .vin_code_o      (vin_code),
       .override_o      (override_cmd),
       .freeze_o        (freeze),
@@ -171,6 +173,6 @@ module ag_transient_formal
 
   assign unused_outputs = ^{shadow, pending, apply, cfg_plant, cfg_dpwm, cfg_comp, cfg_pm, cfg_seq,
                             cfg_prot, cfg_sense, cfg_tdet, cfg_pest, vin_code, freeze, preset,
-                            preset_duty, i_work, hold_time};
+                            preset_duty, i_work, hold_time, solve_terms};
 
 endmodule

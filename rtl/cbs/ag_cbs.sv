@@ -34,10 +34,11 @@ module ag_cbs
 
   `include "ag_assert.svh"
 
-  cbs_req_t req;
-  cbs_sol_t sol;
-  cbs_sol_t early;
-  vincode_t vin_code;
+  cbs_req_t     req;
+  plant_terms_t solve_terms;  // the request's, with C_eff from a landing's fit
+  cbs_sol_t     sol;
+  cbs_sol_t     early;
+  vincode_t     vin_code;
 
   // EVENT SEQUENCER
   ag_cbs_seq u_seq (
@@ -61,6 +62,7 @@ module ag_cbs
       .sol_i           (sol),
       .early_i         (early),
       .req_o           (req),
+      .solve_terms_o   (solve_terms),
       .vin_code_o      (vin_code),
       .override_o      (override_o),
       .freeze_o        (freeze_o),
@@ -77,7 +79,7 @@ module ag_cbs
       .rst_ni    (rst_ni),
       .cfg_i     (cfg_i),
       .min_on_i  (min_on_i),
-      .terms_i   (terms_i),
+      .terms_i   (solve_terms),
       .vin_code_i(vin_code),
       .now_i     (now_i),
       .cstart_i  (cstart_i),

@@ -22,6 +22,7 @@ module ag_cbs_seq
     input  cbs_sol_t                    sol_i,
     input  cbs_sol_t                    early_i,
     output cbs_req_t                    req_o,
+    output plant_terms_t                solve_terms_o,
     output vincode_t                    vin_code_o,
     output override_t                   override_o,
     output logic                        freeze_o,
@@ -233,6 +234,8 @@ module ag_cbs_seq
   isum_val_t    est_next;
   isum_val_t    i_work_next;
   logic         pre_take;
+  logic         c_scale_valid;
+  c_scale_t     c_scale;
 
   assign take_mean = ((chk_ok || refresh) && !ref_hold) || land_follow;
   assign pre_take  = state == EvtIdle && sample_ok && !accept;
@@ -267,7 +270,9 @@ module ag_cbs_seq
       .land_mean_o  (land_mean),
       .pre_mean_o   (pre_mean),
       .est_next_o   (est_next),
-      .i_work_next_o(i_work_next)
+      .i_work_next_o(i_work_next),
+      .scaled_o     (c_scale_valid),
+      .scale_o      (c_scale)
   );
 
   // ADDED CURRENT AND REMOVAL
@@ -409,7 +414,11 @@ module ag_cbs_seq
       .isum_i            (tdet_i.isum),
       .vref_i            (vref_i),
       .n_active_i        (n_active_i),
+      .terms_i           (terms_i),
+      .c_scale_valid_i   (c_scale_valid),
+      .c_scale_i         (c_scale),
       .req_o             (req_o),
+      .solve_terms_o     (solve_terms_o),
       .result_o          (result),
       .result_fresh_o    (result_fresh),
       .result_trigger_o  (result_trigger),

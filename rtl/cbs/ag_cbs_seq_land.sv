@@ -31,7 +31,9 @@ module ag_cbs_seq_land
     output isum_val_t    land_mean_o,
     output isum_val_t    pre_mean_o,
     output isum_val_t    est_next_o,     // i_work_next - i_base, saturated, without a second step
-    output isum_val_t    i_work_next_o
+    output isum_val_t    i_work_next_o,
+    output logic         scaled_o,       // a landed event's fit gives scale_o
+    output c_scale_t     scale_o         // stage's C over the programmed C_eff
 );
 
   `include "ag_assert.svh"
@@ -206,6 +208,7 @@ module ag_cbs_seq_land
   logic       restart_q;
   logic       zero_valid;
   isum_val_t  zero_load;
+  logic       zero_scaled;
   logic       zero_fresh_q;  // a zero-current load not yet followed
   logic       zero_used_q;  // the working load has followed one in this event
   isum_val_t  sum_q;
@@ -222,18 +225,20 @@ module ag_cbs_seq_land
 
   // The filter restarts a clock after the trip, on the trip's working load.
   ag_cbs_seq_zero u_zero (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .inv_tau_i(inv_tau_i),
-      .restart_i(restart_q),
-      .start_i  (i_work_i),
-      .ref_i    (i_base_i),
-      .sample_i (sample_i),
-      .ts_i     (ts_i),
-      .isum_i   (isum_i),
-      .i_load_i (i_load_i),
-      .valid_o  (zero_valid),
-      .load_o   (zero_load)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .inv_tau_i    (inv_tau_i),
+      .restart_i    (restart_q),
+      .start_i      (i_work_i),
+      .ref_i        (i_base_i),
+      .sample_i     (sample_i),
+      .ts_i         (ts_i),
+      .isum_i       (isum_i),
+      .i_load_i     (i_load_i),
+      .valid_o      (zero_valid),
+      .load_o       (zero_load),
+      .scaled_o     (zero_scaled),
+      .scale_o      (scale_o)
   );
 
   assign sum_gap = wide_load_t'(sum_q) - land_wide;
@@ -263,6 +268,7 @@ module ag_cbs_seq_land
 
   assign follow_o      = landed_i && sample_i && (zero_fresh_q || (agree_q && !zero_used_q));
   assign follow_load_o = zero_fresh_q ? zero_load : land_mean_q;
+  assign scaled_o      = landed_i && zero_scaled;
 
   assign fit_ok_o      = !fit_short;
   assign land_o        = chk_bad_i && fit_ok_o;

@@ -42,7 +42,11 @@ module ag_cbs_seq_solve
     input  isum_val_t                   isum_i,
     input  vcode_t                      vref_i,
     input  phase_cnt_t                  n_active_i,
+    input  plant_terms_t                terms_i,
+    input  logic                        c_scale_valid_i,
+    input  c_scale_t                    c_scale_i,           // stage's C over the programmed C_eff
     output cbs_req_t                    req_o,
+    output plant_terms_t                solve_terms_o,
     output logic                        result_o,
     output logic                        result_fresh_o,
     output logic                        result_trigger_o,
@@ -267,20 +271,20 @@ module ag_cbs_seq_solve
   // the second one, or the hold of a limited result, which is shortened so
   // that the full result's end holds.
   cbs_seg_e provisional_seg;
-  logic second_running;
-  tick_t sol_second;
-  tick_t load_on_rise;
-  trim_t end_rest;
-  trim_t hold_rest;
-  tick_t second_len;
-  tick_t hold_len;
+  logic     second_running;
+  tick_t    sol_second;
+  tick_t    load_on_rise;
+  trim_t    end_rest;
+  trim_t    hold_rest;
+  tick_t    second_len;
+  tick_t    hold_len;
 
   assign provisional_seg = dir_up_i ? CbsSegHigh : CbsSegLow;
-  assign second_running = early_loaded_i && track_busy && track_seg != provisional_seg;
-  assign sol_second = sol_i.high_first ? sol_i.t_off : sol_i.t_on;
-  assign end_rest = trim_t'({2'b00, sol_first}) + trim_t'({2'b00, sol_second}) - trim_i;
-  assign hold_rest = trim_t'({2'b00, sol_first}) + trim_t'({2'b00, sol_i.t_hold}) - trim_i;
-  assign load_on_rise = rise_after_low ? on_after_dead : sol_i.t_on;
+  assign second_running  = early_loaded_i && track_busy && track_seg != provisional_seg;
+  assign sol_second      = sol_i.high_first ? sol_i.t_off : sol_i.t_on;
+  assign end_rest        = trim_t'({2'b00, sol_first}) + trim_t'({2'b00, sol_second}) - trim_i;
+  assign hold_rest       = trim_t'({2'b00, sol_first}) + trim_t'({2'b00, sol_i.t_hold}) - trim_i;
+  assign load_on_rise    = rise_after_low ? on_after_dead : sol_i.t_on;
 
   always_comb begin
     if (first_short) begin
@@ -359,6 +363,43 @@ module ag_cbs_seq_solve
     req_o.n_active    = n_active_i;
   end
 
+  // PLANT TERMS OF THE REQUEST
+  // A landed event's requests take the stage's C from the fit's ratio, so
+  // that the landing brings the output to the reference together with the
+  // current to the load. The product and its flag are registered together,
+  // so a new ratio applies from the clock after it. The landing stays marked
+  // after the close, so the flag ends with the event and never reaches the
+  // first request of the next one.
+  localparam int unsigned CProdW = CGainW + CScaleW;
+
+  logic [CProdW-1:0] c_prod;
+  logic [CGainW-1:0] c_landed_q;
+  logic              c_scaled_q;
+
+  assign c_prod = CProdW'(terms_i.c_gain) * CProdW'(c_scale_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_landed_q <= '0;
+      c_scaled_q <= 1'b0;
+    end else begin
+      c_scaled_q <= c_scale_valid_i && state_i != EvtIdle && !accept_i;
+      if (c_prod[CProdW-1:CGainW+CScaleFracW] != '0) begin
+        c_landed_q <= '1;
+      end else begin
+        c_landed_q <= c_prod[CGainW+CScaleFracW-1:CScaleFracW];
+      end
+    end
+  end
+
+  logic unused_c_prod;
+  assign unused_c_prod = ^c_prod[CScaleFracW-1:0];
+
+  always_comb begin
+    solve_terms_o = terms_i;
+    if (c_scaled_q && !accept_i) solve_terms_o.c_gain = c_landed_q;
+  end
+
   // Result fields that only the solver's own checks and the event log read
   logic unused_fields;
   assign unused_fields = ^{sol_i.hold_duty, sol_i.limited, sol_i.radicand_neg, sol_i.headroom_low,
@@ -370,6 +411,8 @@ module ag_cbs_seq_solve
 
   // CHECKS
   `AG_ASSERT(SolverAnswers, pipe_valid_q[CbsLatency-1] |-> sol_i.valid)
+  `AG_ASSERT_NEVER(ScaledAtTrip, req_o.valid && accept_i && solve_terms_o.c_gain != terms_i.c_gain)
+  `AG_COVER(CoverScaled, req_o.valid && solve_terms_o.c_gain != terms_i.c_gain)
   `AG_COVER(CoverStale, result && state_i == EvtRun && result_stale)
   `AG_COVER(CoverKeepHigh, result && state_i == EvtRun && !result_stale && result_cuts_high)
 

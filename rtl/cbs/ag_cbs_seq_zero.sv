@@ -13,7 +13,9 @@ module ag_cbs_seq_zero
     input  isum_val_t               isum_i,
     input  isum_val_t               i_load_i,
     output logic                    valid_o,    // a new load lies inside the summed currents seen
-    output isum_val_t               load_o
+    output isum_val_t               load_o,
+    output logic                    scaled_o,   // scale_o holds the ratio of a fit that gave a load
+    output c_scale_t                scale_o     // stage's C over the programmed C_eff
 );
 
   `include "ag_assert.svh"
@@ -57,6 +59,8 @@ module ag_cbs_seq_zero
   localparam count_t MaxSamples = {CountW{1'b1}};
   localparam point_t PointMax = {1'b0, {(PointW - 1) {1'b1}}};
   localparam point_t PointMin = {1'b1, {(PointW - 1) {1'b0}}};
+  localparam quot_t ScaleMin = quot_t'(1 << (CScaleFracW - 2));  // r of 4
+  localparam quot_t ScaleMax = quot_t'(1 << (CScaleFracW + 2));  // r of 1/4
 
   function automatic point_t point_sat(input logic signed [ISumW:0] value);
     if (value > (ISumW + 1)'(PointMax)) return PointMax;
@@ -215,15 +219,17 @@ module ag_cbs_seq_zero
 
   // LEAST SQUARES
   // The points lie on y = -r (x - load) with r the ratio of the programmed
-  // C_eff to the stage's, so load = (Sy Sxx - Sx Sxy) / (Sx Sy - n Sxy). The
-  // wide products are formed from halves of the square sums and of Sy, and
-  // joined a clock later.
+  // C_eff to the stage's, so load = (Sy Sxx - Sx Sxy) / (Sx Sy - n Sxy) and
+  // 1 / r = (n Sxx - Sx Sx) / (Sx Sy - n Sxy). The wide products are formed
+  // from halves of the square sums and of Sx and Sy, and joined a clock later.
   logic        [       HalfW-1:0] xx_low;
   logic signed [SqSumW-HalfW-1:0] xx_high;
   logic        [       HalfW-1:0] xy_low;
   logic signed [SqSumW-HalfW-1:0] xy_high;
   logic        [      SyLowW-1:0] sy_low;
   logic signed [ SumW-SyLowW-1:0] sy_high;
+  logic        [      SyLowW-1:0] sx_low;
+  logic signed [ SumW-SyLowW-1:0] sx_high;
   part_t                          a_low_e_q;
   part_t                          a_high_e_q;
   part_t                          b_low_e_q;
@@ -232,15 +238,25 @@ module ag_cbs_seq_zero
   cross_t                         c_high_e_q;
   part_t                          d_low_e_q;
   part_t                          d_high_e_q;
+  part_t                          e_low_e_q;
+  part_t                          e_high_e_q;
+  cross_t                         f_low_e_q;
+  cross_t                         f_high_e_q;
   logic                           ready_e_q;
   prod_t                          a_f_q;
   prod_t                          b_f_q;
   cross_t                         c_f_q;
   cross_t                         d_f_q;
+  prod_t                          e_f_q;
+  cross_t                         f_f_q;
   logic                           ready_f_q;
   num_t                           num_g_q;
   den_t                           den_g_q;
+  num_t                           spread_g_q;  // n Sxx - Sx Sx
   logic                           ready_g_q;
+  num_t                           spread_h_q;
+  logic        [        DenW-2:0] den_h_q;  // above zero
+  logic                           ready_h_q;
 
   assign xx_low  = sum_xx_q[HalfW-1:0];
   assign xx_high = sum_xx_q[SqSumW-1:HalfW];
@@ -248,6 +264,8 @@ module ag_cbs_seq_zero
   assign xy_high = sum_xy_q[SqSumW-1:HalfW];
   assign sy_low  = sum_y_q[SyLowW-1:0];
   assign sy_high = sum_y_q[SumW-1:SyLowW];
+  assign sx_low  = sum_x_q[SyLowW-1:0];
+  assign sx_high = sum_x_q[SumW-1:SyLowW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,15 +277,25 @@ module ag_cbs_seq_zero
       c_high_e_q <= '0;
       d_low_e_q  <= '0;
       d_high_e_q <= '0;
+      e_low_e_q  <= '0;
+      e_high_e_q <= '0;
+      f_low_e_q  <= '0;
+      f_high_e_q <= '0;
       ready_e_q  <= 1'b0;
       a_f_q      <= '0;
       b_f_q      <= '0;
       c_f_q      <= '0;
       d_f_q      <= '0;
+      e_f_q      <= '0;
+      f_f_q      <= '0;
       ready_f_q  <= 1'b0;
       num_g_q    <= '0;
       den_g_q    <= '0;
+      spread_g_q <= '0;
       ready_g_q  <= 1'b0;
+      spread_h_q <= '0;
+      den_h_q    <= '0;
+      ready_h_q  <= 1'b0;
     end else begin
       ready_e_q <= take_d_q && !restart_i && n_q >= MinSamples;
       if (take_d_q) begin
@@ -279,22 +307,37 @@ module ag_cbs_seq_zero
         c_high_e_q <= CrossW'(sum_x_q) * CrossW'(sy_high);
         d_low_e_q  <= PartW'($signed({1'b0, n_q})) * $signed({1'b0, xy_low});
         d_high_e_q <= PartW'($signed({1'b0, n_q})) * PartW'(xy_high);
+        e_low_e_q  <= PartW'($signed({1'b0, n_q})) * $signed({1'b0, xx_low});
+        e_high_e_q <= PartW'($signed({1'b0, n_q})) * PartW'(xx_high);
+        f_low_e_q  <= CrossW'(sum_x_q) * $signed({1'b0, sx_low});
+        f_high_e_q <= CrossW'(sum_x_q) * CrossW'(sx_high);
       end
-      ready_f_q <= ready_e_q && !restart_i;
-      a_f_q     <= (ProdW'(a_high_e_q) <<< HalfW) + ProdW'(a_low_e_q);
-      b_f_q     <= (ProdW'(b_high_e_q) <<< HalfW) + ProdW'(b_low_e_q);
-      c_f_q     <= (c_high_e_q <<< SyLowW) + c_low_e_q;
-      d_f_q     <= CrossW'((ProdW'(d_high_e_q) <<< HalfW) + ProdW'(d_low_e_q));
-      ready_g_q <= ready_f_q && !restart_i;
-      num_g_q   <= NumW'(a_f_q) - NumW'(b_f_q);
-      den_g_q   <= DenW'(c_f_q) - DenW'(d_f_q);
+      ready_f_q  <= ready_e_q && !restart_i;
+      a_f_q      <= (ProdW'(a_high_e_q) <<< HalfW) + ProdW'(a_low_e_q);
+      b_f_q      <= (ProdW'(b_high_e_q) <<< HalfW) + ProdW'(b_low_e_q);
+      c_f_q      <= (c_high_e_q <<< SyLowW) + c_low_e_q;
+      d_f_q      <= CrossW'((ProdW'(d_high_e_q) <<< HalfW) + ProdW'(d_low_e_q));
+      e_f_q      <= (ProdW'(e_high_e_q) <<< HalfW) + ProdW'(e_low_e_q);
+      f_f_q      <= (f_high_e_q <<< SyLowW) + f_low_e_q;
+      ready_g_q  <= ready_f_q && !restart_i;
+      num_g_q    <= NumW'(a_f_q) - NumW'(b_f_q);
+      den_g_q    <= DenW'(c_f_q) - DenW'(d_f_q);
+      spread_g_q <= NumW'(e_f_q) - NumW'(f_f_q);
+      ready_h_q  <= ready_g_q && den_g_q > 0 && !restart_i;
+      spread_h_q <= spread_g_q <<< CScaleFracW;
+      den_h_q    <= den_g_q[DenW-2:0];
     end
   end
 
-  // A slope of the wrong sign or none gives no load.
+  // Both quotients share the divider, the load first and its ratio a clock
+  // later. A load that meets a ratio goes first and that ratio is dropped,
+  // which only beats in consecutive clocks could cause.
+  logic  load_go;
   logic  quot_valid;
   quot_t quot;
-  logic  quot_tag;
+  logic  quot_scale;  // the quotient is 1 / r
+
+  assign load_go = ready_g_q && den_g_q > 0;
 
   ag_tdet_divide #(
       .NumW    (NumW),
@@ -307,19 +350,21 @@ module ag_cbs_seq_zero
   ) u_divide (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(ready_g_q && den_g_q > 0),
-      .num_i  (num_g_q),
-      .den_i  (den_g_q[DenW-2:0]),
-      .tag_i  (1'b0),
+      .valid_i(load_go || ready_h_q),
+      .num_i  (load_go ? num_g_q : spread_h_q),
+      .den_i  (load_go ? den_g_q[DenW-2:0] : den_h_q),
+      .tag_i  (!load_go),
       .valid_o(quot_valid),
       .quot_o (quot),
-      .tag_o  (quot_tag)
+      .tag_o  (quot_scale)
   );
 
   // RESULT
   // A load outside the filtered sums seen so far would be extrapolated from
   // points on one side of it, where the noise and the transient weigh most,
-  // so only a load that the filtered sum has passed is given.
+  // so only a load that the filtered sum has passed is given. Its ratio
+  // follows a clock later and is kept until the next trip, limited to r
+  // between 1/4 and 4.
   logic restart_seen_q;  // a restart came while a quotient was under way
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,26 +372,41 @@ module ag_cbs_seq_zero
       restart_seen_q <= 1'b0;
       valid_o        <= 1'b0;
       load_o         <= '0;
+      scaled_o       <= 1'b0;
+      scale_o        <= '0;
     end else begin
       if (restart_i) begin
         restart_seen_q <= 1'b1;
       end else if (ready_g_q) begin
         restart_seen_q <= 1'b0;
       end
-      valid_o <= quot_valid && !restart_i && !restart_seen_q &&
+      valid_o <= quot_valid && !quot_scale && !restart_i && !restart_seen_q &&
           quot >= QuotW'(x_min_q) && quot <= QuotW'(x_max_q);
-      if (quot_valid) begin
+      if (quot_valid && !quot_scale) begin
         load_o <= sat_math#(ISumW)::add(ref_q, isum_val_t'(quot));
+      end
+      if (restart_i) begin
+        scaled_o <= 1'b0;
+      end else if (quot_valid && quot_scale && valid_o && !restart_seen_q) begin
+        scaled_o <= 1'b1;
+        if (quot < ScaleMin) begin
+          scale_o <= CScaleW'(ScaleMin);
+        end else if (quot > ScaleMax) begin
+          scale_o <= CScaleW'(ScaleMax);
+        end else begin
+          scale_o <= CScaleW'(quot);
+        end
       end
     end
   end
 
-  logic unused_tag;
-  assign unused_tag = quot_tag;
-
   // CHECKS
   `AG_ASSERT_NEVER(CountRange_A, n_q > seen_q)
   `AG_ASSERT_KNOWN(ValidKnown_A, valid_o)
+  `AG_ASSERT_KNOWN(ScaledKnown_A, scaled_o)
+  `AG_ASSERT_NEVER(ScaleRange_A,
+                   scaled_o && (scale_o < CScaleW'(ScaleMin) || scale_o > CScaleW'(ScaleMax)))
   `AG_COVER(CoverLoad_A, valid_o)
+  `AG_COVER(CoverScale_A, scaled_o)
 
 endmodule

@@ -55,6 +55,8 @@ package ag_pkg;
   localparam int unsigned TdetWinW = 4;
   localparam int unsigned CGainW = 24;  // C_eff, current LSB tick per voltage LSB, Q16.8
   localparam int unsigned CGainFracW = 8;
+  localparam int unsigned CScaleW = 15;  // ratio of two capacitances, Q3.12
+  localparam int unsigned CScaleFracW = 12;
   localparam int unsigned InvCW = 24;  // 1 / C_eff, voltage LSB per current LSB tick, Q0.28
   localparam int unsigned InvCFracW = 28;
   localparam int unsigned EsrGainW = 20;  // ESR, voltage LSB per current LSB, Q0.20
@@ -82,6 +84,7 @@ package ag_pkg;
   typedef logic [VinCodeW-1:0] vincode_t;
   typedef logic signed [IValW-1:0] ival_t;
   typedef logic signed [ISumW-1:0] isum_val_t;
+  typedef logic [CScaleW-1:0] c_scale_t;
 
   localparam isum_val_t ISumMax = {1'b0, {(ISumW - 1) {1'b1}}};
   localparam isum_val_t ISumMin = {1'b1, {(ISumW - 1) {1'b0}}};
