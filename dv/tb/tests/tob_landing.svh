@@ -3,9 +3,10 @@
 // removal or landing (transient, Fallback during the override). The summed current less the load is averaged from the handback,
 // which is the takeover plus the logged intervals, over one period of the
 // summed ripple (the switching period over the phase count). Over a whole
-// switching period the mean would also hold the linear loop's answer to an
-// output left off the reference, which after an OC cut adds 10 to 20 A within
-// 300 clocks whatever the removal left. The whole period's mean is printed.
+// switching period the mean also holds the linear loop's answer to an output
+// left off the reference, which after an OC cut adds 10 to 20 A within 300
+// clocks whatever the removal left, so the whole period's mean is judged only
+// after a plausibility landing, whose charge is solved with the fitted C_eff.
 // Only events with a fallback are judged, because a clean event ends on the
 // solver's end condition, whose own bound the handback tests hold.
 localparam real LandLeftAmps = 5.0;
@@ -69,6 +70,10 @@ function automatic void land_judge(input tb_op_t op, input tob_step_t step, inpu
   tb_check(left <= LandLeftAmps && left >= -LandLeftAmps,
            $sformatf("%s: %0.2f A left against the load after the %s override", where, left,
                      tb_fallback_name(step.entry.fallback_reason)));
+  if (step.entry.fallback_reason == TbFallbackPlausibility)
+    tb_check(period_mean <= LandLeftAmps && period_mean >= -LandLeftAmps,
+             $sformatf("%s: %0.2f A left against the load over the switching period after the landing",
+                       where, period_mean));
 endfunction
 
 // One step judged on the current left and the kill. Returns the current
