@@ -957,8 +957,9 @@ is split by stage into these files:
 
 Products wider than about 18 by 18 bits are formed from registered part
 products of their operand halves and added up in the following clock. The
-widest operand of ``D delta'^2``, ``x^2 / m`` and the ramp bound in cycles is
-cut in three pieces instead, so that no part product is wider than 29 bits.
+widest operand of ``D delta'^2``, ``x^2 / m``, both unlimited instants, the
+ramp bound in cycles and the ramp bound's fraction in the hold's average is cut
+in three pieces instead, so that no part product is wider than 29 bits.
 ``k Q'``, ``A / L``, the two products of ``L`` and the four products of the end
 condition's sums cut both operands in three pieces, which leaves nine part
 products of at most 13 by 13 bits. ``delta'^2``, ``D delta'^2``, ``k Q'``,
@@ -1010,12 +1011,17 @@ term are chosen (20) and summed (21), and ``G``'s fraction times
 ``(m1 + m2) T / N`` for every phase on its high part (four shifted copies by
 their count), less the same times ``n m2 T / N``, completes ``r`` (22). The ripple at the takeover, for a hold
 due at once, is ready in stage 15, and ``L`` is registered in stage 23 in
-place of ``H``.
+place of ``H``. The sum of stage 21 is registered in carry-save form, and the
+last adds of the phase sums at the takeover and of ``r`` take their upper half
+for both carries, picked by the carry of the lower half, because synthesis
+builds these adders as ripple chains.
 
 The end condition forms the phase sums at ``t_end`` and at the hold's end in
 stage 42 and takes their difference in carry-save form in stage 43, with
 eight cycles added so that the products take it unsigned, and takes the
-coefficients' eight cycles off again with the change (46). At one
+coefficients' eight cycles off again with the change (46). The count of
+phases on each part at both instants is reduced to one signed count in stage
+43, ahead of its shifted copies (44). At one
 phase its coefficients are scaled by ``D`` and ``1 - D`` in stages 20 and 21,
 the phase's ``min(w, D) - D w`` at both instants and the ticks across each
 part of the carrier are formed in stages 43 to 45, and the ticks the end

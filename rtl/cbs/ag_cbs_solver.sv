@@ -682,6 +682,7 @@ module ag_cbs_solver
   logic one_single;
   logic one_high;
   logic [CycW-1:0] one_duty;
+  logic [CycW:0] one_duty_rest;
   period_t one_period;
   logic high_sol;
   logic limited_sol;
@@ -757,21 +758,23 @@ module ag_cbs_solver
       .single_o    (one_single),
       .high_o      (one_high),
       .duty_o      (one_duty),
+      .duty_rest_o (one_duty_rest),
       .period_o    (one_period)
   );
 
   // STAGES 43 TO 46: TICKS A ONE-PHASE END CROSSES
   ag_cbs_solver_crossing u_crossing (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .end_pos_i (one_end_pos),
-      .held_pos_i(one_held_pos),
-      .held_i    (one_held),
-      .single_i  (one_single),
-      .high_i    (one_high),
-      .duty_i    (one_duty),
-      .period_i  (one_period),
-      .extra_o   (end_extra)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .end_pos_i  (one_end_pos),
+      .held_pos_i (one_held_pos),
+      .held_i     (one_held),
+      .single_i   (one_single),
+      .high_i     (one_high),
+      .duty_i     (one_duty),
+      .duty_rest_i(one_duty_rest),
+      .period_i   (one_period),
+      .extra_o    (end_extra)
   );
 
   // ASSERTIONS

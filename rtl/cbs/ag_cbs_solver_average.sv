@@ -52,6 +52,22 @@ module ag_cbs_solver_average
     return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
   endfunction
 
+  // Sum of two words. The upper half is added for both carries and picked by
+  // the lower half's carry, because synthesis builds these adders as ripple
+  // chains and one of the whole word does not fit behind a compression.
+  localparam int unsigned LowW = SumW / 2;
+  localparam int unsigned HighW = SumW - LowW;
+
+  function automatic sum_t split_add(word_t a, word_t b);
+    logic [ LowW:0] low;
+    logic [HighW-1:0] high;
+    logic [HighW-1:0] high_carry;
+    low        = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]};
+    high       = a[SumW-1:LowW] + b[SumW-1:LowW];
+    high_carry = a[SumW-1:LowW] + b[SumW-1:LowW] + HighW'(1);
+    return {low[LowW] ? high_carry : high, low[LowW-1:0]};
+  endfunction
+
   // Sum of eight terms in carry-save form ahead of one add
   function automatic sum_t total(sum_t terms[NumPhases]);
     word_t word[NumPhases];
@@ -69,7 +85,7 @@ module ag_cbs_solver_average
     {third[1], third[0]}   = compress(second[0], second[1], second[2]);
     third[2]               = second[3];
     {last[1], last[0]}     = compress(third[0], third[1], third[2]);
-    return sum_t'(last[0] + last[1]);
+    return split_add(last[0], last[1]);
   endfunction
 
   // Stage 10: rates, count and positions at the takeover
@@ -229,8 +245,9 @@ module ag_cbs_solver_average
   logic signed [FracProdW-1:0] ramp_v_prod;
 
   ag_cbs_solver_mul #(
-      .AW(CycW + 1),
-      .BW(RateW)
+      .AW     (CycW + 1),
+      .BW     (RateW),
+      .APieces(3)
   ) u_mul_ramp_w (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -240,8 +257,9 @@ module ag_cbs_solver_average
   );
 
   ag_cbs_solver_mul #(
-      .AW(CycW + 1),
-      .BW(NvProdW - 1)
+      .AW     (CycW + 1),
+      .BW     (NvProdW - 1),
+      .APieces(3)
   ) u_mul_ramp_v (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -460,8 +478,9 @@ module ag_cbs_solver_average
       .p_o   (start_v_prod)
   );
 
-  // Stage 21: sum of the phase terms less the constant terms
-  sum_t terms_u_q;
+  // Stage 21: sum of the phase terms less the constant terms, kept in
+  // carry-save form, because the carry chain does not fit behind nine words
+  sum_t terms_u_q[2];
   sum_t constant_t;
 
   ag_cbs_solver_delay #(
@@ -478,7 +497,7 @@ module ag_cbs_solver_average
 
   // The constant terms go in as a ninth word, complemented, whose one is
   // added in the next stage.
-  function automatic sum_t total_less(sum_t terms[NumPhases], sum_t less);
+  function automatic logic [1:0][SumW-1:0] total_less(sum_t terms[NumPhases], sum_t less);
     word_t word[NumPhases+1];
     word_t first[6];
     word_t second[4];
@@ -494,11 +513,11 @@ module ag_cbs_solver_average
     {third[1], third[0]}   = compress(second[0], second[1], second[2]);
     third[2]               = second[3];
     {last[1], last[0]}     = compress(third[0], third[1], third[2]);
-    return sum_t'(last[0] + last[1]);
+    return {last[1], last[0]};
   endfunction
 
   always_ff @(posedge clk_i) begin
-    terms_u_q <= total_less(term_t_q, constant_t);
+    {terms_u_q[1], terms_u_q[0]} <= total_less(term_t_q, constant_t);
     highs_u_q <= 4'($countones(high_t_q));
   end
 
@@ -507,10 +526,11 @@ module ag_cbs_solver_average
   // shifted copies, reduced with the other terms in carry-save form.
   sum_t start_w;
   sum_t ripple_v_q;
-  word_t start_level0[6];
-  word_t start_level1[4];
-  word_t start_level2[3];
-  word_t start_level3[2];
+  word_t start_level0[8];
+  word_t start_level1[6];
+  word_t start_level2[4];
+  word_t start_level3[3];
+  word_t start_level4[2];
 
   assign start_w = sum_t'(start_w_prod >>> 16);
 
@@ -518,18 +538,23 @@ module ag_cbs_solver_average
     for (int b = 0; b < 4; b++) begin
       start_level0[b] = highs_u_q[b] ? word_t'(start_w) << b : '0;
     end
-    start_level0[4] = word_t'(terms_u_q);
-    start_level0[5] = ~word_t'(sum_t'(start_v_prod >>> 16));
+    start_level0[4] = word_t'(terms_u_q[0]);
+    start_level0[5] = word_t'(terms_u_q[1]);
+    start_level0[6] = ~word_t'(sum_t'(start_v_prod >>> 16));
+    start_level0[7] = word_t'(2);  // the ones of the two complements
     {start_level1[1], start_level1[0]} = compress(start_level0[0], start_level0[1], start_level0[2]);
     {start_level1[3], start_level1[2]} = compress(start_level0[3], start_level0[4], start_level0[5]);
+    start_level1[4] = start_level0[6];
+    start_level1[5] = start_level0[7];
     {start_level2[1], start_level2[0]} = compress(start_level1[0], start_level1[1], start_level1[2]);
-    start_level2[2] = start_level1[3];
+    {start_level2[3], start_level2[2]} = compress(start_level1[3], start_level1[4], start_level1[5]);
     {start_level3[1], start_level3[0]} = compress(start_level2[0], start_level2[1], start_level2[2]);
+    start_level3[2] = start_level2[3];
+    {start_level4[1], start_level4[0]} = compress(start_level3[0], start_level3[1], start_level3[2]);
   end
 
-  // The two complements each leave a one to add.
   always_ff @(posedge clk_i) begin
-    ripple_v_q <= sum_t'(start_level3[0] + start_level3[1] + word_t'(2));
+    ripple_v_q <= split_add(start_level4[0], start_level4[1]);
   end
 
   ag_cbs_solver_delay #(

@@ -14,6 +14,7 @@ module ag_cbs_solver_crossing
     input  logic                         single_i,    // one phase takes part of one
     input  logic                         high_i,      // high side first
     input  logic        [    CycW-1:0]   duty_i,
+    input  logic        [      CycW:0]   duty_rest_i, // 1 - D
     input  period_t                      period_i,
     // Stage 46
     output logic signed [     TqW-1:0]   extra_o
@@ -71,7 +72,7 @@ module ag_cbs_solver_crossing
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .a_i   ($signed({1'b0, duty_i})),
-      .b_i   ((CycW + 1)'(1 << CycW) - (CycW + 1)'(duty_i)),
+      .b_i   (duty_rest_i),
       .p_o   (duty_rest_prod)
   );
 

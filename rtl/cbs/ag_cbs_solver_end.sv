@@ -38,6 +38,7 @@ module ag_cbs_solver_end
     output logic                                  single_o,     // one phase takes part of one
     output logic                                  high_o,
     output logic        [        CycW-1:0]        duty_o,
+    output logic        [          CycW:0]        duty_rest_o,  // 1 - D
     output period_t                               period_o
 );
 
@@ -545,10 +546,17 @@ module ag_cbs_solver_end
 
   logic [SumW-1:0] sum_on_q;  // end less hold's end, plus the bias
   logic [SumW-1:0] sum_off_q;
-  logic [PhaseCntW-1:0] count_on_sum_q;
-  logic [PhaseCntW-1:0] count_off_sum_q;
-  logic [PhaseCntW-1:0] held_on_sum_q;
-  logic [PhaseCntW-1:0] held_off_sum_q;
+  logic signed [PhaseCntW+2:0] count_diff;
+  logic [PhaseCntW:0] count_mag_q;
+  logic count_sign_q;
+
+  // The count of phases low less high at the end less the same at the hold's
+  // end is formed here, a clock ahead of its products, because the products
+  // of the next clock leave no room for the adds and the magnitude.
+  assign count_diff = $signed({3'b000, PhaseCntW'($countones(count_off_q))}) -
+      $signed({3'b000, PhaseCntW'($countones(count_on_q))}) -
+      $signed({3'b000, PhaseCntW'($countones(held_count_off_q))}) +
+      $signed({3'b000, PhaseCntW'($countones(held_count_on_q))});
 
   // The differences lie within eight cycles either way, so they go to the
   // products with eight cycles added, as unsigned words, and the coefficients'
@@ -558,10 +566,9 @@ module ag_cbs_solver_end
   always_ff @(posedge clk_i) begin
     sum_on_q        <= difference(part_on_q, held_on_q) + Bias;
     sum_off_q       <= difference(part_off_q, held_off_q) + Bias;
-    count_on_sum_q  <= PhaseCntW'($countones(count_on_q));
-    count_off_sum_q <= PhaseCntW'($countones(count_off_q));
-    held_on_sum_q   <= PhaseCntW'($countones(held_count_on_q));
-    held_off_sum_q  <= PhaseCntW'($countones(held_count_off_q));
+    count_mag_q     <= (count_diff < 0) ? (PhaseCntW + 1)'(-count_diff) :
+        (PhaseCntW + 1)'(count_diff);
+    count_sign_q    <= count_diff < 0;
   end
 
   // STAGES 44 AND 45: TERMS IN Q.36 TICKS
@@ -635,14 +642,6 @@ module ag_cbs_solver_end
     return (bits[0] ? (CountProdW'(coef) << shift) : '0) + (bits[1] ? (CountProdW'(coef) << (shift + 1)) : '0);
   endfunction
 
-  logic signed [PhaseCntW+2:0] count_diff;
-  logic [PhaseCntW:0] count_mag;
-
-  assign count_diff = $signed({3'b000, count_off_sum_q}) - $signed({3'b000, count_on_sum_q}) -
-      $signed({3'b000, held_off_sum_q}) + $signed({3'b000, held_on_sum_q});
-  assign count_mag  = (count_diff < 0) ? (PhaseCntW + 1)'(-count_diff) :
-      (PhaseCntW + 1)'(count_diff);
-
   logic [CountProdW-1:0] on_pair_low_q;
   logic [CountProdW-1:0] on_pair_high_q;
   logic [CountProdW-1:0] on_top_q;
@@ -652,13 +651,13 @@ module ag_cbs_solver_end
   logic count_neg_q;
 
   always_ff @(posedge clk_i) begin
-    on_pair_low_q   <= pair(half_on_e, count_mag[1:0], 0);
-    on_pair_high_q  <= pair(half_on_e, count_mag[3:2], 2);
-    on_top_q        <= count_mag[4] ? CountProdW'(half_on_e) << 4 : '0;
-    off_pair_low_q  <= pair(half_off_e, count_mag[1:0], 0);
-    off_pair_high_q <= pair(half_off_e, count_mag[3:2], 2);
-    off_top_q       <= count_mag[4] ? CountProdW'(half_off_e) << 4 : '0;
-    count_neg_q     <= count_diff < 0;
+    on_pair_low_q   <= pair(half_on_e, count_mag_q[1:0], 0);
+    on_pair_high_q  <= pair(half_on_e, count_mag_q[3:2], 2);
+    on_top_q        <= count_mag_q[4] ? CountProdW'(half_on_e) << 4 : '0;
+    off_pair_low_q  <= pair(half_off_e, count_mag_q[1:0], 0);
+    off_pair_high_q <= pair(half_off_e, count_mag_q[3:2], 2);
+    off_top_q       <= count_mag_q[4] ? CountProdW'(half_off_e) << 4 : '0;
+    count_neg_q     <= count_sign_q;
   end
 
   logic [CountProdW-1:0] on_count_mag;
@@ -739,6 +738,7 @@ module ag_cbs_solver_end
   logic single_q;
   logic high_c_q;
   logic [CycW-1:0] duty_c_q;
+  logic [CycW:0] duty_rest_c_q;
   logic [PeriodW-1:0] period_c_q;
 
   always_comb begin
@@ -757,6 +757,7 @@ module ag_cbs_solver_end
     single_q         <= single_e;
     high_c_q         <= high_b_q;
     duty_c_q         <= duty_e;
+    duty_rest_c_q    <= (CycW + 1)'(1 << CycW) - (CycW + 1)'(duty_e);
     period_c_q       <= period_o_e;
   end
 
@@ -768,6 +769,7 @@ module ag_cbs_solver_end
   assign single_o     = single_q;
   assign high_o       = high_c_q;
   assign duty_o       = duty_c_q;
+  assign duty_rest_o  = duty_rest_c_q;
   assign period_o     = period_c_q;
 
 endmodule

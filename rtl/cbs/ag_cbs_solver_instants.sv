@@ -200,9 +200,12 @@ module ag_cbs_solver_instants
   logic signed [TimeProdW-1:0] first_free;
   logic signed [TimeProdW-1:0] second_free;
 
+  // A is cut in three pieces in both, because the part products of two halves
+  // left these multipliers the least setup margin of the solver.
   ag_cbs_solver_mul #(
       .AW     (ZW),
       .BW     (InvSlopeW),
+      .APieces(3),
       .Latency(3)
   ) u_mul_first_free (
       .clk_i (clk_i),
@@ -212,8 +215,6 @@ module ag_cbs_solver_instants
       .p_o   (first_free)
   );
 
-  // A is cut in three pieces here, because the part products of two halves
-  // left this multiplier the least setup margin of the solver.
   ag_cbs_solver_mul #(
       .AW     (ZW),
       .BW     (InvSlopeW),
