@@ -62,11 +62,13 @@ gatesyn ref --top "$top" --ignore-assertions "${ref_options[@]}" \
 }
 
 # A netlist with modules gives the module and those below it, without the
-# black boxes, whose instances take the reference's names of the boxes.
+# black boxes, whose instances take the reference's names of the boxes by
+# their paths. AG_EQUIV_MODULE names the module of the netlist where it is not
+# the top, such as one variant of a module kept with parameters (NAME__HASH$1).
 if [[ -n ${AG_EQUIV_NETLIST:-} ]]; then
   python3 "$AG_ROOT/syn/netlist_module.py" --netlist "$netlist" --top "$top" \
-    --boxes ${AG_SYNTH_BLACKBOXES:-} --box-list "$run/in/${top}_ref.v.boxes" \
-    --output "$run/in/$top.v" > "$out/module.log" 2>&1 || {
+    --module "${AG_EQUIV_MODULE:-$top}" --boxes ${AG_SYNTH_BLACKBOXES:-} \
+    --reference "$run/in/${top}_ref.v" --output "$run/in/$top.v" > "$out/module.log" 2>&1 || {
     cat "$out/module.log"
     echo "$top: module not taken from $netlist"
     exit 5

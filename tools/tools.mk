@@ -31,3 +31,7 @@ AG_GLS_FLAGS = -nospecify
 # Equivalence of one module, synthesized alone with synth.tcl or given as a netlist; arguments
 # are the module and its build folder, and only exit code 0 passes
 AG_EQUIV_UNIT_CMD = $(AG_ROOT)/tools/equiv_unit.sh
+
+# Sets of parameters with which the design instantiates a module, for the checks of a module proved
+# once a set; arguments are the module and a folder for the list
+AG_EQUIV_SETS_CMD = $(AG_ROOT)/tools/parameter_sets.sh
