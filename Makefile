@@ -189,8 +189,11 @@ synth-netlist:
 # the top with its thirteen units as black boxes. Every check runs with the
 # checker's rule against new pulses on clocks and resets, and one that ends in
 # anything but a proof fails the target, also when the checker gives no
-# answer. The checker's hints come from a synthesis of each module alone.
-PNR_UNIT_MODULES = $(EQUIV_UNITS) $(TDET_PARTS) ag_cbs_seq ag_cbs_solver $(CBS_SOLVER_PARTS)
+# answer. The checker's hints come from a synthesis of each module alone. A
+# module of EQUIV_BY_PARAMETERS is kept in a variant for each place, and each
+# variant is proved against its RTL with the parameters of that place.
+PNR_UNIT_MODULES = $(EQUIV_UNITS) $(TDET_PARTS) ag_cbs_seq ag_cbs_solver $(CBS_SOLVER_PARTS) \
+  $(EQUIV_BY_PARAMETERS)
 PNR_EQUIV_DIR = $(PNR_DIR)/equivalence
 
 pnr: export AG_STA_OUT = $(PNR_DIR)
@@ -227,6 +230,8 @@ pnr-equiv: export AG_SYNTH_THREADS = $(NUM_CORES)
 pnr-equiv: export AG_EQUIV_NETLIST = $(PNR_RESULTS)/6_final.v
 pnr-equiv: export AG_EQUIV_THREADS = $(NUM_CORES)
 pnr-equiv: export AG_EQUIV_BUDGET = $(EQUIV_BUDGET)
+pnr-equiv: export AG_EQUIV_UNIT_CMD := $(AG_EQUIV_UNIT_CMD)
+pnr-equiv: export AG_EQUIV_SETS_CMD := $(AG_EQUIV_SETS_CMD)
 pnr-equiv:
 	@mkdir -p $(PNR_EQUIV_DIR)
 	@failed=""; \
@@ -239,8 +244,12 @@ pnr-equiv:
 	    if [ "$${spec%%:*}" = "$$check" ]; then parameters=$$(echo $${spec#*:} | tr , ' '); fi; \
 	  done; \
 	  if [ $$check = ag_top ]; then boxes="$(EQUIV_UNITS)"; sdc=$(AG_ROOT)/syn/ag_top.sdc; fi; \
-	  AG_SYNTH_SDC=$$sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $$boxes" AG_EQUIV_PARAMETERS="$$parameters" \
-	    $(AG_EQUIV_UNIT_CMD) $$check $(PNR_EQUIV_DIR)/$$check || failed="$$failed $$check"; \
+	  case " $(EQUIV_BY_PARAMETERS) " in \
+	    *" $$check "*) AG_SYNTH_SDC=$$sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO)" \
+	      bash $(AG_ROOT)/syn/equiv_by_parameters.sh $$check $(PNR_EQUIV_DIR)/$$check || failed="$$failed $$check";; \
+	    *) AG_SYNTH_SDC=$$sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $$boxes" AG_EQUIV_PARAMETERS="$$parameters" \
+	      $(AG_EQUIV_UNIT_CMD) $$check $(PNR_EQUIV_DIR)/$$check || failed="$$failed $$check";; \
+	  esac; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr-equiv: not proved:$$failed"; exit 1; fi; \
 	echo "pnr-equiv: proved: $(strip $(EQUIV_CHECKS) $(if $(filter yes,$(EQUIV_TOP)),ag_top))"
@@ -331,10 +340,18 @@ CBS_SOLVER_PARTS := ag_cbs_solver_terms ag_cbs_solver_carrier ag_cbs_solver_stat
 comma := ,
 empty :=
 space := $(empty) $(empty)
+# The solver's multiplier is proved alone once for each set of parameters
+# that the design gives it (EQUIV_BY_PARAMETERS), and the parts that hold it
+# are proved with it as a black box. Proved inside them, the part products
+# that the layout's repair rebuilt left the checker with no answer.
+EQUIV_BY_PARAMETERS := ag_cbs_solver_mul
+CBS_MUL_PARENTS := ag_cbs_solver_terms ag_cbs_solver_state ag_cbs_solver_offsets \
+  ag_cbs_solver_window ag_cbs_solver_instants ag_cbs_solver_hold ag_cbs_solver_end
 EQUIV_PARTS := ag_tdet:$(subst $(space),$(comma),$(TDET_PARTS)) ag_cbs:ag_cbs_seq,ag_cbs_solver \
-  ag_cbs_solver:$(subst $(space),$(comma),$(CBS_SOLVER_PARTS))
+  ag_cbs_solver:$(subst $(space),$(comma),$(CBS_SOLVER_PARTS)) \
+  $(addsuffix :ag_cbs_solver_mul,$(CBS_MUL_PARENTS))
 EQUIV_CHECKS ?= ag_reset_sync ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_comp \
-  $(TDET_PARTS) ag_tdet ag_cbs_seq $(CBS_SOLVER_PARTS) ag_cbs_solver ag_cbs \
+  $(TDET_PARTS) ag_tdet ag_cbs_seq ag_cbs_solver_mul $(CBS_SOLVER_PARTS) ag_cbs_solver ag_cbs \
   ag_pest ag_evcap ag_phase_mgr ag_dpwm ag_prot
 EQUIV_TOP ?= yes
 # Parameters that the top gives a checked module (module:name=value,..); the
@@ -353,6 +370,8 @@ equiv: export AG_SYNTH_TIE_LOW = TIELOx1_ASAP7_75t_R L
 equiv: export AG_SYNTH_THREADS = $(NUM_CORES)
 equiv: export AG_EQUIV_THREADS = $(NUM_CORES)
 equiv: export AG_EQUIV_BUDGET = $(EQUIV_BUDGET)
+equiv: export AG_EQUIV_UNIT_CMD := $(AG_EQUIV_UNIT_CMD)
+equiv: export AG_EQUIV_SETS_CMD := $(AG_EQUIV_SETS_CMD)
 equiv:
 	@mkdir -p $(EQUIV_DIR)
 	@failed=""; \
@@ -372,9 +391,13 @@ equiv:
 	  for spec in $(EQUIV_PARAMETERS); do \
 	    if [ "$${spec%%:*}" = "$$check" ]; then parameters=$$(echo $${spec#*:} | tr , ' '); fi; \
 	  done; \
-	  AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_unit.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $$boxes" \
-	    AG_EQUIV_PARAMETERS="$$parameters" \
-	    $(AG_EQUIV_UNIT_CMD) $$check $(EQUIV_DIR)/$$check || failed="$$failed $$check"; \
+	  case " $(EQUIV_BY_PARAMETERS) " in \
+	    *" $$check "*) AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_unit.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO)" \
+	      bash $(AG_ROOT)/syn/equiv_by_parameters.sh $$check $(EQUIV_DIR)/$$check || failed="$$failed $$check";; \
+	    *) AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_unit.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $$boxes" \
+	      AG_EQUIV_PARAMETERS="$$parameters" \
+	      $(AG_EQUIV_UNIT_CMD) $$check $(EQUIV_DIR)/$$check || failed="$$failed $$check";; \
+	  esac; \
 	done; \
 	if [ "$(EQUIV_TOP)" = yes ]; then \
 	  AG_SYNTH_SDC=$(AG_ROOT)/syn/ag_top.sdc AG_SYNTH_BLACKBOXES="$(RAM_MACRO) $(EQUIV_UNITS)" \

@@ -63,10 +63,23 @@ def read_sta(path, errors):
     return values
 
 
+def expand(folder, checks):
+    """A module proved once a set of parameters lists its checks in checks.txt."""
+    expanded = []
+    for check in checks:
+        try:
+            with open(os.path.join(folder, check, "checks.txt"), encoding="utf-8") as handle:
+                inner = handle.read().split()
+        except OSError:
+            inner = None
+        expanded += [f"{check}/{name}" for name in inner] if inner else [check]
+    return expanded
+
+
 def read_equivalence(folder, checks, errors):
     """Exit code and time of each check, from its folder below the given one."""
     results = {}
-    for check in checks:
+    for check in expand(folder, checks):
         path = os.path.join(folder, check, "check", "exit_code")
         try:
             with open(path, encoding="utf-8") as handle:
