@@ -37,6 +37,11 @@ export MACRO_PLACE_HALO = 2 2
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
 
+# Setup is repaired to 50 ps. Repaired to zero, the hold buffers on the
+# register bus inputs and the routes that followed left the paths from
+# apb_paddr_i into u_regs 35 ps short at the slow corner.
+export SETUP_SLACK_MARGIN = 50
+
 # Hold is repaired to 10 ps, in the kit's time unit, because the capture
 # buffer's write data reached the SRAM macros 1.1 ps short of hold at the fast
 # corner after routing when it was repaired to zero.

@@ -19,9 +19,11 @@ python3 "$AG_ROOT/syn/box_variants.py" --module "$module" --sets "$out/sets/sets
   --reference "$out/sets/reference.v" "${netlist[@]}" --output "$out/variants.txt" || exit 5
 
 # CHECKS
+# All checks are listed before they run, so that one that never ends counts
+# as not run.
 failed=0
 first=""
-: > "$out/checks.txt"
+cut -d ' ' -f 1 "$out/variants.txt" > "$out/checks.txt"
 while read -r folder box variant parameters paths; do
   [[ $parameters == - ]] && parameters=""
   stages=""
@@ -32,7 +34,6 @@ while read -r folder box variant parameters paths; do
       first="$box $out/$folder/synth/stages"
     fi
   fi
-  echo "$folder" >> "$out/checks.txt"
   echo "$module: $folder, $box ${parameters:-(defaults)}, at $paths"
   AG_EQUIV_PARAMETERS=${parameters//,/ } AG_EQUIV_MODULE=${variant#-} AG_EQUIV_STAGES=$stages \
     $AG_EQUIV_UNIT_CMD "$module" "$out/$folder" < /dev/null || failed=1
