@@ -209,21 +209,36 @@ a history of their own on every valid sample, zero after reset, so
 ``dev_base`` is formed exactly as ``i_base`` is from the observer's history.
 
 After a trip that starts a fit (Capacitor estimate) the detector checks the
-next beat. ``false_trip`` is high on that beat when it is a valid sample, both
-samples of the pair lie at least ``2 TDET_FALSE.BAND`` beyond ``dev_base`` in
-the trip's direction, and::
+next beat. Both quantities of the check are taken as they stand for a droop
+and negated for a rise, so that they count positive in the trip's direction:
 
-  |dev - dev_base| <= TDET_FALSE.BAND
+- the pair's jump ``J2``, the sum of the deviations of its two samples less
+  ``2 dev_base``, which is twice the jump of the pair's mean,
+- the checked sample's gap ``g = dev - dev_base``.
 
-The condition on the pair keeps a deviation that creeps over
+``false_trip`` is high on that beat when it is a valid sample and::
+
+  J2 >= 4 TDET_FALSE.BAND
+  -floor(J2 / 2) <= g <= floor(J2 / 4)
+
+A real step keeps its pair's deviation, so its checked sample lies at least the
+pair's mean jump out, while the checked sample of an outlier pair lies at the
+pre-trip level with the noise of one sample. Toward the trip the limit lies
+half way between the two. Against the trip no step can take the checked
+sample, so the whole jump is allowed there. Both limits grow with the pair, and
+a pair of 56 LSB leaves its checked sample 28 LSB toward the trip and 56 LSB
+against it.
+
+The condition on the jump keeps a deviation that creeps over
 ``TDET_THRESH.HIGH`` from counting as a false trip. Its pair lies next to the
-pre-trip level, and so does the sample after it. This happens after a step whose
-capacitor slope stays below ``TDET_SLOPE.MIN``, for example 25 A on one phase.
+pre-trip level, and the sample after it lies farther out than the pair. This
+happens after a step whose capacitor slope stays below ``TDET_SLOPE.MIN``, for
+example 25 A on one phase.
 
 A trip that judged its pair against the output's course (Trip) is checked
-against the course too. Both samples of its pair must then lie at least
-``2 TDET_FALSE.BAND`` from the course in the trip's direction, and the checked
-sample within ``TDET_FALSE.BAND`` of the course extended to it,
+against the course too. The distances of its pair from the course then take
+the place of the deviations, with a level of zero, and ``g`` is the checked
+sample's distance from the course extended to it,
 ``floor((17 A - 9 B) / 32)`` with the sums ``A`` and ``B`` of that pair. While
 the lag grows at the slew, the checked sample's deviation lies 4.5 sample
 periods of that growth from ``dev_base`` (about 14 LSB at the largest
@@ -261,20 +276,26 @@ On a false trip the detector
   history before such a pair still holds the outliers. That trip's ``di_cur``
   is taken against the same ``i_base``.
 
-The reset BAND of 6 LSB is half of ``TDET_THRESH.LOW`` (12). With noise of
-2 LSB rms on every sample, ``dev - dev_base`` has about 2.2 LSB rms (the mean
-of four samples adds 1 LSB rms). The smallest real trip has both samples of its
-pair at least LOW from the reference with a slope that makes the deviation grow,
-so its next sample is at least LOW out. Half of LOW leaves a margin of 6 LSB,
-2.7 standard deviations, on both sides. An outlier pair then misses the band in
-about 0.7% of cases and is left to the plausibility check, and a step whose
-next sample lies at LOW is taken for a false trip about as rarely. Twice the
-band is LOW, so an outlier pair that trips on LOW from a level at the reference
-stands just clear, and a larger one clears it by its own size. A step of
-10% of the rated current (20 A) on the default plant trips at about 12 LSB and
-its next sample lies about 14 LSB out, 3.6 standard deviations past the band.
-A step that is nevertheless taken for a false trip trips again on its next
-pair, because the detector re-arms at once.
+The reset BAND of 6 LSB is half of ``TDET_THRESH.LOW`` (12). On the default
+plant with noise of 2 LSB rms on every sample, ``g`` of an outlier pair had
+about 2.5 LSB rms over equal pairs at 10 to 150 A, more than the 2.2 LSB that
+the noise of the sample and of ``dev_base`` alone gives. The smallest real trip has both samples of its pair at
+least LOW from the reference with a slope that makes the deviation grow, so
+its next sample lies at least its pair's mean jump out, and at least half that
+jump, no less than BAND, past the limit. A step of 10% of the rated current
+(20 A) on the default plant trips at about 12 LSB and its next sample lies
+about 14 LSB out, 8 LSB or 3.2 standard deviations past the limit. A step that
+is nevertheless taken for a false trip trips again on its next pair, because
+the detector re-arms at once.
+
+An outlier pair whose mean jump is 12 or 13 LSB has a limit of 6 LSB toward
+the trip, which its checked sample passes in about 0.5% of cases, one of 14 or
+15 LSB a limit of 7 LSB, passed in about 0.1%, and a larger pair is
+practically never missed (``make test TEST=false_trip_pairs``). Twice the band
+is LOW, so an outlier pair that trips on LOW from a level at the reference
+stands just clear. A pair of 14 LSB whose mean lands less than 12 LSB from
+``dev_base`` still trips on LOW but is not checked, and is left to the
+plausibility check.
 
 Load-current observer
 ~~~~~~~~~~~~~~~~~~~~~

@@ -271,10 +271,12 @@ void model_tdet_beat(const model_tdet_in_t *in, model_tdet_out_t *out) {
   if (st.ft_check) {
     int band = cfg.false_band;
     int toward = st.dir_up ? 1 : -1;
-    int pair_out = toward * (st.ft_pair[0] - st.ft_base) >= 2 * band &&
-                   toward * (st.ft_pair[1] - st.ft_base) >= 2 * band;
-    int gap = st.ft_follow ? st.ft_course - in->code : dev - st.ft_base;
-    if (band > 0 && pair_out && abs(gap) <= band) false_trip = 1;
+    /* twice the pair's mean jump from its level */
+    int jump2 = toward * (st.ft_pair[0] + st.ft_pair[1] - 2 * st.ft_base);
+    int gap = toward * (st.ft_follow ? st.ft_course - in->code : dev - st.ft_base);
+    /* back by half the jump toward the trip, and no further than the whole
+       jump against it */
+    if (band > 0 && jump2 >= 4 * band && gap <= jump2 / 4 && gap >= -(jump2 / 2)) false_trip = 1;
     st.ft_check = 0;
   }
   if (st.ft_after >= 0) st.ft_after++;

@@ -504,19 +504,22 @@ module ag_tdet
   // PAIR JUMP
   // A false trip needs a pair that stands clear of the pre-trip level, which a
   // deviation that creeps over the high threshold does not. While following,
-  // the pair's distances from the course stand against a level of zero.
-  wide_dev_t pair_low;  // pair sample nearer the pre-trip level, droop side
-  wide_dev_t pair_high;  // and rise side
+  // the pair's distances from the course stand against a level of zero. The
+  // jump is taken at twice its size, from the sum of the pair, so that no
+  // rounding leans to one direction.
+  wide_dev_t pair_sum;
   wide_dev_t pair_base;
-  wide_dev_t jump_min;
+  wide_dev_t jump_min;  // twice the least jump
+  wide_dev_t jump_droop;  // twice the pair's mean jump toward a droop
+  wide_dev_t jump_rise;  // and toward a rise
   logic      jumped;
 
-  assign pair_low = (pair_first_dist_s2_q < pair_dist_s2_q) ? pair_first_dist_s2_q : pair_dist_s2_q;
-  assign pair_high = (pair_first_dist_s2_q > pair_dist_s2_q) ? pair_first_dist_s2_q :
-      pair_dist_s2_q;
-  assign pair_base = follow_s2_q ? '0 : wide_dev_t'(dev_base_used);
-  assign jump_min = wide_dev_t'(cfg_i.false_band) <<< 1;
-  assign jumped = droop ? (pair_low - pair_base >= jump_min) : (pair_base - pair_high >= jump_min);
+  assign pair_sum = pair_first_dist_s2_q + pair_dist_s2_q;
+  assign pair_base = follow_s2_q ? '0 : (wide_dev_t'(dev_base_used) <<< 1);
+  assign jump_min = wide_dev_t'(cfg_i.false_band) <<< 2;
+  assign jump_droop = pair_sum - pair_base;
+  assign jump_rise = pair_base - pair_sum;
+  assign jumped = droop ? (jump_droop >= jump_min) : (jump_rise >= jump_min);
 
   assign di_cur = sat_current(
       ((wide_i_t'(load_prev) + wide_i_t'(i_load)) >>> 1) - wide_i_t'(i_base_used)
@@ -575,6 +578,10 @@ module ag_tdet
   logic      follow_trip_q;  // the trip judged its pair against the course
   dev_t      third_stage_q;
   dev_t      third_q;  // course at the sample after the trip's pair
+  wide_dev_t jump_droop_stage_q;
+  wide_dev_t jump_rise_stage_q;
+  wide_dev_t reach_up_q;  // the checked sample's largest gap toward a droop
+  wide_dev_t reach_down_q;  // and toward a rise, negative
   logic      dir_up_q;
   ts_t       trip_ts_q;
   isum_val_t di_cur_q;
@@ -588,6 +595,8 @@ module ag_tdet
     di_cur_stage_q   <= di_cur;
     follow_stage_q   <= follow_s2_q;
     third_stage_q    <= course_third_q;
+    jump_droop_stage_q <= jump_droop;
+    jump_rise_stage_q  <= jump_rise;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,6 +610,8 @@ module ag_tdet
       di_cur_q      <= '0;
       follow_trip_q <= 1'b0;
       third_q       <= '0;
+      reach_up_q    <= '0;
+      reach_down_q  <= '0;
     end else begin
       trip_q <= trip;
       if (trip_q) begin
@@ -612,6 +623,13 @@ module ag_tdet
         di_cur_q      <= di_cur_stage_q;
         follow_trip_q <= follow_stage_q;
         third_q       <= third_stage_q;
+        if (dir_up_stage_q) begin
+          reach_up_q   <= jump_droop_stage_q >>> 2;
+          reach_down_q <= -(jump_droop_stage_q >>> 1);
+        end else begin
+          reach_up_q   <= jump_rise_stage_q >>> 1;
+          reach_down_q <= -(jump_rise_stage_q >>> 2);
+        end
       end
     end
   end
@@ -649,14 +667,16 @@ module ag_tdet
   // level, or against the course when the trip followed the reference. A
   // suspect beat there ends the check, because the next valid sample comes
   // after the provisional override has reached the gates.
+  // A step keeps its pair's deviation, so toward the trip the checked sample
+  // must have come back by half the pair's mean jump. No step takes it the
+  // other way, so there the whole jump is allowed.
   logic      check_q;
   wide_dev_t false_gap;
   logic      false_near;
 
   assign false_gap = follow_trip_q ? wide_dev_t'(third_q) - wide_dev_t'({1'b0, code_s2_q}) :
       wide_dev_t'(dev_s2_q) - wide_dev_t'(dev_base_q);
-  assign false_near = false_gap <= wide_dev_t'(cfg_i.false_band) &&
-      false_gap >= -wide_dev_t'(cfg_i.false_band);
+  assign false_near = false_gap <= reach_up_q && false_gap >= reach_down_q;
   assign false_trip = check_q && beat_s2_q && ok_s2_q && cfg_i.false_band != '0 && jumped_q
       && false_near;
 
