@@ -340,6 +340,7 @@ module tb_top;
   `include "tests/false_trip_opposite.svh"
   `include "tests/tob_land_cap_tries.svh"
   `include "tests/false_trip_opposite_latency.svh"
+  `include "tests/false_trip_pairs.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -561,6 +562,7 @@ module tb_top;
   `TB_TEST("false_trip_opposite_step", test_false_trip_opposite_step())
   `TB_TEST("tob_land_cap_tries", test_tob_land_cap_tries())
   `TB_TEST("false_trip_opposite_latency", test_false_trip_opposite_latency())
+  `TB_TEST("false_trip_pairs", test_false_trip_pairs())
   `TB_TEST("tob_hold_window_release", test_tob_hold_window_release())
   `TB_TEST("tob_hold_window_ramp", test_tob_hold_window_ramp())
 
