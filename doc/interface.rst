@@ -562,8 +562,9 @@ The access types are:
      - ``TDET_FALSE``
      - RW, shadow
      - 0x00000006
-     - [11:0] BAND, false-trip band around the pre-trip deviation in voltage
-       LSB, 0 switches the false-trip check off (6)
+     - [11:0] BAND, voltage LSB. A trip's pair is checked for a false trip
+       when its mean lies at least twice BAND beyond the pre-trip deviation.
+       0 switches the false-trip check off (6)
    * - 0x0FC
      - ``COMP_STEP``
      - RW, shadow

@@ -276,26 +276,26 @@ On a false trip the detector
   history before such a pair still holds the outliers. That trip's ``di_cur``
   is taken against the same ``i_base``.
 
-The reset BAND of 6 LSB is half of ``TDET_THRESH.LOW`` (12). On the default
-plant with noise of 2 LSB rms on every sample, ``g`` of an outlier pair had
-about 2.5 LSB rms over equal pairs at 10 to 150 A, more than the 2.2 LSB that
-the noise of the sample and of ``dev_base`` alone gives. The smallest real trip has both samples of its pair at
-least LOW from the reference with a slope that makes the deviation grow, so
-its next sample lies at least its pair's mean jump out, and at least half that
-jump, no less than BAND, past the limit. A step of 10% of the rated current
-(20 A) on the default plant trips at about 12 LSB and its next sample lies
-about 14 LSB out, 8 LSB or 3.2 standard deviations past the limit. A step that
-is nevertheless taken for a false trip trips again on its next pair, because
-the detector re-arms at once.
+The reset BAND of 6 LSB is half of ``TDET_THRESH.LOW`` (12), so an outlier
+pair that trips on LOW from a level at the reference just reaches the least
+jump. A pair whose mean lands nearer ``dev_base`` than twice the band still
+trips on LOW but is not checked, and is left to the plausibility check.
 
-An outlier pair whose mean jump is 12 or 13 LSB has a limit of 6 LSB toward
-the trip, which its checked sample passes in about 0.5% of cases, one of 14 or
-15 LSB a limit of 7 LSB, passed in about 0.1%, and a larger pair is
-practically never missed (``make test TEST=false_trip_pairs``). Twice the band
-is LOW, so an outlier pair that trips on LOW from a level at the reference
-stands just clear. A pair of 14 LSB whose mean lands less than 12 LSB from
-``dev_base`` still trips on LOW but is not checked, and is left to the
-plausibility check.
+With noise of 2 LSB rms on every sample, ``g`` of an outlier pair has about
+2.5 LSB rms on the default plant over equal pairs at 10 to 150 A
+(``make test TEST=false_trip_pairs``), a little more than the 2.2 LSB that the
+noise of the sample and of ``dev_base`` give. A pair whose mean jump is 12 or
+13 LSB has a limit of 6 LSB toward the trip, which its checked sample then
+passes in about 0.5% of cases. At 14 or 15 LSB the limit is 7 LSB, passed in
+about 0.1%, and a larger pair is practically never missed.
+
+The smallest real trip has both samples of its pair at least LOW from the
+reference with a slope that makes the deviation grow. Its next sample lies at
+least its pair's mean jump out, which is half that jump and no less than BAND
+past the limit. A step of 10% of the rated current (20 A) on the default plant
+trips at about 12 LSB and its next sample lies about 14 LSB out, 8 LSB or
+3.2 standard deviations past the limit. A step that is nevertheless taken for a
+false trip trips again on its next pair, because the detector re-arms at once.
 
 Load-current observer
 ~~~~~~~~~~~~~~~~~~~~~

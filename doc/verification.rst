@@ -2399,8 +2399,8 @@ Outlier pairs, false trips and the first step
 
 An equal pair of outliers looks like the ESR jump of a real step. The
 compensator limits the step of its error input, and a trip on a pair ends as a
-false trip when the first valid sample after it is back inside
-``TDET_FALSE.BAND``. These tests run at the reset values of both registers on
+false trip when the first valid sample after it has come back by half the
+pair's jump (False trip, in the transient path note). These tests run at the reset values of both registers on
 the default plant. The loads of 10 A and 50 A lie on either side of the
 valley current's sign change, near 30 A.
 
