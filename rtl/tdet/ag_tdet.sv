@@ -134,8 +134,11 @@ module ag_tdet
   level_t    level;
   logic      band;
   level_t    level_s2_q;
-  level_t    pair_level_s2_q;
-  level_t    pair_first_s2_q;
+  logic      droop_sure_s2_q;  // the pair droops whatever the slope
+  logic      droop_slope_s2_q;  // the pair droops if the slope falls
+  logic      rise_sure_s2_q;
+  logic      rise_slope_s2_q;
+  logic      droop_side_s2_q;  // a trip on this pair is a droop
   logic      follow_s2_q;  // the pair is judged against the output's course
   logic      band_s2_q;
   logic      beat_s2_q;
@@ -369,6 +372,10 @@ module ag_tdet
   ts_t             prev_ts_q;
   logic            droop;
   logic            rise;
+  logic            trip_ready;  // the trip's terms but the slope
+  logic            trip_sure;
+  logic            trip_on_le;
+  logic            trip_on_ge;
   logic            trip;
   isum_val_t       di_cur;
   logic            after_false_q;  // a false trip came and no fit has started since
@@ -385,21 +392,21 @@ module ag_tdet
   isum_val_t       i_base_q;
   dev_t            dev_base_q;
 
-  always_comb begin
-    droop = pair_level_s2_q.pos && pair_first_s2_q.pos &&
-        ((pair_level_s2_q.high_pos && pair_first_s2_q.high_pos) ||
-         (pair_level_s2_q.low_pos && pair_first_s2_q.low_pos && (follow_s2_q || slope_le)));
-    rise = pair_level_s2_q.neg && pair_first_s2_q.neg &&
-        ((pair_level_s2_q.high_neg && pair_first_s2_q.high_neg) ||
-         (pair_level_s2_q.low_neg && pair_first_s2_q.low_neg && (follow_s2_q || slope_ge)));
-    trip = ok_s2_q && prev_valid_q && armed_q && run_s2_q &&
-        ((droop && !answer_droop) || (rise && !answer_rise));
-  end
+  // The slope signs come last in the clock, so every other term is formed
+  // beside the slope test and the signs enter the trip through one gate.
+  assign droop = droop_sure_s2_q || (droop_slope_s2_q && slope_le);
+  assign rise = rise_sure_s2_q || (rise_slope_s2_q && slope_ge);
+  assign trip_ready = ok_s2_q && prev_valid_q && armed_q && run_s2_q;
+  assign trip_sure = trip_ready &&
+      ((droop_sure_s2_q && !answer_droop) || (rise_sure_s2_q && !answer_rise));
+  assign trip_on_le = trip_ready && droop_slope_s2_q && !answer_droop;
+  assign trip_on_ge = trip_ready && rise_slope_s2_q && !answer_rise;
+  assign trip = trip_sure || (trip_on_le && slope_le) || (trip_on_ge && slope_ge);
 
   // A pair that begins up to four valid samples after the checked sample takes
   // the false trip's own levels. The fourth one's history is clear of the
   // outliers, but the observer's capacitor voltage still carries them.
-  assign i_base_used   = (stale_q != '0) ? i_base_q : load_base;
+  assign i_base_used = (stale_q != '0) ? i_base_q : load_base;
   assign dev_base_used = (stale_q != '0) ? dev_base_q : dev_base;
 
   // OUTPUT'S ANSWER
@@ -491,10 +498,28 @@ module ag_tdet
     end
   end
 
+  // Pair levels, slope apart
+  logic droop_sure;
+  logic droop_slope;
+  logic rise_sure;
+  logic rise_slope;
+
+  always_comb begin
+    droop_slope = pair_level.pos && pair_first.pos && pair_level.low_pos && pair_first.low_pos;
+    droop_sure = (pair_level.pos && pair_first.pos && pair_level.high_pos && pair_first.high_pos)
+        || (droop_slope && follow);
+    rise_slope = pair_level.neg && pair_first.neg && pair_level.low_neg && pair_first.low_neg;
+    rise_sure = (pair_level.neg && pair_first.neg && pair_level.high_neg && pair_first.high_neg)
+        || (rise_slope && follow);
+  end
+
   always_ff @(posedge clk_i) begin
     if (beat_s1_q) begin
-      pair_level_s2_q      <= pair_level;
-      pair_first_s2_q      <= pair_first;
+      droop_sure_s2_q      <= droop_sure;
+      droop_slope_s2_q     <= droop_slope;
+      rise_sure_s2_q       <= rise_sure;
+      rise_slope_s2_q      <= rise_slope;
+      droop_side_s2_q      <= pair_level.pos;
       pair_dist_s2_q       <= pair_dist;
       pair_first_dist_s2_q <= pair_first_dist;
       follow_s2_q          <= follow;
@@ -516,7 +541,7 @@ module ag_tdet
       pair_dist_s2_q;
   assign pair_base = follow_s2_q ? '0 : wide_dev_t'(dev_base_used);
   assign jump_min = wide_dev_t'(cfg_i.false_band) <<< 1;
-  assign jumped = droop ? (pair_low - pair_base >= jump_min) : (pair_base - pair_high >= jump_min);
+  assign jumped = droop_side_s2_q ? (pair_low - pair_base >= jump_min) : (pair_base - pair_high >= jump_min);
 
   assign di_cur = sat_current(
       ((wide_i_t'(load_prev) + wide_i_t'(i_load)) >>> 1) - wide_i_t'(i_base_used)
@@ -563,6 +588,9 @@ module ag_tdet
   // The trip arrives late in its clock, so the values to freeze are staged
   // every clock and frozen one clock later by the registered trip. The next
   // valid sample is at least eight clocks away, so no reader sees the gap.
+  // A droop needs a pair of positive deviations and a rise one of negative
+  // deviations, so at a trip the pair's side gives the direction without the
+  // slope test.
   logic      trip_q;
   logic      dir_up_stage_q;
   ts_t       trip_ts_stage_q;
@@ -580,7 +608,7 @@ module ag_tdet
   isum_val_t di_cur_q;
 
   always_ff @(posedge clk_i) begin
-    dir_up_stage_q   <= droop;
+    dir_up_stage_q   <= droop_side_s2_q;
     trip_ts_stage_q  <= prev_ts_q;
     i_base_stage_q   <= i_base_used;
     dev_base_stage_q <= dev_base_used;
@@ -946,7 +974,6 @@ module ag_tdet
       back_take_q  <= 1'b0;
       back_valid_q <= 1'b0;
       back_wait_q  <= '0;
-      back_jump_q  <= '0;
       returned_q   <= 1'b0;
     end else begin
       back_take_q  <= fit_join && !fit_start;
@@ -963,8 +990,17 @@ module ag_tdet
         end
       end else if (back_take_q && back_hit) begin
         back_wait_q <= BackHold;
-        back_jump_q <= back_diff_q;
       end
+    end
+  end
+
+  // The change is read only while a return waits, and every wait starts with
+  // its load, so the load leaves out the trip's fit start, which arrives late.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_jump_q <= '0;
+    end else if (!(back_valid_q && back_wait_q != '0) && back_take_q && back_hit) begin
+      back_jump_q <= back_diff_q;
     end
   end
 
@@ -1047,6 +1083,7 @@ module ag_tdet
   `AG_ASSERT(SlopeReady_A, ok_s2_q |-> written_q[read_index])
   `AG_ASSERT(SumWithVoltage_A, isum_i.beat == vout_i.beat)
   `AG_ASSERT_KNOWN(OutputKnown_A, tdet_o)
+  `AG_ASSERT(TripSide_A, trip |-> droop == droop_side_s2_q)
   `AG_COVER(TripDroop_C, trip && droop)
   `AG_COVER(TripRise_C, trip && rise)
   `AG_COVER(Check_C, tdet_o.chk)
