@@ -50,8 +50,6 @@ module ag_tdet_window
   typedef logic signed [ZW-1:0] z_t;
 
   localparam int unsigned MTerms = 5;
-  localparam int unsigned LowW = ZW / 2;
-  localparam int unsigned HighW = ZW - LowW;
 
   // Three vectors to a sum and a carry, with the carry's free low bit set.
   function automatic logic [2*ZW-1:0] compress(z_t a, z_t b, z_t c, logic fill);
@@ -62,15 +60,23 @@ module ag_tdet_window
     return {carry, sum};
   endfunction
 
-  // Sign of a + b + carry_in, with the upper half chosen by the lower carry.
+  // Sign of a + b + carry_in. The carry into the sign bit comes from a prefix
+  // tree of generate and propagate terms, because synthesis builds the add as
+  // a ripple chain, which missed the clock behind the compressors.
   function automatic logic sign_of_sum(z_t a, z_t b, logic carry_in);
-    logic [LowW:0] low;
-    logic [HighW-1:0] high_zero;
-    logic [HighW-1:0] high_one;
-    low       = (LowW + 1)'(a[LowW-1:0]) + (LowW + 1)'(b[LowW-1:0]) + (LowW + 1)'(carry_in);
-    high_zero = a[ZW-1:LowW] + b[ZW-1:LowW];
-    high_one  = a[ZW-1:LowW] + b[ZW-1:LowW] + 1'b1;
-    return low[LowW] ? high_one[HighW-1] : high_zero[HighW-1];
+    z_t carries;
+    z_t spans;
+    carries = a & b;
+    spans = a ^ b;
+    carries[0] = carries[0] | (spans[0] & carry_in);
+    for (int distance = 1; distance < ZW; distance = distance * 2) begin
+      // From the top down, so each step reads the previous level below it
+      for (int i = ZW - 1; i >= distance; i--) begin
+        carries[i] = carries[i] | (spans[i] & carries[i-distance]);
+        spans[i]   = spans[i] & spans[i-distance];
+      end
+    end
+    return a[ZW-1] ^ b[ZW-1] ^ carries[ZW-2];
   endfunction
 
   // WINDOW SIZE
@@ -346,7 +352,7 @@ module ag_tdet_window
   // and at most -MIN when 2048 N + (2 MIN - 1) D < 0.
   // Only the sign of each sum is needed, and synthesis builds long adders as
   // ripple chains. The six terms are therefore reduced to two by hand, and
-  // the last add selects its upper half by the carry of the lower half.
+  // only the carry into the sign bit of their sum is formed.
   z_t z_num;
   z_t z_terms[MTerms];
   z_t up_sum;
