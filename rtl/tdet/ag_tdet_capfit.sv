@@ -496,13 +496,53 @@ module ag_tdet_capfit
   localparam int unsigned NumLowW = SumTW + ChunkSumW;
   localparam int unsigned NumTopW = NzW - NumLowW;
 
+  // The three shifted copies of sum_tz for 2 W are reduced to a sum and a
+  // carry, and the upper half of their add is chosen by the lower half's carry,
+  // because one ripple chain over the whole width missed the clock.
+  localparam int unsigned WtzSplitW = WtzLowW / 2;
+
+  logic [WtzLowW-1:0] wtz_terms[3];
+  logic [WtzLowW-1:0] wtz_sum;
+  logic [WtzLowW-1:0] wtz_carry;
+  logic [WtzSplitW:0] wtz_carry_low;
+  logic [WtzLowW-WtzSplitW-1:0] wtz_high_zero;
+  logic [WtzLowW-WtzSplitW-1:0] wtz_high_one;
+
+  assign wtz_terms[0] = WtzLowW'(sum_tz_low_q) << 3;
+  assign wtz_terms[1] = size_eight_h_q ? WtzLowW'(sum_tz_low_q) << 3 :
+      size_four_h_q ? WtzLowW'(sum_tz_low_q) << 2 : '0;
+  assign wtz_terms[2] = size_two_h_q ? WtzLowW'(sum_tz_low_q) << 1 : '0;
+  assign wtz_sum = wtz_terms[0] ^ wtz_terms[1] ^ wtz_terms[2];
+  assign wtz_carry = ((wtz_terms[0] & wtz_terms[1]) | (wtz_terms[0] & wtz_terms[2]) |
+      (wtz_terms[1] & wtz_terms[2])) << 1;
+  assign wtz_carry_low = (WtzSplitW + 1)'(wtz_sum[WtzSplitW-1:0]) +
+      (WtzSplitW + 1)'(wtz_carry[WtzSplitW-1:0]);
+  assign wtz_high_zero = wtz_sum[WtzLowW-1:WtzSplitW] + wtz_carry[WtzLowW-1:WtzSplitW];
+  assign wtz_high_one = wtz_sum[WtzLowW-1:WtzSplitW] + wtz_carry[WtzLowW-1:WtzSplitW] + 1'b1;
+
+  // The low field's own difference is split the same way, so that its borrow
+  // comes from half the chain.
+  localparam int unsigned DiffSplitW = NumLowW / 2;
+
+  logic [DiffSplitW:0] diff_low;
+  logic [NumLowW-DiffSplitW:0] diff_high_zero;
+  logic [NumLowW-DiffSplitW:0] diff_high_one;
+
+  assign diff_low = {1'b0, tz_low_h_q[DiffSplitW-1:0]} - {1'b0, wtz_low_h_q[DiffSplitW-1:0]};
+  assign diff_high_zero = {1'b0, tz_low_h_q[NumLowW-1:DiffSplitW]} -
+      {1'b0, wtz_low_h_q[NumLowW-1:DiffSplitW]};
+  assign diff_high_one = {1'b0, tz_low_h_q[NumLowW-1:DiffSplitW]} -
+      {1'b0, wtz_low_h_q[NumLowW-1:DiffSplitW]} - 1'b1;
+
   logic [  NumLowW:0] low_diff;
   logic [NumTopW-1:0] top_diff;
   logic [NumTopW-1:0] top_diff_borrow;
   logic [NumTopW-1:0] wtz_top;
 
   assign wtz_top = NumTopW'(wtz_low_h_q[WtzLowW-1:NumLowW]);
-  assign low_diff = {1'b0, tz_low_h_q} - {1'b0, wtz_low_h_q[NumLowW-1:0]};
+  assign low_diff = {
+    diff_low[DiffSplitW] ? diff_high_one : diff_high_zero, diff_low[DiffSplitW-1:0]
+  };
   assign top_diff = tz_top_h_q - wtz_top;
   assign top_diff_borrow = tz_top_h_q + ~wtz_top;
 
@@ -546,9 +586,9 @@ module ag_tdet_capfit
       tz_top_h_q <= (SumTW + TopSumW + 1)'(tz_top_part_h_q[0]) +
           ((SumTW + TopSumW + 1)'(tz_top_part_h_q[1]) <<< TPartW) +
           ((SumTW + TopSumW + 1)'(tz_top_part_h_q[2]) <<< (2 * TPartW));
-      wtz_low_h_q <= (WtzLowW'(sum_tz_low_q) << 3) + (size_eight_h_q ? WtzLowW'(sum_tz_low_q) << 3
-          : size_four_h_q ? WtzLowW'(sum_tz_low_q) << 2 : '0)
-          + (size_two_h_q ? WtzLowW'(sum_tz_low_q) << 1 : '0);
+      wtz_low_h_q <= {
+        wtz_carry_low[WtzSplitW] ? wtz_high_one : wtz_high_zero, wtz_carry_low[WtzSplitW-1:0]
+      };
       wtz_high_h_q <= $signed({1'b0, size_h_q}) * sum_tz_top_q;
       den_q <= wtt_h_q - t2_h_q;
     end
