@@ -765,9 +765,17 @@ the graded compensation, the compensation from the advanced sample, the hold's
 part-way compensation and the skipping on the uncompensated on-time. Their
 stages are registered on both sides. Each phase has two products in one stage,
 11 by 17 bits (the current and ``r``) and 10 by 18 bits (``d`` and ``q``), and
-a four-input add of 30 bits in the next. SYNTHFIGURES The runs in Verilator and
-the 60-seed run have not been repeated since the compensation was added. The
-last figures before it were 660 of 660 over seeds 1 to 60.
+a four-input add of 30 bits in the next. The released design, which carries
+the graded compensation, met 3.0 ns in synthesis and layout (README, Measured
+results). On this RTL the unit's worst synthesis path is in the hold loop,
+-262.5 ps at the ideal clock (``make synth``), and the design has not been
+laid out.
+
+All 15 tests over seeds 1 to 60 gave 896 of 900 (``make test TEST='dpwm_.*'
+SEED=n``). ``dpwm_dither_restart`` fails at seeds 12, 20, 36 and 46, where a
+pulse after a restart is one tick shorter than from a zero accumulator, and
+the released RTL fails the same four seeds. The runs in Verilator have not
+been repeated since the compensation was added.
 
 The pin rules are also proved on the whole unit, the low side before the first
 carrier start among them as ``NoLowBeforeStart`` (Formal proofs, section Whole
