@@ -766,8 +766,7 @@ part-way compensation and the skipping on the uncompensated on-time. Their
 stages are registered on both sides. Each phase has two products in one stage,
 11 by 17 bits (the current and ``r``) and 10 by 18 bits (``d`` and ``q``), and
 a four-input add of 30 bits in the next. The released design, which carries
-the graded compensation, met 3.0 ns in synthesis and layout (README, Measured
-results). On this RTL the unit's worst synthesis path is in the hold loop,
+the graded compensation, met 3.0 ns in synthesis and layout. On this RTL the unit's worst synthesis path is in the hold loop,
 -262.5 ps at the ideal clock (``make synth``), and the design has not been
 laid out.
 

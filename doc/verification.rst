@@ -1688,6 +1688,49 @@ oldest sample of each mean.
      - all 12 ordered mode pairs at 100 A
      - applied within a period, duty bump no larger than the loop's largest
        step plus 1 LSB, output mean within 2 mV, no event
+   * - ``tob_prebias_start``
+     - TOB starts at ``SEQ_SS_SLEW`` 5000, 10000 and 20000 into a pre-bias of
+       0.44 and 0.75 V held for 2,000 clocks with no load, each beside the
+       same start in LINEAR
+     - no log entry and power good, as in LINEAR
+   * - ``tob_restart_hiccup``, ``tob_restart_enable``
+     - at 1.0 V a 16-clock driver fault 40 clocks into an override with
+       ``PROT_HICCUP`` 1, and ``CTRL.ENABLE`` low for 48 clocks 40 clocks into
+       an override
+     - no log entry without a load change after the restart, power good
+   * - ``tob_step_40a_fast_ramp``
+     - at 60 A, 16 steps to 100 A on ramps from 1.0 V to 1.1 V at
+       ``VREF_SLEW`` 65535, placed at 0.26 to 0.74 of the ramp, and 40 A
+       releases on the ramps down
+     - every step opens its event within 48 clocks
+   * - ``false_trip_opposite_step``, ``false_trip_opposite_latency``
+     - at 50 A with ``SENSE_HAMPEL_V`` 0x001804FF an equal pair of 56 LSB
+       below the code, then a release to 10 A 1 to 12 samples after the pair,
+       and the mirror (a pair above, a step to 150 A); the pair alone 8 times
+     - one FalseTrip entry, then the step's own entry within 48 clocks
+   * - ``false_trip_pairs``
+     - 144 equal pairs of 14 to 60 LSB at 10 to 150 A, both signs, in four
+       sample slots, on 2 LSB rms of noise
+     - every tripping pair ends as a false trip
+   * - ``tob_land_cap_zero``, ``tob_land_cap_half``, ``tob_land_cap_tries``
+     - PLANT_C 500 (and 2000 in ``tob_land_cap_tries``) against the stage's
+       1000 uF, 160 A to 40 A
+     - a plausibility fault on every release, and at most 5 A of the added
+       current left over the switching period after the landing
+   * - ``tob_hold_window_release``, ``tob_hold_drift_release``
+     - 6 phases at 1 MHz, I_MAX 27.66 A and I_MIN -1.31 A, 60,000 clocks at
+       128 A, releases to 30 A
+     - every phase within 1.0 A of the window from the takeover to the
+       handback
+   * - ``tob_hold_window_ramp``, ``tob_hold_drift_ramp``
+     - 6 and 8 phases, I_MAX 26.72 A and I_MIN -0.38 A, 30 A to 128 A steps
+       with slow ramps back, repeated
+     - every phase within 1.0 A of the window from the takeover to the
+       handback
+   * - ``tob_window_one_phase``, ``tob_window_one_phase_peak``
+     - one phase, 10 V to 1.4 V, 500 kHz, reset window (I_MAX 40 A), steps
+       between 8 A and 20 A, the peak test at seeds 407, 20 and 21
+     - the phase within 41 A, one event a step, no FallbackSaturated
 
 A protection kill exactly in the trip beat is not tested, because the bench
 cannot place it from outside. No plant state gives a negative radicand,
