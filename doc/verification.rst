@@ -1730,7 +1730,7 @@ oldest sample of each mean.
    * - ``tob_window_one_phase``, ``tob_window_one_phase_peak``
      - one phase, 10 V to 1.4 V, 500 kHz, reset window (I_MAX 40 A), steps
        between 8 A and 20 A, the peak test at seeds 407, 20 and 21
-     - the phase within 41 A, one event a step, no FallbackSaturated
+     - the phase within 41 A, one event a step
 
 A protection kill exactly in the trip beat is not tested, because the bench
 cannot place it from outside. No plant state gives a negative radicand,
