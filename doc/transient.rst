@@ -155,7 +155,7 @@ restarts that count, and a moving reference starts following again.
 
 While it follows, the rules above judge each sample of the pair by its distance
 from the output's course, ``course - code`` in place of ``dev``, and the low
-threshold needs no slope test. The course is the line through the mean codes of
+threshold needs neither ``win_ok`` nor the slope test. The course is the line through the mean codes of
 two groups of valid samples, the four before the first sample of the pair (sum
 ``A``) and the four before those (sum ``B``). The groups are taken one sample
 period apart whatever the gaps between their strobes, and the line is extended
@@ -254,7 +254,8 @@ step back toward the band. Its beat leaves the detector at clock 29.
 
 On a false trip the detector
 
-- re-arms at once. The next trip starts a fit and disarms it as usual, even
+- re-arms at once. The pair that ends at the checked sample does not trip.
+  The next trip starts a fit and disarms it as usual, even
   while the false trip's event is still open, and the sequencer takes it
   (False trip, under Event sequencer). While that event is open, a pair
   against the false trip's direction is a trip only when its ``di_cur``,
@@ -271,8 +272,8 @@ On a false trip the detector
   checked sample's code also replaces both codes of the pair,
 - ends the running fit without ``chk``, as ``second`` does,
 - holds the second-step count at zero until the next trip that starts a fit,
-- gives a trip whose pair begins within four valid samples after the checked
-  sample the ``i_base`` and ``dev_base`` of the false trip, because the
+- gives a trip whose pair begins at the checked sample or up to four valid
+  samples after it the ``i_base`` and ``dev_base`` of the false trip, because the
   history before such a pair still holds the outliers. That trip's ``di_cur``
   is taken against the same ``i_base``.
 
@@ -1824,8 +1825,8 @@ whichever side the removal was driving:
 - results of requests still under way are dropped,
 - the handback's preset is left out, so the compensator stays frozen,
 - the pre-event duty is the one from before the false trip, and a trip whose
-  pair begins within four valid samples of the checked sample takes the false
-  trip's ``i_base`` (False trip, under Detector).
+  pair begins at the checked sample or up to four valid samples after it takes
+  the false trip's ``i_base`` (False trip, under Detector).
 
 Because the false trip's provisional and its removal move the output against
 the false trip's direction themselves, the detector gives a trip of that
