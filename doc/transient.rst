@@ -155,9 +155,9 @@ restarts that count, and a moving reference starts following again.
 
 While it follows, the rules above judge each sample of the pair by its distance
 from the output's course, ``course - code`` in place of ``dev``, and the low
-threshold needs neither ``win_ok`` nor the slope test. The course is the line through the mean codes of
-two groups of valid samples, the four before the first sample of the pair (sum
-``A``) and the four before those (sum ``B``). The groups are taken one sample
+threshold needs neither ``win_ok`` nor the slope test. The course is the line
+through the mean codes of two groups of valid samples, the four before the
+first sample of the pair (sum ``A``) and the four before those (sum ``B``). The groups are taken one sample
 period apart whatever the gaps between their strobes, and the line is extended
 to both samples of the pair, rounded down::
 
