@@ -347,7 +347,8 @@ space := $(empty) $(empty)
 # that the layout's repair rebuilt left the checker with no answer.
 EQUIV_BY_PARAMETERS := ag_cbs_solver_mul
 CBS_MUL_PARENTS := ag_cbs_solver_terms ag_cbs_solver_state ag_cbs_solver_offsets \
-  ag_cbs_solver_window ag_cbs_solver_instants ag_cbs_solver_hold ag_cbs_solver_end
+  ag_cbs_solver_window ag_cbs_solver_average ag_cbs_solver_instants ag_cbs_solver_hold \
+  ag_cbs_solver_end ag_cbs_solver_crossing
 EQUIV_PARTS := ag_tdet:$(subst $(space),$(comma),$(TDET_PARTS)) ag_cbs:ag_cbs_seq,ag_cbs_solver \
   ag_cbs_solver:$(subst $(space),$(comma),$(CBS_SOLVER_PARTS)) \
   $(addsuffix :ag_cbs_solver_mul,$(CBS_MUL_PARENTS))
