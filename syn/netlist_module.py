@@ -86,6 +86,14 @@ def main():
                 paths.setdefault(kind, []).extend(inner)
                 pending.append(kind)
 
+    # Every module of this netlist is one that synthesis kept, so one found
+    # below the checked module and not boxed means that the lists of parts
+    # miss it. Its rebuilt cones would be compared inside the parent, where
+    # the checker found no answer before, so the check stops here instead.
+    unboxed = sorted(set(kept[1:]))
+    if unboxed:
+        sys.exit(f"netlist_module: kept modules below {source} that are not boxes: {' '.join(unboxed)}")
+
     # Box names of the reference, by the path of each instance
     names = {}
     if options.reference:
