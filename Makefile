@@ -192,8 +192,8 @@ synth-netlist:
 # answer. The checker's hints come from a synthesis of each module alone. A
 # module of EQUIV_BY_PARAMETERS is kept in a variant for each place, and each
 # variant is proved against its RTL with the parameters of that place.
-PNR_UNIT_MODULES = $(EQUIV_UNITS) $(TDET_PARTS) ag_cbs_seq ag_cbs_solver $(CBS_SOLVER_PARTS) \
-  $(EQUIV_BY_PARAMETERS)
+PNR_UNIT_MODULES = $(EQUIV_UNITS) $(TDET_PARTS) ag_cbs_seq $(CBS_SEQ_PARTS) ag_cbs_solver \
+  $(CBS_SOLVER_PARTS) $(EQUIV_BY_PARAMETERS)
 PNR_EQUIV_DIR = $(PNR_DIR)/equivalence
 
 pnr: export AG_STA_OUT = $(PNR_DIR)
@@ -334,6 +334,7 @@ EQUIV_BUDGET ?= 3600
 EQUIV_UNITS := ag_reset_sync ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_comp ag_tdet \
   ag_cbs ag_pest ag_evcap ag_phase_mgr ag_dpwm ag_prot
 TDET_PARTS := ag_tdet_window ag_tdet_observer ag_tdet_capfit
+CBS_SEQ_PARTS := ag_cbs_seq_zero
 CBS_SOLVER_PARTS := ag_cbs_solver_terms ag_cbs_solver_carrier ag_cbs_solver_state \
   ag_cbs_solver_offsets ag_cbs_solver_window ag_cbs_solver_average ag_cbs_solver_sqrt \
   ag_cbs_solver_instants \
@@ -350,11 +351,12 @@ CBS_MUL_PARENTS := ag_cbs_solver_terms ag_cbs_solver_state ag_cbs_solver_offsets
   ag_cbs_solver_window ag_cbs_solver_average ag_cbs_solver_instants ag_cbs_solver_hold \
   ag_cbs_solver_end ag_cbs_solver_crossing
 EQUIV_PARTS := ag_tdet:$(subst $(space),$(comma),$(TDET_PARTS)) ag_cbs:ag_cbs_seq,ag_cbs_solver \
+  ag_cbs_seq:$(subst $(space),$(comma),$(CBS_SEQ_PARTS)) \
   ag_cbs_solver:$(subst $(space),$(comma),$(CBS_SOLVER_PARTS)) \
   $(addsuffix :ag_cbs_solver_mul,$(CBS_MUL_PARENTS))
 EQUIV_CHECKS ?= ag_reset_sync ag_regs ag_sense_fe ag_plant_terms ag_ref_seq ag_comp \
-  $(TDET_PARTS) ag_tdet ag_cbs_seq ag_cbs_solver_mul $(CBS_SOLVER_PARTS) ag_cbs_solver ag_cbs \
-  ag_pest ag_evcap ag_phase_mgr ag_dpwm ag_prot
+  $(TDET_PARTS) ag_tdet $(CBS_SEQ_PARTS) ag_cbs_seq ag_cbs_solver_mul $(CBS_SOLVER_PARTS) ag_cbs_solver \
+  ag_cbs ag_pest ag_evcap ag_phase_mgr ag_dpwm ag_prot
 EQUIV_TOP ?= yes
 # Parameters that the top gives a checked module (module:name=value,..); the
 # module is checked with them, as it stands in the design
