@@ -569,7 +569,7 @@ amount:
 
 ``g`` is the change of the summed current in one period for a tick of on-time
 on every phase, and its reciprocal is taken from the leading one and the five
-bits below it. The trim is ready five cycles after the window ends, and each
+bits below it. The trim is ready seven cycles after the window ends, and each
 phase takes it at its next carrier start and keeps it for that cycle. A window
 of one period holds every phase's ripple once, so the ripple cancels in the
 mean and a difference between the phases does not reach the trim. With a delay

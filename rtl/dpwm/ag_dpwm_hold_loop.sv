@@ -31,18 +31,20 @@ module ag_dpwm_hold_loop
   localparam int unsigned GainSumW = SlopeSumW + PhaseCntW;
   localparam int unsigned GainExpW = $clog2(GainSumW);
   localparam int unsigned MeanProdW = AccW + EntryW + 1;
+  localparam int unsigned AccHalfW = AccW / 2;
+  localparam int unsigned MeanPartW = AccW - AccHalfW + EntryW + 1;
   localparam int unsigned ErrW = ISumW + 1;
-  localparam int unsigned TickProdW = ErrW + EntryW + 1;
   // A trim of u ticks on N phases moves the summed current by
   // u N (slope_up + slope_down) a period. The error in current LSB times
   // 2^(4 + SlopeFracW) / (N slope sum) is therefore the trim in Q.4 ticks that
   // cancels it in one period.
   localparam int unsigned TickShift = OnTimeFracW + SlopeFracW - EntryFracW;
-  localparam int unsigned TickWideW = TickProdW + TickShift;
   localparam int unsigned PropShift = 1;  // proportional gain 1/2
   localparam int unsigned IntegShift = 3;  // integral gain 1/8
   localparam int unsigned RateW = ErrW + PhaseCntW;
   localparam int unsigned RateProdW = RateW + EntryW + 1;
+  localparam int unsigned RateHalfW = RateW / 2;
+  localparam int unsigned GainPartW = RateW - RateHalfW + EntryW + 1;
   localparam int unsigned RateWideW = RateProdW + TickShift;
   localparam int unsigned SlotRecipW = 17;
   localparam int unsigned SpanProdW = PeriodW + SlotRecipW;
@@ -52,12 +54,14 @@ module ag_dpwm_hold_loop
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic [EntryW-1:0] entry_t;
   typedef logic signed [MeanProdW-1:0] mean_prod_t;
+  typedef logic signed [MeanPartW-1:0] mean_part_t;
   typedef logic signed [ErrW-1:0] err_t;
-  typedef logic signed [TickWideW-1:0] tick_wide_t;
   typedef logic signed [HoldTrimW-1:0] trim_t;
   typedef logic signed [HoldTrimW:0] trim_sum_t;
   typedef logic [GainSumW-1:0] gain_sum_t;
   typedef logic signed [RateW-1:0] rate_t;
+  typedef logic signed [RateProdW-1:0] rate_prod_t;
+  typedef logic signed [GainPartW-1:0] gain_part_t;
   typedef logic signed [RateWideW-1:0] rate_wide_t;
   typedef logic [SlotRecipW-1:0] slot_recip_t;
 
@@ -103,17 +107,7 @@ module ag_dpwm_hold_loop
     endcase
   endfunction
 
-  function automatic trim_t trim_sat_wide(input tick_wide_t value);
-    if (value > tick_wide_t'(TrimMax)) begin
-      return TrimMax;
-    end else if (value < tick_wide_t'(TrimMin)) begin
-      return TrimMin;
-    end else begin
-      return trim_t'(value);
-    end
-  endfunction
-
-  function automatic trim_t rate_sat_wide(input rate_wide_t value);
+  function automatic trim_t trim_sat_wide(input rate_wide_t value);
     if (value > rate_wide_t'(TrimMax)) begin
       return TrimMax;
     end else if (value < rate_wide_t'(TrimMin)) begin
@@ -330,7 +324,10 @@ module ag_dpwm_hold_loop
 
   // WINDOW MEAN
   // A period's window and an early one never close together with three
-  // phases or more, because two slots end before the period does.
+  // phases or more, because two slots end before the period does. The
+  // product by the count's reciprocal is registered in two parts, one for
+  // each half of the sum, and added ahead of its shift, because the whole
+  // product missed the clock.
   logic                       closed;
   logic                       closed_early;
   logic                       closed_early_q;
@@ -342,6 +339,10 @@ module ag_dpwm_hold_loop
   logic       [CountExpW-1:0] count_exp;
   logic       [CountExpW-1:0] count_exp_q;
   entry_t                     count_entry_q;
+  logic                       prod_valid_q;
+  logic                       prod_early_q;
+  mean_part_t                 mean_part_q    [2];
+  logic       [CountExpW-1:0] mean_exp_q;
   logic                       mean_valid_q;
   err_t                       mean_q;
   mean_prod_t                 mean_prod;
@@ -360,23 +361,29 @@ module ag_dpwm_hold_loop
     end
   end
 
-  assign mean_prod = mean_prod_t'(closed_sum_q) * mean_prod_t'(signed'({1'b0, count_entry_q}));
+  assign mean_prod = mean_prod_t'(mean_part_q[0]) + (mean_prod_t'(mean_part_q[1]) <<< AccHalfW);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       closed_q       <= 1'b0;
       closed_early_q <= 1'b0;
+      prod_valid_q   <= 1'b0;
+      prod_early_q   <= 1'b0;
       mean_early_q   <= 1'b0;
       closed_sum_q   <= '0;
       count_exp_q    <= '0;
       count_entry_q  <= '0;
+      mean_part_q    <= '{default: '0};
+      mean_exp_q     <= '0;
       mean_valid_q   <= 1'b0;
       mean_q         <= '0;
     end else begin
       closed_q       <= closed;
       closed_early_q <= closed_early;
-      mean_valid_q   <= closed_q && hold_i;
-      mean_early_q   <= closed_early_q;
+      prod_valid_q   <= closed_q && hold_i;
+      prod_early_q   <= closed_early_q;
+      mean_valid_q   <= prod_valid_q && hold_i;
+      mean_early_q   <= prod_early_q;
       if (closed) begin
         closed_sum_q <= closed_acc;
         count_exp_q <= count_exp;
@@ -385,7 +392,14 @@ module ag_dpwm_hold_loop
         );
       end
       if (closed_q) begin
-        mean_q <= err_t'(mean_prod >>> (EntryFracW + int'(count_exp_q)));
+        mean_part_q[0] <= mean_part_t'(signed'({1'b0, closed_sum_q[AccHalfW-1:0]})) *
+            mean_part_t'(signed'({1'b0, count_entry_q}));
+        mean_part_q[1] <= mean_part_t'(signed'(closed_sum_q[AccW-1:AccHalfW])) *
+            mean_part_t'(signed'({1'b0, count_entry_q}));
+        mean_exp_q <= count_exp_q;
+      end
+      if (prod_valid_q) begin
+        mean_q <= err_t'(mean_prod >>> (EntryFracW + int'(mean_exp_q)));
       end
     end
   end
@@ -434,43 +448,73 @@ module ag_dpwm_hold_loop
   // period, and these gains keep the loop damped for gain errors from 0.7 to
   // 1.5 at every phase count. The early slope enters the integral once, at
   // three quarters, which keeps it from overshooting when the gain is high.
-  tick_wide_t tick_wide;
-  rate_wide_t rate_wide;
-  trim_t      rate_ticks;
-  trim_t      rate_quarter;
-  logic       step_valid_q;
-  trim_t      prop_q;
-  trim_t      integ_step_q;
-  trim_t      integ_q;
-  trim_t      integ_next;
-  trim_t      trim_q;
+  // The error and the slope never arrive together, so they share one product
+  // by the gain. It is registered in two parts, one for each half of the
+  // operand, and summed ahead of its shift, because the whole product missed
+  // the clock. The shifter takes the error's product down by the
+  // proportional gain, and the integral term is a further shift by two.
+  logic                      gain_prod_valid_q;
+  logic                      gain_prod_err_q;
+  gain_part_t                gain_part_q       [2];
+  rate_t                     gain_in;
+  rate_prod_t                gain_prod;
+  logic       [GainExpW-1:0] gain_prod_shift_q;
+  rate_wide_t                step_wide;
+  trim_t                     step_ticks;
+  trim_t                     step_integ;
+  trim_t                     step_quarter;
+  logic                      step_valid_q;
+  trim_t                     prop_q;
+  trim_t                     integ_step_q;
+  trim_t                     integ_q;
+  trim_t                     integ_next;
+  trim_t                     trim_q;
 
-  assign tick_wide    = tick_wide_t'(err_q) * tick_wide_t'(signed'({1'b0, gain_entry_q})) <<< TickShift;
-  assign rate_wide    = rate_wide_t'(rate_q) * rate_wide_t'(signed'({1'b0, gain_entry_q})) <<< TickShift;
-  assign rate_ticks = rate_sat_wide(rate_wide >>> int'(gain_exp_q));
-  assign rate_quarter = rate_ticks >>> 2;
-  assign integ_next = trim_sat(trim_sum_t'(integ_q) - trim_sum_t'(integ_step_q));
+  assign gain_in      = err_valid_q ? rate_t'(err_q) : rate_q;
+  assign gain_prod    = rate_prod_t'(gain_part_q[0]) + (rate_prod_t'(gain_part_q[1]) <<< RateHalfW);
+  assign step_wide    = (rate_wide_t'(gain_prod) <<< TickShift) >>> int'(gain_prod_shift_q);
+  assign step_ticks   = trim_sat_wide(step_wide);
+  assign step_integ   = trim_sat_wide(step_wide >>> (IntegShift - PropShift));
+  assign step_quarter = step_ticks >>> 2;
+  assign integ_next   = trim_sat(trim_sum_t'(integ_q) - trim_sum_t'(integ_step_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_valid_q <= 1'b0;
-      prop_q       <= '0;
-      integ_step_q <= '0;
-      integ_q      <= '0;
-      trim_q       <= '0;
+      gain_prod_valid_q <= 1'b0;
+      gain_prod_err_q   <= 1'b0;
+      gain_part_q       <= '{default: '0};
+      gain_prod_shift_q <= '0;
+      step_valid_q      <= 1'b0;
+      prop_q            <= '0;
+      integ_step_q      <= '0;
+      integ_q           <= '0;
+      trim_q            <= '0;
     end else if (!hold_i) begin
-      step_valid_q <= 1'b0;
-      prop_q       <= '0;
-      integ_step_q <= '0;
-      integ_q      <= '0;
-      trim_q       <= '0;
+      gain_prod_valid_q <= 1'b0;
+      gain_prod_err_q   <= 1'b0;
+      gain_part_q       <= '{default: '0};
+      gain_prod_shift_q <= '0;
+      step_valid_q      <= 1'b0;
+      prop_q            <= '0;
+      integ_step_q      <= '0;
+      integ_q           <= '0;
+      trim_q            <= '0;
     end else begin
-      step_valid_q <= err_valid_q || rate_valid_q;
-      if (err_valid_q) begin
-        prop_q       <= trim_sat_wide(tick_wide >>> (int'(gain_exp_q) + PropShift));
-        integ_step_q <= trim_sat_wide(tick_wide >>> (int'(gain_exp_q) + IntegShift));
-      end else if (rate_valid_q) begin
-        integ_step_q <= rate_ticks - rate_quarter;
+      gain_prod_valid_q <= err_valid_q || rate_valid_q;
+      step_valid_q      <= gain_prod_valid_q;
+      if (err_valid_q || rate_valid_q) begin
+        gain_prod_err_q <= err_valid_q;
+        gain_part_q[0] <= gain_part_t'(signed'({1'b0, gain_in[RateHalfW-1:0]})) *
+            gain_part_t'(signed'({1'b0, gain_entry_q}));
+        gain_part_q[1] <= gain_part_t'(signed'(gain_in[RateW-1:RateHalfW])) *
+            gain_part_t'(signed'({1'b0, gain_entry_q}));
+        gain_prod_shift_q <= err_valid_q ? gain_exp_q + GainExpW'(PropShift) : gain_exp_q;
+      end
+      if (gain_prod_valid_q && gain_prod_err_q) begin
+        prop_q       <= step_ticks;
+        integ_step_q <= step_integ;
+      end else if (gain_prod_valid_q) begin
+        integ_step_q <= step_ticks - step_quarter;
       end
       if (step_valid_q) begin
         integ_q <= integ_next;
