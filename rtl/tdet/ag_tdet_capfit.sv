@@ -479,8 +479,6 @@ module ag_tdet_capfit
   logic        [             DzW-1:0] wtt_h_q;
   logic        [             DzW-1:0] t2_h_q;
   logic                               fire_h_q;
-  logic signed [             NzW-1:0] num_low_q;
-  logic signed [             NzW-1:0] num_high_q;
   logic        [             DzW-1:0] den_q;
   logic                               fire_q;
   logic                               fire_j_q;
@@ -489,12 +487,6 @@ module ag_tdet_capfit
   logic                               size_four_h_q;
   logic                               size_two_h_q;
   logic signed [             NzW-1:0] num_q;
-
-  // The low field of num_low is subtracted on its own, and its borrow picks
-  // one of two top differences formed beside it, to keep the carry out of the
-  // top field's chain.
-  localparam int unsigned NumLowW = SumTW + ChunkSumW;
-  localparam int unsigned NumTopW = NzW - NumLowW;
 
   // The three shifted copies of sum_tz for 2 W are reduced to a sum and a
   // carry, and the upper half of their add is chosen by the lower half's carry,
@@ -520,31 +512,32 @@ module ag_tdet_capfit
   assign wtz_high_zero = wtz_sum[WtzLowW-1:WtzSplitW] + wtz_carry[WtzLowW-1:WtzSplitW];
   assign wtz_high_one = wtz_sum[WtzLowW-1:WtzSplitW] + wtz_carry[WtzLowW-1:WtzSplitW] + 1'b1;
 
-  // The low field's own difference is split the same way, so that its borrow
-  // comes from half the chain.
-  localparam int unsigned DiffSplitW = NumLowW / 2;
+  // The numerator's four terms are reduced to a sum and a carry. Their low
+  // half is added in the same clock and their upper half in the next, with
+  // the low half's carry, because a subtraction over the whole width missed
+  // the clock even when split. The two subtrahends enter inverted, and the
+  // ones that complete their negation fill the free low bits of the carries.
+  localparam int unsigned NumSplitW = NzW / 2;
 
-  logic [DiffSplitW:0] diff_low;
-  logic [NumLowW-DiffSplitW:0] diff_high_zero;
-  logic [NumLowW-DiffSplitW:0] diff_high_one;
+  logic [          NzW-1:0] num_terms        [4];
+  logic [          NzW-1:0] num_sum_half;
+  logic [          NzW-1:0] num_carry_half;
+  logic [          NzW-1:0] num_sum;
+  logic [          NzW-1:0] num_carry;
+  logic [      NumSplitW:0] num_low_q;
+  logic [NzW-NumSplitW-1:0] num_sum_high_q;
+  logic [NzW-NumSplitW-1:0] num_carry_high_q;
 
-  assign diff_low = {1'b0, tz_low_h_q[DiffSplitW-1:0]} - {1'b0, wtz_low_h_q[DiffSplitW-1:0]};
-  assign diff_high_zero = {1'b0, tz_low_h_q[NumLowW-1:DiffSplitW]} -
-      {1'b0, wtz_low_h_q[NumLowW-1:DiffSplitW]};
-  assign diff_high_one = {1'b0, tz_low_h_q[NumLowW-1:DiffSplitW]} -
-      {1'b0, wtz_low_h_q[NumLowW-1:DiffSplitW]} - 1'b1;
-
-  logic [  NumLowW:0] low_diff;
-  logic [NumTopW-1:0] top_diff;
-  logic [NumTopW-1:0] top_diff_borrow;
-  logic [NumTopW-1:0] wtz_top;
-
-  assign wtz_top = NumTopW'(wtz_low_h_q[WtzLowW-1:NumLowW]);
-  assign low_diff = {
-    diff_low[DiffSplitW] ? diff_high_one : diff_high_zero, diff_low[DiffSplitW-1:0]
-  };
-  assign top_diff = tz_top_h_q - wtz_top;
-  assign top_diff_borrow = tz_top_h_q + ~wtz_top;
+  assign num_terms[0] = {tz_top_h_q, tz_low_h_q};
+  assign num_terms[1] = ~NzW'(wtz_low_h_q);
+  assign num_terms[2] = NzW'(tz_mid_h_q) << ZChunkW;
+  assign num_terms[3] = ~(NzW'(wtz_high_h_q) <<< TzLowW);
+  assign num_sum_half = num_terms[0] ^ num_terms[1] ^ num_terms[2];
+  assign num_carry_half = (((num_terms[0] & num_terms[1]) | (num_terms[0] & num_terms[2]) |
+      (num_terms[1] & num_terms[2])) << 1) | NzW'(1);
+  assign num_sum = num_sum_half ^ num_carry_half ^ num_terms[3];
+  assign num_carry = (((num_sum_half & num_carry_half) | (num_sum_half & num_terms[3]) |
+      (num_carry_half & num_terms[3])) << 1) | NzW'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -593,11 +586,16 @@ module ag_tdet_capfit
       den_q <= wtt_h_q - t2_h_q;
     end
     if (fire_q) begin
-      num_low_q  <= {low_diff[NumLowW] ? top_diff_borrow : top_diff, low_diff[NumLowW-1:0]};
-      num_high_q <= (NzW'(tz_mid_h_q) << ZChunkW) - (NzW'(wtz_high_h_q) <<< TzLowW);
+      num_low_q <= (NumSplitW + 1)'(num_sum[NumSplitW-1:0]) +
+          (NumSplitW + 1)'(num_carry[NumSplitW-1:0]);
+      num_sum_high_q <= num_sum[NzW-1:NumSplitW];
+      num_carry_high_q <= num_carry[NzW-1:NumSplitW];
     end
     if (fire_j_q) begin
-      num_q <= num_low_q + num_high_q;
+      num_q <= {
+        num_sum_high_q + num_carry_high_q + (NzW - NumSplitW)'(num_low_q[NumSplitW]),
+        num_low_q[NumSplitW-1:0]
+      };
     end
   end
 
