@@ -766,9 +766,10 @@ part-way compensation and the skipping on the uncompensated on-time. Their
 stages are registered on both sides. Each phase has two products in one stage,
 11 by 17 bits (the current and ``r``) and 10 by 18 bits (``d`` and ``q``), and
 a four-input add of 30 bits in the next. The released design, which carries
-the graded compensation, met 3.0 ns in synthesis and layout. On this RTL the unit's worst synthesis path is in the hold loop,
--262.5 ps at the ideal clock (``make synth``), and the design has not been
-laid out.
+the graded compensation, met 3.0 ns in synthesis and layout. On this RTL the
+unit's worst synthesis path is in the dead-time compensation (``recip_q`` to
+``ratio_q``), -28.4 ps at the ideal clock (``make synth``), and the hold
+loop's worst is +304.6 ps. The design has not been laid out.
 
 All 15 tests over seeds 1 to 60 gave 896 of 900 (``make test TEST='dpwm_.*'
 SEED=n``). ``dpwm_dither_restart`` fails at seeds 12, 20, 36 and 46, where a
