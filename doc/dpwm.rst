@@ -292,7 +292,7 @@ The terms come out of registered stages:
 - ``h`` in cycle n + 3 is formed from ``P`` of cycle n, ``duty_ff`` of cycle
   n - 1 and ``slope_down`` of cycle n + 1,
 - ``r`` in cycle n is formed from ``slope_up`` of cycle n - 3,
-- ``q`` in cycle n + 1 is formed from ``slope_down`` of cycle n - 1 and ``r``
+- ``q`` in cycle n + 2 is formed from ``slope_down`` of cycle n - 1 and ``r``
   of cycle n,
 - ``C`` in cycle n + 4 is formed from the source, ``A`` or ``S``, with ``u``
   and ``d``, all from ``a``, ``f``, ``c``, ``P``, ``remain``, ``A`` and the

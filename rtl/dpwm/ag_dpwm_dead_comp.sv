@@ -50,6 +50,8 @@ module ag_dpwm_dead_comp
   localparam int unsigned RatioFracW = 16;
   localparam int unsigned RatioProdW = SlopeW + RecipW;
   localparam int unsigned RatioShift = SlopeFracW + RecipFracW - RatioFracW;
+  localparam int unsigned RecipHalfW = RecipW / 2 + 1;
+  localparam int unsigned RatioPartW = SlopeW + RecipHalfW;
   localparam int unsigned DropProdW = AgeW + RatioW;
   localparam int unsigned DropShift = RatioFracW - RecipFracW;
   localparam int unsigned DropW = DropProdW - DropShift;
@@ -239,16 +241,23 @@ module ag_dpwm_dead_comp
 
   // DOWN SLOPE IN UP-SLOPE TICKS
   // One tick on the low side lowers the current by slope_down / slope_up ticks
-  // of the high side, Q2.16.
+  // of the high side, Q2.16. The product is registered in two parts, one for
+  // each half of the reciprocal, and added ahead of its shift, because the
+  // whole product missed the clock.
+  logic   [RatioPartW-1:0] ratio_part_q [2];
   logic   [RatioProdW-1:0] ratio_product;
   ratio_t                  ratio_q;
 
-  assign ratio_product = RatioProdW'(slope_q) * RatioProdW'(recip_q);
+  assign ratio_product = RatioProdW'(ratio_part_q[0]) +
+                         (RatioProdW'(ratio_part_q[1]) << RecipHalfW);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ratio_q <= '0;
+      ratio_part_q <= '{default: '0};
+      ratio_q      <= '0;
     end else begin
+      ratio_part_q[0] <= RatioPartW'(slope_q) * RatioPartW'(recip_q[RecipHalfW-1:0]);
+      ratio_part_q[1] <= RatioPartW'(slope_q) * RatioPartW'(recip_q[RecipW-1:RecipHalfW]);
       ratio_q <= ((ratio_product >> RatioShift) > RatioProdW'(RatioMax)) ? RatioMax :
                  ratio_t'(ratio_product >> RatioShift);
     end
