@@ -292,7 +292,7 @@ The terms come out of registered stages:
 - ``h`` in cycle n + 3 is formed from ``P`` of cycle n, ``duty_ff`` of cycle
   n - 1 and ``slope_down`` of cycle n + 1,
 - ``r`` in cycle n is formed from ``slope_up`` of cycle n - 3,
-- ``q`` in cycle n + 1 is formed from ``slope_down`` of cycle n - 1 and ``r``
+- ``q`` in cycle n + 2 is formed from ``slope_down`` of cycle n - 1 and ``r``
   of cycle n,
 - ``C`` in cycle n + 4 is formed from the source, ``A`` or ``S``, with ``u``
   and ``d``, all from ``a``, ``f``, ``c``, ``P``, ``remain``, ``A`` and the
@@ -569,7 +569,7 @@ amount:
 
 ``g`` is the change of the summed current in one period for a tick of on-time
 on every phase, and its reciprocal is taken from the leading one and the five
-bits below it. The trim is ready five cycles after the window ends, and each
+bits below it. The trim is ready seven cycles after the window ends, and each
 phase takes it at its next carrier start and keeps it for that cycle. A window
 of one period holds every phase's ripple once, so the ripple cancels in the
 mean and a difference between the phases does not reach the trim. With a delay
@@ -766,9 +766,10 @@ part-way compensation and the skipping on the uncompensated on-time. Their
 stages are registered on both sides. Each phase has two products in one stage,
 11 by 17 bits (the current and ``r``) and 10 by 18 bits (``d`` and ``q``), and
 a four-input add of 30 bits in the next. The released design, which carries
-the graded compensation, met 3.0 ns in synthesis and layout. On this RTL the unit's worst synthesis path is in the hold loop,
--262.5 ps at the ideal clock (``make synth``), and the design has not been
-laid out.
+the graded compensation, met 3.0 ns in synthesis and layout. On this RTL the
+unit's worst synthesis path is in the dead-time compensation (``recip_q`` to
+``ratio_q``), -28.4 ps at the ideal clock (``make synth``), and the hold
+loop's worst is +304.6 ps. The design has not been laid out.
 
 All 15 tests over seeds 1 to 60 gave 896 of 900 (``make test TEST='dpwm_.*'
 SEED=n``). ``dpwm_dither_restart`` fails at seeds 12, 20, 36 and 46, where a
