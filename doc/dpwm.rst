@@ -324,29 +324,35 @@ to stay below the natural on-time D P at every operating point. Above it
 pulses are skipped in steady state, and neither the 1% regulation nor the
 current sharing is specified.
 
+The guard raises the high side ``L = max(dead_lh, 1)`` ticks after the carrier
+start and keeps it for ``min_on`` at least, so every on-time below
+``F = min_on + L`` gives the same pulse. ``F`` is the floor of the latched
+on-time, and skipping is judged against it.
+
 Skipping acts on the on-time before the compensation, because a skipped cycle
-has no dead time. Each phase keeps a skip count ``S`` in ticks. At its carrier
-start, with ``K`` from On-time above and ``C`` from Dead-time compensation:
+has no dead time. Each phase keeps a signed carry ``S`` in ticks, positive for
+on-time skipped and negative for on-time owed. At its carrier start, with
+``K`` from On-time above and ``C`` from Dead-time compensation:
 
-- if ``K >= min_on``, the phase starts ``G = K``,
-- otherwise, with ``Q = K + S``, it starts ``G = Q`` when ``Q >= min_on``, and
-  nothing when ``Q < min_on``.
+- if ``K >= F + C``, the phase latches ``K - C`` and ``S`` becomes 0,
+- otherwise, with ``Q = K + S``, it latches 0 and ``S`` becomes ``Q`` when
+  ``Q < F``,
+- it latches ``F`` and ``S`` becomes ``Q - F - C`` when ``F <= Q < F + C``,
+- and it latches ``Q - C`` and ``S`` becomes 0 when ``Q >= F + C``.
 
-A phase that starts latches ``max(G - C, min_on, 0)``, and one that starts
-nothing latches 0. ``S`` becomes ``Q`` when nothing is started, and 0 at every
-other carrier start. It is also cleared in every cycle without a carrier start
-in which the phase is not enabled, and by reset.
+``S`` is also cleared in every cycle without a carrier start in which the
+phase is not enabled, and by reset.
 
-A pulse with ``K >= min_on`` is therefore never skipped, and a skipped cycle
-asks for the low side throughout. Its whole on-time is carried, and the
-compensation is taken once, from the pulse that starts, down to ``min_on``,
-which the guard would hold anyway. Skipping on the compensated on-time would
-instead take the dead times of every skipped cycle from a phase whose current
-is negative and hold it below zero. A string of short on-times is delivered as
-fewer pulses of ``min_on`` to ``2 * min_on - 2`` ticks, before the
-compensation, with the same sum to within ``min_on - 1`` ticks. With a
-``min_on`` of 0 or 1 nothing is skipped. ``min_on`` is sampled at the carrier
-start like ``dither_en``.
+A skipped cycle asks for the low side throughout. Its whole on-time is carried,
+and the compensation is taken once, from the pulse that starts. Skipping on
+the compensated on-time would instead take the dead times of every skipped
+cycle from a phase whose current is negative and hold it below zero. A pulse
+that the compensation would take below ``F`` is started at ``F``, and the
+ticks it gains are owed by the next starts, which may skip for them. Without
+that debt every on-time from ``F`` to ``F + C`` gave the same pulse, and at no
+load and 0.5 V out the output wandered by more than 1% for hundreds of
+microseconds. ``min_on`` and ``dead_lh`` are sampled at the carrier start
+like ``dither_en``.
 
 Requests
 ~~~~~~~~
@@ -699,9 +705,9 @@ tests measure are those of the uncompensated on-time.
        compensation read from each pulse width is within one tick of
        ``(h - A) / slope_up`` and ``-(h + A) / slope_up``, each limited to its
        dead time, and steps by no more than one tick plus ``1 / slope_up`` per
-       LSB. Then on-times above and below a ``min_on`` of 30 with both edges
-       compensated: no pulse above it is skipped, and the widths and counts of
-       the pulses follow Pulse skipping.
+       LSB. Then on-times above and below the floor of a ``min_on`` of 30 with
+       both edges compensated: the widths and counts of the pulses follow
+       Pulse skipping.
    * - ``dpwm_dead_comp_sample``
      - A hold after a low interval, with one sample a period on every phase,
        strobed 60 or 200 ticks before its carrier start and seen 12 clocks

@@ -206,6 +206,7 @@ module ag_dpwm
         .enable_i      (phase_enable[p]),
         .release_i     (override_release),
         .min_on_i      (cfg_i.min_on),
+        .dead_lh_i     (cfg_i.dead_lh),
         .hold_time_i   (hold_time),
         .hold_i        (hold_running),
         .hold_trim_i   (hold_trim),

@@ -14,6 +14,7 @@ module ag_dpwm_modulator
     input  logic                    enable_i,
     input  logic                    release_i,       // override ends at this edge
     input  logic    [ MinTimeW-1:0] min_on_i,
+    input  logic    [    DeadW-1:0] dead_lh_i,
     input  ontime_t                 hold_time_i,
     input  logic                    hold_i,          // the override runs its hold
     input  logic    [HoldTrimW-1:0] hold_trim_i,     // signed, Q.4 ticks
@@ -77,41 +78,58 @@ module ag_dpwm_modulator
 
   assign full_ticks = carrier_t'(on_time_q[OnTimeW-1:OnTimeFracW]) + carrier_t'(dither_carry);
 
-  function automatic carrier_t less_comp(input carrier_t ticks, input carrier_t comp);
-    return (ticks > comp) ? ticks - comp : '0;
-  endfunction
-
   // PULSE SKIPPING
-  // An on-time below the minimum on-time is not started but carried into the
-  // next carrier start, because the guard would stretch it to the minimum and
-  // put a floor under the mean duty at light load. The carry is only added to
-  // another short on-time, so a pulse at or above the minimum is never skipped.
+  // The guard holds the high side for at least min_on after it rises dead_lh
+  // (at least one tick) into the pulse, so every on-time below min_on plus that
+  // lead gives the same pulse. Such an on-time is not started but carried into
+  // the next carrier start, so that the mean duty has no floor at light load.
   // Skipping looks at the on-time before the dead-time compensation, because a
   // skipped cycle has no dead time. Skipping on the compensated value would
   // take that dead time from a phase with a negative current every cycle and
-  // hold it below zero. The pulse that starts is compensated down to min_on.
-  carrier_t sum_ticks;
-  carrier_t start_ticks;
-  carrier_t less_ticks;
-  carrier_t skip_ticks_q;
-  carrier_t skip_ticks_d;
-  logic     full_short;
-  logic     sum_short;
+  // hold it below zero.
+  //
+  // A pulse that the compensation would take below that floor is started at
+  // the floor, and the ticks it gains are owed by the next starts, which may
+  // skip for them. Without the debt every on-time up to the floor plus the
+  // compensation gave the same pulse, and at no load and 0.5 V out the output
+  // wandered by more than 1%. The carry and the debt are dropped at a start
+  // that is long enough for its whole compensation.
+  localparam int unsigned OwedW = CarrierW + 2;
 
-  assign sum_ticks    = full_ticks + skip_ticks_q;
-  assign full_short   = full_ticks < carrier_t'(min_on_i);
-  assign sum_short    = sum_ticks < carrier_t'(min_on_i);
-  assign start_ticks  = full_short ? sum_ticks : full_ticks;
-  assign less_ticks   = less_comp(start_ticks, carrier_t'(dead_comp_i));
-  assign skip_ticks_d = (full_short && sum_short) ? sum_ticks : '0;
+  typedef logic signed [OwedW-1:0] owed_t;
+
+  owed_t    owed_q;
+  owed_t    owed_d;
+  owed_t    sum_ticks;
+  owed_t    start_ticks;
+  owed_t    excess_ticks;
+  carrier_t lead_ticks;  // the guard's rise into the pulse
+  carrier_t floor_ticks;
+  carrier_t limit_ticks;
+  logic     short_zone;
+  logic     skip;
+  logic     stretch;
+
+  assign lead_ticks   = (dead_lh_i == '0) ? carrier_t'(1) : carrier_t'(dead_lh_i);
+  assign floor_ticks  = carrier_t'(min_on_i) + lead_ticks;
+  assign limit_ticks  = floor_ticks + carrier_t'(dead_comp_i);
+  assign short_zone   = full_ticks < limit_ticks;
+  assign sum_ticks    = owed_t'(full_ticks) + owed_q;
+  assign skip         = short_zone && (sum_ticks < owed_t'(floor_ticks));
+  assign start_ticks  = short_zone ? sum_ticks : owed_t'(full_ticks);
+  assign excess_ticks = start_ticks - owed_t'(limit_ticks);
+  assign stretch      = short_zone && excess_ticks < 0;
 
   always_comb begin
-    if (full_short && sum_short) begin
+    if (skip) begin
       on_ticks_d = '0;
-    end else if (less_ticks < carrier_t'(min_on_i)) begin
-      on_ticks_d = carrier_t'(min_on_i);
+      owed_d     = sum_ticks;
+    end else if (stretch) begin
+      on_ticks_d = floor_ticks;
+      owed_d     = excess_ticks;
     end else begin
-      on_ticks_d = less_ticks;
+      on_ticks_d = carrier_t'(start_ticks - owed_t'(dead_comp_i));
+      owed_d     = '0;
     end
   end
 
@@ -119,14 +137,14 @@ module ag_dpwm_modulator
     if (!rst_ni) begin
       dither_acc_q <= '0;
       on_ticks_q   <= '0;
-      skip_ticks_q <= '0;
+      owed_q       <= '0;
     end else if (cstart_next_i) begin
       dither_acc_q <= dither_acc_d;
       on_ticks_q   <= on_ticks_d;
-      skip_ticks_q <= skip_ticks_d;
+      owed_q       <= owed_d;
     end else if (!enable_i) begin
       dither_acc_q <= '0;
-      skip_ticks_q <= '0;
+      owed_q       <= '0;
     end
   end
 

@@ -137,10 +137,6 @@ module tb_dpwm_model
     end
   end
 
-  function automatic int less_comp(int ticks, int comp);
-    return ticks > comp ? ticks - comp : 0;
-  endfunction
-
   function automatic int at_least_one(int ticks);
     return ticks == 0 ? 1 : ticks;
   endfunction
@@ -203,6 +199,8 @@ module tb_dpwm_model
     bit    next_member;
     int    next_carrier;
     int    next_ticks;
+    int    floor_ticks;
+    int    limit_ticks;
     int    sum;
 
     if (!rst_ni) begin
@@ -466,14 +464,25 @@ module tb_dpwm_model
             next_ticks = on_time[p] / 16;
             accumulator[p] <= 0;
           end
+          // Below the guard's shortest pulse plus the compensation the carry or
+          // debt of the last start is added, a sum under the shortest pulse is
+          // skipped, and a pulse stretched to it owes the ticks it gains.
+          floor_ticks = int'(cfg_i.min_on) + at_least_one(int'(cfg_i.dead_lh));
+          limit_ticks = floor_ticks + dead_comp[p];
           skipped[p] <= 0;
-          if (next_ticks < int'(cfg_i.min_on)) next_ticks += skipped[p];
-          if (next_ticks < int'(cfg_i.min_on)) begin
-            skipped[p] <= next_ticks;
-            next_ticks = 0;
+          if (next_ticks < limit_ticks) begin
+            next_ticks += skipped[p];
+            if (next_ticks < floor_ticks) begin
+              skipped[p] <= next_ticks;
+              next_ticks = 0;
+            end else if (next_ticks < limit_ticks) begin
+              skipped[p] <= next_ticks - limit_ticks;
+              next_ticks = floor_ticks;
+            end else begin
+              next_ticks -= dead_comp[p];
+            end
           end else begin
-            next_ticks = less_comp(next_ticks, dead_comp[p]);
-            if (next_ticks < int'(cfg_i.min_on)) next_ticks = int'(cfg_i.min_on);
+            next_ticks -= dead_comp[p];
           end
         end else if (!(run_i && active_i[p])) begin
           accumulator[p] <= 0;

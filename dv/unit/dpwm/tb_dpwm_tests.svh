@@ -387,7 +387,8 @@
 
   // A compensated pulse against the minimum on-time. Pulses are counted and
   // measured over eight periods of phase 0.
-  task automatic comp_skip(int on_ticks, int amps, int expect_pulses, int expect_width);
+  task automatic comp_skip(int on_ticks, int amps, int expect_pulses, int expect_width,
+                           int other_width = -1);
     int widths[$];
     for (int p = 0; p < NumPhases; p++) begin
       duty[p]    = duty_t'((on_ticks * 65536 + 65535) / 333);
@@ -409,7 +410,7 @@
                      amps, widths.size(), expect_pulses));
     end
     foreach (widths[j]) begin
-      if (widths[j] != expect_width) begin
+      if (widths[j] != expect_width && widths[j] != other_width) begin
         fail($sformatf("on-time %0d at %0d LSB: pulse of %0d ticks, %0d expected", on_ticks, amps,
                        widths[j], expect_width));
       end
@@ -424,13 +425,15 @@
     comp_sweep('h0A00, 4, 4);
     comp_sweep('h2EEF, 0, 0);
 
-    // Both edges fully compensated: 8 ticks. An on-time above the minimum is
-    // started every cycle, and a short one is carried whole and compensated
-    // once, in the pulse that starts. The guard holds every pulse at min_on.
+    // Both edges fully compensated: 8 ticks. The guard's shortest pulse is
+    // min_on from a rise dead_lh into the cycle, an on-time of 34. A short
+    // on-time is carried whole and compensated once, in the pulse that starts.
+    // An on-time of 34 is started at 34 instead of 26 and owes the 8 ticks, so
+    // the next start skips and the one after it takes 60 less 8.
     cfg.dead_hl = 4;
     cfg.dead_lh = 4;
     cfg.min_on  = 30;
-    comp_skip(34, -100, 8, 30);
+    comp_skip(34, -100, 5, 30, 48);
     comp_skip(20, -100, 4, 30);
     comp_skip(20, 200, 4, 40 - 4);
     comp_skip(24, -100, 4, 48 - 8 - 4);
@@ -670,8 +673,8 @@
       if (dut_cstart[p] || last_cstart[p] <= previous_idle) continue;
       since_start = first_idle - last_cstart[p];
       ticks = plain_ticks(int'(duty[p]), int'(cfg.period));
-      // a short on-time may have been skipped or carried
-      if (ticks < skip_below) continue;
+      // a short on-time may have been skipped, carried or stretched
+      if (ticks < skip_below + dead + dead + at_least_one(int'(cfg.dead_hl))) continue;
       rest = ticks - since_start;
       if (rest < int'(cfg.min_on)) begin
         expect_none[p] = 1;
