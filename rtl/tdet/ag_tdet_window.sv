@@ -35,6 +35,8 @@ module ag_tdet_window
   localparam int unsigned B0W = P1W + 5;
   localparam int unsigned MinW = VSlopeW + 1;  // 2 MIN - 1, signed
   localparam int unsigned MsW = MinW + S1W + 1;
+  localparam int unsigned MsLowW = MsW / 2;
+  localparam int unsigned MsHighW = MsW - MsLowW;
   localparam int unsigned MaW = MinW + AW;
   localparam int unsigned Mw2W = MinW + 3;
   localparam int unsigned MW = MaW + 2;
@@ -317,14 +319,17 @@ module ag_tdet_window
   end
 
   // NUMERATOR, DENOMINATOR AND THRESHOLD TERMS
-  num_t                       num_s2_q;
-  den_t                       den_s2_q;
-  logic signed [ Mw2W+OffW:0] mt1_low_s2_q;
-  logic signed [ Mw2W+OffW:0] mt1_high_s2_q;
-  logic signed [MsW+OffW/2:0] mt2_low_s2_q;
-  logic signed [MsW+OffW/2:0] mt2_high_s2_q;
-  logic signed [     MaW-1:0] ma_s2_q;
-  logic                       ok_s2_q;
+  // The product of ms by the offset is split by the halves of ms rather than
+  // of the offset, because each part's final add is a ripple chain as long
+  // as its width and the offset's register also feeds the observer.
+  num_t                          num_s2_q;
+  den_t                          den_s2_q;
+  logic signed [    Mw2W+OffW:0] mt1_low_s2_q;
+  logic signed [    Mw2W+OffW:0] mt1_high_s2_q;
+  logic signed [  MsLowW+OffW:0] mt2_low_s2_q;
+  logic signed [ MsHighW+OffW:0] mt2_high_s2_q;
+  logic signed [        MaW-1:0] ma_s2_q;
+  logic                          ok_s2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,8 +347,8 @@ module ag_tdet_window
     den_s2_q <= den_t'(a_s1_q) + den_t'(dd_s1_q) * den_t'(older_s1_q) + (den_t'(s1d_s1_q) << 1);
     mt1_low_s2_q <= mw2_s1_q * $signed({1'b0, dd_s1_q[OffW-1:0]});
     mt1_high_s2_q <= mw2_s1_q * $signed({1'b0, dd_s1_q[SqW-1:OffW]});
-    mt2_low_s2_q <= ms_s1_q * $signed({1'b0, d_s1_q[OffW/2-1:0]});
-    mt2_high_s2_q <= ms_s1_q * $signed({1'b0, d_s1_q[OffW-1:OffW/2]});
+    mt2_low_s2_q <= $signed({1'b0, ms_s1_q[MsLowW-1:0]}) * $signed({1'b0, d_s1_q});
+    mt2_high_s2_q <= $signed(ms_s1_q[MsW-1:MsLowW]) * $signed({1'b0, d_s1_q});
     ma_s2_q <= ma_s1_q;
   end
 
@@ -367,7 +372,7 @@ module ag_tdet_window
   assign z_terms[1] = z_t'(mt1_low_s2_q);
   assign z_terms[2] = z_t'(mt1_high_s2_q) <<< OffW;
   assign z_terms[3] = z_t'(mt2_low_s2_q);
-  assign z_terms[4] = z_t'(mt2_high_s2_q) <<< (OffW / 2);
+  assign z_terms[4] = z_t'(mt2_high_s2_q) <<< MsLowW;
 
   // The five inverted terms of the up test need five ones, which go into the
   // free low bits of the four carries and the carry into the last add.
