@@ -41,7 +41,7 @@ module ag_ref_seq
   localparam int unsigned InvHalfW = InvVinW / 2;
   localparam int unsigned PresetShift = DutyW + VoutMvPerLsbShift;
   localparam int unsigned PointW = VCodeW + 1;
-  localparam int unsigned StepW = VrefFineW + 1;  // one carry bit for the ramp step
+  localparam int unsigned MarginW = VrefFineW + 2;  // carry and sign of the target test
 
   // 1 uV/us moves the reference by 3 nV a clock, which is 100.663 LSB of the
   // Q.24 fraction. 25770 / 256 = 100.664 keeps the error below 8 ppm.
@@ -87,6 +87,7 @@ module ag_ref_seq
   logic                          up_q;
   logic                          up_d;
   logic       [        IncW-1:0] inc_q;
+  vref_fine_t                    step_q;  // inc_q, negated for a ramp down
   logic       [        IncW-1:0] inc_d;
   logic                          run_q;
   logic                          run_d;
@@ -123,32 +124,34 @@ module ag_ref_seq
   assign inc_pick     = IncW'(slew_product >> SlewShift);
 
   // RAMP STEP
-  vref_fine_t             target_fine;
-  logic       [StepW-1:0] step_up;
-  logic       [StepW-1:0] step_down;
-  logic                   reached;
-  vref_fine_t             vref_next;
+  vref_fine_t               target_fine;
+  vref_fine_t               step_next;
+  logic       [MarginW-1:0] up_margin;
+  logic       [MarginW-1:0] down_margin;
+  logic                     reached;
+  vref_fine_t               vref_next;
 
   assign target_fine = {target_q, VrefFracW'(0)};
-  assign step_up     = {1'b0, vref_q} + StepW'(inc_q);
-  assign step_down   = {1'b0, vref_q} - StepW'(inc_q);
+  assign step_next   = vref_q + step_q;
+
+  // The increment is kept signed in step_q, loaded with inc_q and up_q, so the
+  // step's add has no direction select ahead of its carry chain. The test
+  // against the target takes the sign of one three-term sum beside it rather
+  // than comparing the step after its add. A step down past zero also ends at
+  // or below the target.
+  assign up_margin   = {2'b0, vref_q} + MarginW'(inc_q) - {2'b0, target_fine};
+  assign down_margin = {2'b0, target_fine} + MarginW'(inc_q) - {2'b0, vref_q};
 
   // A zero increment is a step straight to the target
   always_comb begin
     if (inc_q == '0) begin
       reached = 1'b1;
     end else if (up_q) begin
-      reached = step_up >= {1'b0, target_fine};
+      reached = !up_margin[MarginW-1];
     end else begin
-      reached = step_down[StepW-1] || (step_down <= {1'b0, target_fine});
+      reached = !down_margin[MarginW-1];
     end
-    if (reached) begin
-      vref_next = target_fine;
-    end else if (up_q) begin
-      vref_next = step_up[VrefFineW-1:0];
-    end else begin
-      vref_next = step_down[VrefFineW-1:0];
-    end
+    vref_next = reached ? target_fine : step_next;
   end
 
   // OUTPUT WINDOW
@@ -324,6 +327,7 @@ module ag_ref_seq
       target_q       <= '0;
       up_q           <= 1'b0;
       inc_q          <= '0;
+      step_q         <= '0;
       run_q          <= 1'b0;
       pgood_q        <= 1'b0;
       ramp_busy_q    <= 1'b0;
@@ -344,6 +348,7 @@ module ag_ref_seq
       target_q       <= target_d;
       up_q           <= up_d;
       inc_q          <= inc_d;
+      step_q         <= up_d ? VrefFineW'(inc_d) : -VrefFineW'(inc_d);
       run_q          <= run_d;
       pgood_q        <= pgood_d;
       ramp_busy_q    <= ramp_busy_d;
