@@ -23,6 +23,7 @@ module ag_cbs_seq_zero
   // WIDTHS
   localparam int unsigned AlphaW = 17;  // Q1.16, at most one
   localparam int unsigned AlphaFracW = 16;
+  localparam int unsigned AlphaLowW = 9;
   localparam int unsigned FiltFracW = 8;
   localparam int unsigned FiltW = ISumW + FiltFracW + 1;
   localparam int unsigned StepW = FiltW + AlphaW;
@@ -32,12 +33,8 @@ module ag_cbs_seq_zero
   localparam int unsigned SqW = 2 * PointW;
   localparam int unsigned SqSumW = SqW + CountW;
   localparam int unsigned HalfW = SqSumW / 2;
-  localparam int unsigned PartW = SumW + HalfW + 1;
-  localparam int unsigned ProdW = SumW + SqSumW;
-  localparam int unsigned NumW = ProdW + 1;
-  localparam int unsigned SyLowW = SumW / 2;
-  localparam int unsigned CrossW = 2 * SumW;
-  localparam int unsigned DenW = CrossW + 1;
+  localparam int unsigned NumW = SumW + SqSumW + 1;
+  localparam int unsigned DenW = 2 * SumW + 1;
   localparam int unsigned QuotW = ISumW + 1;
 
   typedef logic [8+InvTauW-1:0] rate_t;
@@ -46,10 +43,7 @@ module ag_cbs_seq_zero
   typedef logic [CountW-1:0] count_t;
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [SqSumW-1:0] sq_sum_t;
-  typedef logic signed [PartW-1:0] part_t;
-  typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [NumW-1:0] num_t;
-  typedef logic signed [CrossW-1:0] cross_t;
   typedef logic signed [DenW-1:0] den_t;
   typedef logic signed [QuotW-1:0] quot_t;
 
@@ -70,32 +64,47 @@ module ag_cbs_seq_zero
 
   // FILTER RATE
   // The summed current is filtered as the observer filters the voltage, with
-  // the rate dt inv_tau of each usable beat taken to 16 fraction bits.
+  // the rate dt inv_tau of each usable beat taken to 16 fraction bits. The
+  // beat's gap in time is registered first, which keeps the timestamp's
+  // subtraction off the product.
   ts_t                    last_ts_q;
-  ts_t                    dt;
+  ts_t                    dt_q;
   rate_t                  rate;
   logic      [AlphaW-1:0] alpha_a_q;
+  isum_val_t              isum_in_q;
+  isum_val_t              load_in_q;
   isum_val_t              isum_a_q;
   isum_val_t              load_a_q;
+  logic                   beat_in_q;
   logic                   beat_a_q;
 
-  assign dt   = ts_i - last_ts_q;
-  assign rate = rate_t'(dt[7:0]) * rate_t'(inv_tau_i);
+  assign rate = rate_t'(dt_q[7:0]) * rate_t'(inv_tau_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_ts_q <= '0;
+      dt_q      <= '0;
+      isum_in_q <= '0;
+      load_in_q <= '0;
+      beat_in_q <= 1'b0;
       alpha_a_q <= '0;
       isum_a_q  <= '0;
       load_a_q  <= '0;
       beat_a_q  <= 1'b0;
     end else begin
-      beat_a_q <= sample_i && !restart_i;
+      beat_in_q <= sample_i && !restart_i;
       if (sample_i) begin
         last_ts_q <= ts_i;
-        isum_a_q  <= isum_i;
-        load_a_q  <= i_load_i;
-        if (dt[TsW-1:8] != '0 || rate >= RateOne) begin
+        dt_q      <= ts_i - last_ts_q;
+        isum_in_q <= isum_i;
+        load_in_q <= i_load_i;
+      end
+
+      beat_a_q <= beat_in_q && !restart_i;
+      if (beat_in_q) begin
+        isum_a_q <= isum_in_q;
+        load_a_q <= load_in_q;
+        if (dt_q[TsW-1:8] != '0 || rate >= RateOne) begin
           alpha_a_q <= AlphaW'(1) << AlphaFracW;
         end else begin
           alpha_a_q <= AlphaW'(rate >> (InvTauFracW - AlphaFracW));
@@ -109,44 +118,68 @@ module ag_cbs_seq_zero
   // the point pairs i_load with the filtered sum before this beat's update.
   // Where the two are equal, the filtered capacitor current is zero whatever
   // C_eff is programmed. The filter restarts on the trip's own estimate, which
-  // keeps the step's own transient small.
+  // keeps the step's own transient small. The gap, the product in two halves
+  // of alpha, their sum and the update take a clock each, well inside the
+  // eight clocks between valid samples.
   filt_t                   filt_q;
   isum_val_t               filt_whole;
-  logic signed [FiltW-1:0] filt_gap;
-  logic signed [StepW-1:0] step_b_q;
+  filt_t                   gap_b_q;
+  logic      [AlphaW-1:0] alpha_b_q;
+  logic signed [StepW-1:0] step_low_c_q;  // gap times the low half of alpha
+  logic signed [StepW-1:0] step_high_c_q;
+  logic signed [StepW-1:0] step_d_q;
   logic                    beat_b_q;
+  logic                    beat_c_q;
+  logic                    beat_d_q;
   point_t                  x_b_q;
   point_t                  y_b_q;
   isum_val_t               ref_q;
   count_t                  seen_q;  // usable beats since the trip
 
   assign filt_whole = isum_val_t'(filt_q >>> FiltFracW);
-  assign filt_gap   = (FiltW'(isum_a_q) <<< FiltFracW) - filt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      filt_q   <= '0;
-      step_b_q <= '0;
-      beat_b_q <= 1'b0;
-      x_b_q    <= '0;
-      y_b_q    <= '0;
-      ref_q    <= '0;
-      seen_q   <= '0;
+      filt_q    <= '0;
+      gap_b_q   <= '0;
+      alpha_b_q <= '0;
+      step_low_c_q  <= '0;
+      step_high_c_q <= '0;
+      step_d_q  <= '0;
+      beat_b_q  <= 1'b0;
+      beat_c_q  <= 1'b0;
+      beat_d_q  <= 1'b0;
+      x_b_q     <= '0;
+      y_b_q     <= '0;
+      ref_q     <= '0;
+      seen_q    <= '0;
     end else if (restart_i) begin
       filt_q   <= FiltW'(start_i) <<< FiltFracW;
       beat_b_q <= 1'b0;
+      beat_c_q <= 1'b0;
+      beat_d_q <= 1'b0;
       ref_q    <= ref_i;
       seen_q   <= '0;
     end else begin
       beat_b_q <= beat_a_q;
+      beat_c_q <= beat_b_q;
+      beat_d_q <= beat_c_q;
       if (beat_a_q) begin
-        step_b_q <= StepW'(filt_gap) * $signed({1'b0, alpha_a_q});
-        x_b_q    <= point_sat((ISumW + 1)'(filt_whole) - (ISumW + 1)'(ref_q));
-        y_b_q    <= point_sat((ISumW + 1)'(load_a_q) - (ISumW + 1)'(filt_whole));
+        gap_b_q   <= (FiltW'(isum_a_q) <<< FiltFracW) - filt_q;
+        alpha_b_q <= alpha_a_q;
+        x_b_q     <= point_sat((ISumW + 1)'(filt_whole) - (ISumW + 1)'(ref_q));
+        y_b_q     <= point_sat((ISumW + 1)'(load_a_q) - (ISumW + 1)'(filt_whole));
         if (seen_q != MaxSamples) seen_q <= seen_q + count_t'(1);
       end
       if (beat_b_q) begin
-        filt_q <= filt_q + FiltW'(step_b_q >>> AlphaFracW);
+        step_low_c_q  <= StepW'(gap_b_q) * $signed({1'b0, alpha_b_q[AlphaLowW-1:0]});
+        step_high_c_q <= StepW'(gap_b_q) * $signed({1'b0, alpha_b_q[AlphaW-1:AlphaLowW]});
+      end
+      if (beat_c_q) begin
+        step_d_q <= (step_high_c_q <<< AlphaLowW) + step_low_c_q;
+      end
+      if (beat_d_q) begin
+        filt_q <= filt_q + FiltW'(step_d_q >>> AlphaFracW);
       end
     end
   end
@@ -220,124 +253,248 @@ module ag_cbs_seq_zero
   // LEAST SQUARES
   // The points lie on y = -r (x - load) with r the ratio of the programmed
   // C_eff to the stage's, so load = (Sy Sxx - Sx Sxy) / (Sx Sy - n Sxy) and
-  // 1 / r = (n Sxx - Sx Sx) / (Sx Sy - n Sxy). The wide products are formed
-  // from halves of the square sums and of Sx and Sy, and joined a clock later.
-  logic        [       HalfW-1:0] xx_low;
-  logic signed [SqSumW-HalfW-1:0] xx_high;
-  logic        [       HalfW-1:0] xy_low;
-  logic signed [SqSumW-HalfW-1:0] xy_high;
-  logic        [      SyLowW-1:0] sy_low;
-  logic signed [ SumW-SyLowW-1:0] sy_high;
-  logic        [      SyLowW-1:0] sx_low;
-  logic signed [ SumW-SyLowW-1:0] sx_high;
-  part_t                          a_low_e_q;
-  part_t                          a_high_e_q;
-  part_t                          b_low_e_q;
-  part_t                          b_high_e_q;
-  cross_t                         c_low_e_q;
-  cross_t                         c_high_e_q;
-  part_t                          d_low_e_q;
-  part_t                          d_high_e_q;
-  part_t                          e_low_e_q;
-  part_t                          e_high_e_q;
-  cross_t                         f_low_e_q;
-  cross_t                         f_high_e_q;
-  logic                           ready_e_q;
-  prod_t                          a_f_q;
-  prod_t                          b_f_q;
-  cross_t                         c_f_q;
-  cross_t                         d_f_q;
-  prod_t                          e_f_q;
-  cross_t                         f_f_q;
-  logic                           ready_f_q;
-  num_t                           num_g_q;
-  den_t                           den_g_q;
-  num_t                           spread_g_q;  // n Sxx - Sx Sx
-  logic                           ready_g_q;
-  num_t                           spread_h_q;
-  logic        [        DenW-2:0] den_h_q;  // above zero
-  logic                           ready_h_q;
+  // 1 / r = (n Sxx - Sx Sx) / (Sx Sy - n Sxy). The sums are copied once they
+  // are complete, and every product is formed from short slices of them. The
+  // slice products are joined by their weights over three clocks, so no carry
+  // runs further than about 45 bits in one clock.
+  localparam int unsigned LowW = 12;  // low slice of Sx and Sy, unsigned
+  localparam int unsigned HighW = SumW - LowW;
+  localparam int unsigned SqHighW = SqSumW - HalfW;
+  localparam int unsigned WideMulW = 32;  // slice products of the numerator
+  localparam int unsigned MulW = 28;  // slice products of the denominator and the spread
+  localparam int unsigned PairW = 45;  // two slices joined
 
-  assign xx_low  = sum_xx_q[HalfW-1:0];
-  assign xx_high = sum_xx_q[SqSumW-1:HalfW];
-  assign xy_low  = sum_xy_q[HalfW-1:0];
-  assign xy_high = sum_xy_q[SqSumW-1:HalfW];
-  assign sy_low  = sum_y_q[SyLowW-1:0];
-  assign sy_high = sum_y_q[SumW-1:SyLowW];
-  assign sx_low  = sum_x_q[SyLowW-1:0];
-  assign sx_high = sum_x_q[SumW-1:SyLowW];
+  typedef logic signed [WideMulW-1:0] wide_mul_t;
+  typedef logic signed [MulW-1:0] mul_t;
+  typedef logic signed [PairW-1:0] pair_t;
+
+  // Slices of the copied sums
+  logic signed [      LowW:0] x_low;
+  logic signed [   HighW-1:0] x_high;
+  logic signed [      LowW:0] y_low;
+  logic signed [   HighW-1:0] y_high;
+  logic signed [     HalfW:0] xx_low;
+  logic signed [ SqHighW-1:0] xx_high;
+  logic signed [     HalfW:0] xy_low;
+  logic signed [ SqHighW-1:0] xy_high;
+  logic signed [    CountW:0] count;
+  sum_t                       sx_o_q;
+  sum_t                       sy_o_q;
+  sq_sum_t                    sxx_o_q;
+  sq_sum_t                    sxy_o_q;
+  count_t                     n_o_q;
+  logic                       ready_o_q;
+
+  assign x_low   = $signed({1'b0, sx_o_q[LowW-1:0]});
+  assign x_high  = sx_o_q[SumW-1:LowW];
+  assign y_low   = $signed({1'b0, sy_o_q[LowW-1:0]});
+  assign y_high  = sy_o_q[SumW-1:LowW];
+  assign xx_low  = $signed({1'b0, sxx_o_q[HalfW-1:0]});
+  assign xx_high = sxx_o_q[SqSumW-1:HalfW];
+  assign xy_low  = $signed({1'b0, sxy_o_q[HalfW-1:0]});
+  assign xy_high = sxy_o_q[SqSumW-1:HalfW];
+  assign count   = $signed({1'b0, n_o_q});
+
+  // Slice products, named by the slices of the first and second factor
+  wide_mul_t sy_xx_ll_p_q;
+  wide_mul_t sy_xx_lh_p_q;
+  wide_mul_t sy_xx_hl_p_q;
+  wide_mul_t sy_xx_hh_p_q;
+  wide_mul_t sx_xy_ll_p_q;
+  wide_mul_t sx_xy_lh_p_q;
+  wide_mul_t sx_xy_hl_p_q;
+  wide_mul_t sx_xy_hh_p_q;
+  mul_t      sx_sy_ll_p_q;
+  mul_t      sx_sy_lh_p_q;
+  mul_t      sx_sy_hl_p_q;
+  mul_t      sx_sy_hh_p_q;
+  mul_t      n_xy_l_p_q;
+  mul_t      n_xy_h_p_q;
+  mul_t      n_xx_l_p_q;
+  mul_t      n_xx_h_p_q;
+  mul_t      sx_sx_ll_p_q;
+  mul_t      sx_sx_lh_p_q;
+  mul_t      sx_sx_hh_p_q;
+  logic      ready_p_q;
+
+  // Terms of each result by weight: 2^0, 2^12, 2^18 and 2^30
+  wide_mul_t num_0_t_q;
+  wide_mul_t num_12_t_q;
+  wide_mul_t num_18_t_q;
+  wide_mul_t num_30_t_q;
+  wide_mul_t den_0_t_q;
+  wide_mul_t den_12_t_q;
+  wide_mul_t den_18_t_q;
+  wide_mul_t spread_0_t_q;
+  wide_mul_t spread_12_t_q;
+  wide_mul_t spread_18_t_q;
+  logic      ready_t_q;
+
+  // Terms at weights 2^0 and 2^18
+  pair_t     num_0_j_q;
+  pair_t     num_18_j_q;
+  pair_t     den_0_j_q;
+  wide_mul_t den_18_j_q;
+  pair_t     spread_0_j_q;
+  wide_mul_t spread_18_j_q;
+  logic      ready_j_q;
+
+  num_t      num_s_q;
+  den_t      den_s_q;
+  den_t      spread_s_q;  // n Sxx - Sx Sx
+  logic      ready_s_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_low_e_q  <= '0;
-      a_high_e_q <= '0;
-      b_low_e_q  <= '0;
-      b_high_e_q <= '0;
-      c_low_e_q  <= '0;
-      c_high_e_q <= '0;
-      d_low_e_q  <= '0;
-      d_high_e_q <= '0;
-      e_low_e_q  <= '0;
-      e_high_e_q <= '0;
-      f_low_e_q  <= '0;
-      f_high_e_q <= '0;
-      ready_e_q  <= 1'b0;
-      a_f_q      <= '0;
-      b_f_q      <= '0;
-      c_f_q      <= '0;
-      d_f_q      <= '0;
-      e_f_q      <= '0;
-      f_f_q      <= '0;
-      ready_f_q  <= 1'b0;
-      num_g_q    <= '0;
-      den_g_q    <= '0;
-      spread_g_q <= '0;
-      ready_g_q  <= 1'b0;
-      spread_h_q <= '0;
-      den_h_q    <= '0;
-      ready_h_q  <= 1'b0;
+      sx_o_q        <= '0;
+      sy_o_q        <= '0;
+      sxx_o_q       <= '0;
+      sxy_o_q       <= '0;
+      n_o_q         <= '0;
+      ready_o_q     <= 1'b0;
+      sy_xx_ll_p_q  <= '0;
+      sy_xx_lh_p_q  <= '0;
+      sy_xx_hl_p_q  <= '0;
+      sy_xx_hh_p_q  <= '0;
+      sx_xy_ll_p_q  <= '0;
+      sx_xy_lh_p_q  <= '0;
+      sx_xy_hl_p_q  <= '0;
+      sx_xy_hh_p_q  <= '0;
+      sx_sy_ll_p_q  <= '0;
+      sx_sy_lh_p_q  <= '0;
+      sx_sy_hl_p_q  <= '0;
+      sx_sy_hh_p_q  <= '0;
+      n_xy_l_p_q    <= '0;
+      n_xy_h_p_q    <= '0;
+      n_xx_l_p_q    <= '0;
+      n_xx_h_p_q    <= '0;
+      sx_sx_ll_p_q  <= '0;
+      sx_sx_lh_p_q  <= '0;
+      sx_sx_hh_p_q  <= '0;
+      ready_p_q     <= 1'b0;
+      num_0_t_q     <= '0;
+      num_12_t_q    <= '0;
+      num_18_t_q    <= '0;
+      num_30_t_q    <= '0;
+      den_0_t_q     <= '0;
+      den_12_t_q    <= '0;
+      den_18_t_q    <= '0;
+      spread_0_t_q  <= '0;
+      spread_12_t_q <= '0;
+      spread_18_t_q <= '0;
+      ready_t_q     <= 1'b0;
+      num_0_j_q     <= '0;
+      num_18_j_q    <= '0;
+      den_0_j_q     <= '0;
+      den_18_j_q    <= '0;
+      spread_0_j_q  <= '0;
+      spread_18_j_q <= '0;
+      ready_j_q     <= 1'b0;
+      num_s_q       <= '0;
+      den_s_q       <= '0;
+      spread_s_q    <= '0;
+      ready_s_q     <= 1'b0;
     end else begin
-      ready_e_q <= take_d_q && !restart_i && n_q >= MinSamples;
+      // Copy of the sums
+      ready_o_q <= take_d_q && !restart_i && n_q >= MinSamples;
       if (take_d_q) begin
-        a_low_e_q  <= PartW'(sum_y_q) * $signed({1'b0, xx_low});
-        a_high_e_q <= PartW'(sum_y_q) * PartW'(xx_high);
-        b_low_e_q  <= PartW'(sum_x_q) * $signed({1'b0, xy_low});
-        b_high_e_q <= PartW'(sum_x_q) * PartW'(xy_high);
-        c_low_e_q  <= CrossW'(sum_x_q) * $signed({1'b0, sy_low});
-        c_high_e_q <= CrossW'(sum_x_q) * CrossW'(sy_high);
-        d_low_e_q  <= PartW'($signed({1'b0, n_q})) * $signed({1'b0, xy_low});
-        d_high_e_q <= PartW'($signed({1'b0, n_q})) * PartW'(xy_high);
-        e_low_e_q  <= PartW'($signed({1'b0, n_q})) * $signed({1'b0, xx_low});
-        e_high_e_q <= PartW'($signed({1'b0, n_q})) * PartW'(xx_high);
-        f_low_e_q  <= CrossW'(sum_x_q) * $signed({1'b0, sx_low});
-        f_high_e_q <= CrossW'(sum_x_q) * CrossW'(sx_high);
+        sx_o_q  <= sum_x_q;
+        sy_o_q  <= sum_y_q;
+        sxx_o_q <= sum_xx_q;
+        sxy_o_q <= sum_xy_q;
+        n_o_q   <= n_q;
       end
-      ready_f_q  <= ready_e_q && !restart_i;
-      a_f_q      <= (ProdW'(a_high_e_q) <<< HalfW) + ProdW'(a_low_e_q);
-      b_f_q      <= (ProdW'(b_high_e_q) <<< HalfW) + ProdW'(b_low_e_q);
-      c_f_q      <= (c_high_e_q <<< SyLowW) + c_low_e_q;
-      d_f_q      <= CrossW'((ProdW'(d_high_e_q) <<< HalfW) + ProdW'(d_low_e_q));
-      e_f_q      <= (ProdW'(e_high_e_q) <<< HalfW) + ProdW'(e_low_e_q);
-      f_f_q      <= (f_high_e_q <<< SyLowW) + f_low_e_q;
-      ready_g_q  <= ready_f_q && !restart_i;
-      num_g_q    <= NumW'(a_f_q) - NumW'(b_f_q);
-      den_g_q    <= DenW'(c_f_q) - DenW'(d_f_q);
-      spread_g_q <= NumW'(e_f_q) - NumW'(f_f_q);
-      ready_h_q  <= ready_g_q && den_g_q > 0 && !restart_i;
-      spread_h_q <= spread_g_q <<< CScaleFracW;
-      den_h_q    <= den_g_q[DenW-2:0];
+
+      // Slice products
+      ready_p_q    <= ready_o_q && !restart_i;
+      sy_xx_ll_p_q <= WideMulW'(y_low) * WideMulW'(xx_low);
+      sy_xx_lh_p_q <= WideMulW'(y_low) * WideMulW'(xx_high);
+      sy_xx_hl_p_q <= WideMulW'(y_high) * WideMulW'(xx_low);
+      sy_xx_hh_p_q <= WideMulW'(y_high) * WideMulW'(xx_high);
+      sx_xy_ll_p_q <= WideMulW'(x_low) * WideMulW'(xy_low);
+      sx_xy_lh_p_q <= WideMulW'(x_low) * WideMulW'(xy_high);
+      sx_xy_hl_p_q <= WideMulW'(x_high) * WideMulW'(xy_low);
+      sx_xy_hh_p_q <= WideMulW'(x_high) * WideMulW'(xy_high);
+      sx_sy_ll_p_q <= MulW'(x_low) * MulW'(y_low);
+      sx_sy_lh_p_q <= MulW'(x_low) * MulW'(y_high);
+      sx_sy_hl_p_q <= MulW'(x_high) * MulW'(y_low);
+      sx_sy_hh_p_q <= MulW'(x_high) * MulW'(y_high);
+      n_xy_l_p_q   <= MulW'(count) * MulW'(xy_low);
+      n_xy_h_p_q   <= MulW'(count) * MulW'(xy_high);
+      n_xx_l_p_q   <= MulW'(count) * MulW'(xx_low);
+      n_xx_h_p_q   <= MulW'(count) * MulW'(xx_high);
+      sx_sx_ll_p_q <= MulW'(x_low) * MulW'(x_low);
+      sx_sx_lh_p_q <= MulW'(x_low) * MulW'(x_high);
+      sx_sx_hh_p_q <= MulW'(x_high) * MulW'(x_high);
+
+      // Terms by weight
+      ready_t_q     <= ready_p_q && !restart_i;
+      num_0_t_q     <= sy_xx_ll_p_q - sx_xy_ll_p_q;
+      num_12_t_q    <= sy_xx_hl_p_q - sx_xy_hl_p_q;
+      num_18_t_q    <= sy_xx_lh_p_q - sx_xy_lh_p_q;
+      num_30_t_q    <= sy_xx_hh_p_q - sx_xy_hh_p_q;
+      den_0_t_q     <= WideMulW'(sx_sy_ll_p_q) - WideMulW'(n_xy_l_p_q);
+      den_12_t_q    <= WideMulW'(sx_sy_lh_p_q) + WideMulW'(sx_sy_hl_p_q);
+      den_18_t_q    <= (WideMulW'(sx_sy_hh_p_q) <<< (2 * LowW - HalfW)) - WideMulW'(n_xy_h_p_q);
+      spread_0_t_q  <= WideMulW'(n_xx_l_p_q) - WideMulW'(sx_sx_ll_p_q);
+      spread_12_t_q <= -(WideMulW'(sx_sx_lh_p_q) <<< 1);
+      spread_18_t_q <= WideMulW'(n_xx_h_p_q) - (WideMulW'(sx_sx_hh_p_q) <<< (2 * LowW - HalfW));
+
+      // Pairs of terms
+      ready_j_q     <= ready_t_q && !restart_i;
+      num_0_j_q     <= PairW'(num_0_t_q) + (PairW'(num_12_t_q) <<< LowW);
+      num_18_j_q    <= PairW'(num_18_t_q) + (PairW'(num_30_t_q) <<< LowW);
+      den_0_j_q     <= PairW'(den_0_t_q) + (PairW'(den_12_t_q) <<< LowW);
+      den_18_j_q    <= den_18_t_q;
+      spread_0_j_q  <= PairW'(spread_0_t_q) + (PairW'(spread_12_t_q) <<< LowW);
+      spread_18_j_q <= spread_18_t_q;
+
+      // Results, exact in their widths although the shifted terms are wider
+      ready_s_q  <= ready_j_q && !restart_i;
+      num_s_q    <= NumW'(num_0_j_q) + (NumW'(num_18_j_q) <<< HalfW);
+      den_s_q    <= DenW'(den_0_j_q) + (DenW'(den_18_j_q) <<< HalfW);
+      spread_s_q <= DenW'(spread_0_j_q) + (DenW'(spread_18_j_q) <<< HalfW);
     end
   end
 
+  // DIVIDER ENTRY
   // Both quotients share the divider, the load first and its ratio a clock
   // later. A load that meets a ratio goes first and that ratio is dropped,
-  // which only beats in consecutive clocks could cause.
+  // which only beats in consecutive clocks could cause. The operands are
+  // registered so that the select stays off the divider's first adder.
   logic  load_go;
+  logic  ratio_q;  // the ratio of the load that went in the clock before
+  num_t  ratio_num_q;
+  logic  [DenW-2:0] ratio_den_q;
+  logic  div_valid_q;
+  num_t  div_num_q;
+  logic  [DenW-2:0] div_den_q;
+  logic  div_scale_q;
   logic  quot_valid;
   quot_t quot;
   logic  quot_scale;  // the quotient is 1 / r
 
-  assign load_go = ready_g_q && den_g_q > 0;
+  assign load_go = ready_s_q && den_s_q > 0 && !restart_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ratio_q     <= 1'b0;
+      ratio_num_q <= '0;
+      ratio_den_q <= '0;
+      div_valid_q <= 1'b0;
+      div_num_q   <= '0;
+      div_den_q   <= '0;
+      div_scale_q <= 1'b0;
+    end else begin
+      ratio_q     <= load_go;
+      ratio_num_q <= NumW'(spread_s_q) <<< CScaleFracW;
+      ratio_den_q <= den_s_q[DenW-2:0];
+      div_valid_q <= load_go || (ratio_q && !restart_i);
+      div_num_q   <= load_go ? num_s_q : ratio_num_q;
+      div_den_q   <= load_go ? den_s_q[DenW-2:0] : ratio_den_q;
+      div_scale_q <= !load_go;
+    end
+  end
 
   ag_tdet_divide #(
       .NumW    (NumW),
@@ -350,10 +507,10 @@ module ag_cbs_seq_zero
   ) u_divide (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(load_go || ready_h_q),
-      .num_i  (load_go ? num_g_q : spread_h_q),
-      .den_i  (load_go ? den_g_q[DenW-2:0] : den_h_q),
-      .tag_i  (!load_go),
+      .valid_i(div_valid_q),
+      .num_i  (div_num_q),
+      .den_i  (div_den_q),
+      .tag_i  (div_scale_q),
       .valid_o(quot_valid),
       .quot_o (quot),
       .tag_o  (quot_scale)
@@ -364,8 +521,30 @@ module ag_cbs_seq_zero
   // points on one side of it, where the noise and the transient weigh most,
   // so only a load that the filtered sum has passed is given. Its ratio
   // follows a clock later and is kept until the next trip, limited to r
-  // between 1/4 and 4.
-  logic restart_seen_q;  // a restart came while a quotient was under way
+  // between 1/4 and 4. The range is read three clocks late, the clocks that
+  // the fit gained after the sums when its products were split, so that it
+  // covers the same beats as before that split.
+  localparam int unsigned RangeLag = 3;
+
+  logic   restart_seen_q;  // a restart came while a quotient was under way
+  point_t range_min_q[RangeLag];
+  point_t range_max_q[RangeLag];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < RangeLag; i++) begin
+        range_min_q[i] <= PointMax;
+        range_max_q[i] <= PointMin;
+      end
+    end else begin
+      range_min_q[0] <= x_min_q;
+      range_max_q[0] <= x_max_q;
+      for (int i = 1; i < RangeLag; i++) begin
+        range_min_q[i] <= range_min_q[i-1];
+        range_max_q[i] <= range_max_q[i-1];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,11 +556,11 @@ module ag_cbs_seq_zero
     end else begin
       if (restart_i) begin
         restart_seen_q <= 1'b1;
-      end else if (ready_g_q) begin
+      end else if (div_valid_q && !div_scale_q) begin
         restart_seen_q <= 1'b0;
       end
       valid_o <= quot_valid && !quot_scale && !restart_i && !restart_seen_q &&
-          quot >= QuotW'(x_min_q) && quot <= QuotW'(x_max_q);
+          quot >= QuotW'(range_min_q[RangeLag-1]) && quot <= QuotW'(range_max_q[RangeLag-1]);
       if (quot_valid && !quot_scale) begin
         load_o <= sat_math#(ISumW)::add(ref_q, isum_val_t'(quot));
       end
