@@ -23,7 +23,7 @@ module ag_cbs_seq_zero
   // WIDTHS
   localparam int unsigned AlphaW = 17;  // Q1.16, at most one
   localparam int unsigned AlphaFracW = 16;
-  localparam int unsigned AlphaLowW = 9;
+  localparam int unsigned AlphaSliceW = 6;
   localparam int unsigned FiltFracW = 8;
   localparam int unsigned FiltW = ISumW + FiltFracW + 1;
   localparam int unsigned StepW = FiltW + AlphaW;
@@ -32,7 +32,6 @@ module ag_cbs_seq_zero
   localparam int unsigned SumW = PointW + CountW;
   localparam int unsigned SqW = 2 * PointW;
   localparam int unsigned SqSumW = SqW + CountW;
-  localparam int unsigned HalfW = SqSumW / 2;
   localparam int unsigned NumW = SumW + SqSumW + 1;
   localparam int unsigned DenW = 2 * SumW + 1;
   localparam int unsigned QuotW = ISumW + 1;
@@ -118,37 +117,45 @@ module ag_cbs_seq_zero
   // the point pairs i_load with the filtered sum before this beat's update.
   // Where the two are equal, the filtered capacitor current is zero whatever
   // C_eff is programmed. The filter restarts on the trip's own estimate, which
-  // keeps the step's own transient small. The gap, the product in two halves
-  // of alpha, their sum and the update take a clock each, well inside the
-  // eight clocks between valid samples.
+  // keeps the step's own transient small. The gap, its products with three
+  // 6-bit slices of alpha, two clocks to join them and the update take a
+  // clock each, inside the eight clocks between valid samples.
   filt_t                   filt_q;
   isum_val_t               filt_whole;
   filt_t                   gap_b_q;
   logic      [AlphaW-1:0] alpha_b_q;
-  logic signed [StepW-1:0] step_low_c_q;  // gap times the low half of alpha
-  logic signed [StepW-1:0] step_high_c_q;
-  logic signed [StepW-1:0] step_d_q;
+  logic signed [FiltW+AlphaSliceW:0] step_c_q[3];  // gap times each slice of alpha
+  logic signed [StepW-AlphaSliceW-1:0] step_high_d_q;  // the upper two joined
+  logic signed [FiltW+AlphaSliceW:0] step_low_d_q;
+  logic signed [StepW-1:0] step_e_q;
   logic                    beat_b_q;
   logic                    beat_c_q;
   logic                    beat_d_q;
+  logic                    beat_e_q;
+  logic [AlphaSliceW-1:0]  alpha_slice[3];
   point_t                  x_b_q;
   point_t                  y_b_q;
   isum_val_t               ref_q;
   count_t                  seen_q;  // usable beats since the trip
 
-  assign filt_whole = isum_val_t'(filt_q >>> FiltFracW);
+  assign filt_whole     = isum_val_t'(filt_q >>> FiltFracW);
+  assign alpha_slice[0] = alpha_b_q[AlphaSliceW-1:0];
+  assign alpha_slice[1] = alpha_b_q[2*AlphaSliceW-1:AlphaSliceW];
+  assign alpha_slice[2] = AlphaSliceW'(alpha_b_q[AlphaW-1:2*AlphaSliceW]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filt_q    <= '0;
       gap_b_q   <= '0;
       alpha_b_q <= '0;
-      step_low_c_q  <= '0;
-      step_high_c_q <= '0;
-      step_d_q  <= '0;
+      step_c_q      <= '{default: '0};
+      step_high_d_q <= '0;
+      step_low_d_q  <= '0;
+      step_e_q      <= '0;
       beat_b_q  <= 1'b0;
       beat_c_q  <= 1'b0;
       beat_d_q  <= 1'b0;
+      beat_e_q  <= 1'b0;
       x_b_q     <= '0;
       y_b_q     <= '0;
       ref_q     <= '0;
@@ -158,12 +165,14 @@ module ag_cbs_seq_zero
       beat_b_q <= 1'b0;
       beat_c_q <= 1'b0;
       beat_d_q <= 1'b0;
+      beat_e_q <= 1'b0;
       ref_q    <= ref_i;
       seen_q   <= '0;
     end else begin
       beat_b_q <= beat_a_q;
       beat_c_q <= beat_b_q;
       beat_d_q <= beat_c_q;
+      beat_e_q <= beat_d_q;
       if (beat_a_q) begin
         gap_b_q   <= (FiltW'(isum_a_q) <<< FiltFracW) - filt_q;
         alpha_b_q <= alpha_a_q;
@@ -172,14 +181,20 @@ module ag_cbs_seq_zero
         if (seen_q != MaxSamples) seen_q <= seen_q + count_t'(1);
       end
       if (beat_b_q) begin
-        step_low_c_q  <= StepW'(gap_b_q) * $signed({1'b0, alpha_b_q[AlphaLowW-1:0]});
-        step_high_c_q <= StepW'(gap_b_q) * $signed({1'b0, alpha_b_q[AlphaW-1:AlphaLowW]});
+        for (int i = 0; i < 3; i++) begin
+          step_c_q[i] <= gap_b_q * $signed({1'b0, alpha_slice[i]});
+        end
       end
       if (beat_c_q) begin
-        step_d_q <= (step_high_c_q <<< AlphaLowW) + step_low_c_q;
+        step_high_d_q <= ((StepW - AlphaSliceW)'(step_c_q[2]) <<< AlphaSliceW) +
+            (StepW - AlphaSliceW)'(step_c_q[1]);
+        step_low_d_q  <= step_c_q[0];
       end
       if (beat_d_q) begin
-        filt_q <= filt_q + FiltW'(step_d_q >>> AlphaFracW);
+        step_e_q <= (StepW'(step_high_d_q) <<< AlphaSliceW) + StepW'(step_low_d_q);
+      end
+      if (beat_e_q) begin
+        filt_q <= filt_q + FiltW'(step_e_q >>> AlphaFracW);
       end
     end
   end
@@ -254,146 +269,136 @@ module ag_cbs_seq_zero
   // The points lie on y = -r (x - load) with r the ratio of the programmed
   // C_eff to the stage's, so load = (Sy Sxx - Sx Sxy) / (Sx Sy - n Sxy) and
   // 1 / r = (n Sxx - Sx Sx) / (Sx Sy - n Sxy). The sums are copied once they
-  // are complete, and every product is formed from short slices of them. The
-  // slice products are joined by their weights over three clocks, so no carry
-  // runs further than about 45 bits in one clock.
-  localparam int unsigned LowW = 12;  // low slice of Sx and Sy, unsigned
-  localparam int unsigned HighW = SumW - LowW;
-  localparam int unsigned SqHighW = SqSumW - HalfW;
-  localparam int unsigned WideMulW = 32;  // slice products of the numerator
-  localparam int unsigned MulW = 28;  // slice products of the denominator and the spread
-  localparam int unsigned PairW = 45;  // two slices joined
+  // are complete and cut into 12-bit slices, the top slice signed. The slice
+  // products are gathered by weight and joined over the next clocks, and the
+  // numerator's last add is split at bit 30 with its carry registered.
+  localparam int unsigned SliceW = 12;
+  localparam int unsigned SumTopW = SumW - SliceW;
+  localparam int unsigned SqTopW = SqSumW - 2 * SliceW;
+  localparam int unsigned MulW = 28;  // slice products and their sums by weight
+  localparam int unsigned JoinW = MulW + SliceW + 1;
+  localparam int unsigned NumLowW = 30;
+  localparam int unsigned NumHighW = NumW - NumLowW;
 
-  typedef logic signed [WideMulW-1:0] wide_mul_t;
   typedef logic signed [MulW-1:0] mul_t;
-  typedef logic signed [PairW-1:0] pair_t;
+  typedef logic signed [JoinW-1:0] join_t;
+  typedef logic signed [SliceW:0] slice_t;  // unsigned slice, sign bit added
 
-  // Slices of the copied sums
-  logic signed [      LowW:0] x_low;
-  logic signed [   HighW-1:0] x_high;
-  logic signed [      LowW:0] y_low;
-  logic signed [   HighW-1:0] y_high;
-  logic signed [     HalfW:0] xx_low;
-  logic signed [ SqHighW-1:0] xx_high;
-  logic signed [     HalfW:0] xy_low;
-  logic signed [ SqHighW-1:0] xy_high;
-  logic signed [    CountW:0] count;
-  sum_t                       sx_o_q;
-  sum_t                       sy_o_q;
-  sq_sum_t                    sxx_o_q;
-  sq_sum_t                    sxy_o_q;
-  count_t                     n_o_q;
-  logic                       ready_o_q;
+  sum_t      sx_o_q;
+  sum_t      sy_o_q;
+  sq_sum_t   sxx_o_q;
+  sq_sum_t   sxy_o_q;
+  count_t    n_o_q;
+  logic      ready_o_q;
+  slice_t    x_low;
+  logic signed [SumTopW-1:0] x_top;
+  slice_t    y_low;
+  logic signed [SumTopW-1:0] y_top;
+  slice_t    xx_slice[2];
+  logic signed [SqTopW-1:0] xx_top;
+  slice_t    xy_slice[2];
+  logic signed [SqTopW-1:0] xy_top;
+  logic signed [CountW:0] count;
 
-  assign x_low   = $signed({1'b0, sx_o_q[LowW-1:0]});
-  assign x_high  = sx_o_q[SumW-1:LowW];
-  assign y_low   = $signed({1'b0, sy_o_q[LowW-1:0]});
-  assign y_high  = sy_o_q[SumW-1:LowW];
-  assign xx_low  = $signed({1'b0, sxx_o_q[HalfW-1:0]});
-  assign xx_high = sxx_o_q[SqSumW-1:HalfW];
-  assign xy_low  = $signed({1'b0, sxy_o_q[HalfW-1:0]});
-  assign xy_high = sxy_o_q[SqSumW-1:HalfW];
-  assign count   = $signed({1'b0, n_o_q});
+  assign x_low       = $signed({1'b0, sx_o_q[SliceW-1:0]});
+  assign x_top       = sx_o_q[SumW-1:SliceW];
+  assign y_low       = $signed({1'b0, sy_o_q[SliceW-1:0]});
+  assign y_top       = sy_o_q[SumW-1:SliceW];
+  assign xx_slice[0] = $signed({1'b0, sxx_o_q[SliceW-1:0]});
+  assign xx_slice[1] = $signed({1'b0, sxx_o_q[2*SliceW-1:SliceW]});
+  assign xx_top      = sxx_o_q[SqSumW-1:2*SliceW];
+  assign xy_slice[0] = $signed({1'b0, sxy_o_q[SliceW-1:0]});
+  assign xy_slice[1] = $signed({1'b0, sxy_o_q[2*SliceW-1:SliceW]});
+  assign xy_top      = sxy_o_q[SqSumW-1:2*SliceW];
+  assign count       = $signed({1'b0, n_o_q});
 
-  // Slice products, named by the slices of the first and second factor
-  wide_mul_t sy_xx_ll_p_q;
-  wide_mul_t sy_xx_lh_p_q;
-  wide_mul_t sy_xx_hl_p_q;
-  wide_mul_t sy_xx_hh_p_q;
-  wide_mul_t sx_xy_ll_p_q;
-  wide_mul_t sx_xy_lh_p_q;
-  wide_mul_t sx_xy_hl_p_q;
-  wide_mul_t sx_xy_hh_p_q;
-  mul_t      sx_sy_ll_p_q;
-  mul_t      sx_sy_lh_p_q;
-  mul_t      sx_sy_hl_p_q;
-  mul_t      sx_sy_hh_p_q;
-  mul_t      n_xy_l_p_q;
-  mul_t      n_xy_h_p_q;
-  mul_t      n_xx_l_p_q;
-  mul_t      n_xx_h_p_q;
-  mul_t      sx_sx_ll_p_q;
-  mul_t      sx_sx_lh_p_q;
-  mul_t      sx_sx_hh_p_q;
-  logic      ready_p_q;
+  // Slice products, indexed by the weight of the square sum's slice
+  mul_t  sy_low_xx_p_q[3];  // Sy's low slice times Sxx's
+  mul_t  sy_top_xx_p_q[3];
+  mul_t  sx_low_xy_p_q[3];
+  mul_t  sx_top_xy_p_q[3];
+  mul_t  n_xy_p_q[3];
+  mul_t  n_xx_p_q[3];
+  mul_t  sx_sy_ll_p_q;
+  mul_t  sx_sy_lt_p_q;
+  mul_t  sx_sy_tl_p_q;
+  mul_t  sx_sy_tt_p_q;
+  mul_t  sx_sx_ll_p_q;
+  mul_t  sx_sx_lt_p_q;
+  mul_t  sx_sx_tt_p_q;
+  logic  ready_p_q;
 
-  // Terms of each result by weight: 2^0, 2^12, 2^18 and 2^30
-  wide_mul_t num_0_t_q;
-  wide_mul_t num_12_t_q;
-  wide_mul_t num_18_t_q;
-  wide_mul_t num_30_t_q;
-  wide_mul_t den_0_t_q;
-  wide_mul_t den_12_t_q;
-  wide_mul_t den_18_t_q;
-  wide_mul_t spread_0_t_q;
-  wide_mul_t spread_12_t_q;
-  wide_mul_t spread_18_t_q;
-  logic      ready_t_q;
+  // Sums by weight: 2^0, 2^12, 2^24 and 2^36
+  mul_t  num_t_q[4];
+  mul_t  den_t_q[3];
+  mul_t  spread_t_q[3];
+  logic  ready_t_q;
 
-  // Terms at weights 2^0 and 2^18
-  pair_t     num_0_j_q;
-  pair_t     num_18_j_q;
-  pair_t     den_0_j_q;
-  wide_mul_t den_18_j_q;
-  pair_t     spread_0_j_q;
-  wide_mul_t spread_18_j_q;
-  logic      ready_j_q;
+  // Joined at weights 2^0 and 2^24
+  join_t num_j_q[2];
+  join_t den_j_q[2];
+  join_t spread_j_q[2];
+  logic  ready_j_q;
 
-  num_t      num_s_q;
-  den_t      den_s_q;
-  den_t      spread_s_q;  // n Sxx - Sx Sx
-  logic      ready_s_q;
+  // Numerator's low bits with their carry, and the other results
+  logic [NumLowW:0] num_low_s_q;
+  logic [NumHighW-1:0] num_high_a_s_q;
+  logic [NumHighW-1:0] num_high_b_s_q;
+  den_t  den_s_q;
+  den_t  spread_s_q;  // n Sxx - Sx Sx
+  logic  ready_s_q;
+
+  num_t  num_u_q;
+  den_t  den_u_q;
+  den_t  spread_u_q;
+  logic  ready_u_q;
+
+  num_t  num_wide_a;
+  num_t  num_wide_b;
+
+  assign num_wide_a = NumW'(num_j_q[0]);
+  assign num_wide_b = NumW'(num_j_q[1]) <<< (2 * SliceW);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sx_o_q        <= '0;
-      sy_o_q        <= '0;
-      sxx_o_q       <= '0;
-      sxy_o_q       <= '0;
-      n_o_q         <= '0;
-      ready_o_q     <= 1'b0;
-      sy_xx_ll_p_q  <= '0;
-      sy_xx_lh_p_q  <= '0;
-      sy_xx_hl_p_q  <= '0;
-      sy_xx_hh_p_q  <= '0;
-      sx_xy_ll_p_q  <= '0;
-      sx_xy_lh_p_q  <= '0;
-      sx_xy_hl_p_q  <= '0;
-      sx_xy_hh_p_q  <= '0;
-      sx_sy_ll_p_q  <= '0;
-      sx_sy_lh_p_q  <= '0;
-      sx_sy_hl_p_q  <= '0;
-      sx_sy_hh_p_q  <= '0;
-      n_xy_l_p_q    <= '0;
-      n_xy_h_p_q    <= '0;
-      n_xx_l_p_q    <= '0;
-      n_xx_h_p_q    <= '0;
-      sx_sx_ll_p_q  <= '0;
-      sx_sx_lh_p_q  <= '0;
-      sx_sx_hh_p_q  <= '0;
-      ready_p_q     <= 1'b0;
-      num_0_t_q     <= '0;
-      num_12_t_q    <= '0;
-      num_18_t_q    <= '0;
-      num_30_t_q    <= '0;
-      den_0_t_q     <= '0;
-      den_12_t_q    <= '0;
-      den_18_t_q    <= '0;
-      spread_0_t_q  <= '0;
-      spread_12_t_q <= '0;
-      spread_18_t_q <= '0;
-      ready_t_q     <= 1'b0;
-      num_0_j_q     <= '0;
-      num_18_j_q    <= '0;
-      den_0_j_q     <= '0;
-      den_18_j_q    <= '0;
-      spread_0_j_q  <= '0;
-      spread_18_j_q <= '0;
-      ready_j_q     <= 1'b0;
-      num_s_q       <= '0;
-      den_s_q       <= '0;
-      spread_s_q    <= '0;
-      ready_s_q     <= 1'b0;
+      sx_o_q         <= '0;
+      sy_o_q         <= '0;
+      sxx_o_q        <= '0;
+      sxy_o_q        <= '0;
+      n_o_q          <= '0;
+      ready_o_q      <= 1'b0;
+      sy_low_xx_p_q  <= '{default: '0};
+      sy_top_xx_p_q  <= '{default: '0};
+      sx_low_xy_p_q  <= '{default: '0};
+      sx_top_xy_p_q  <= '{default: '0};
+      n_xy_p_q       <= '{default: '0};
+      n_xx_p_q       <= '{default: '0};
+      sx_sy_ll_p_q   <= '0;
+      sx_sy_lt_p_q   <= '0;
+      sx_sy_tl_p_q   <= '0;
+      sx_sy_tt_p_q   <= '0;
+      sx_sx_ll_p_q   <= '0;
+      sx_sx_lt_p_q   <= '0;
+      sx_sx_tt_p_q   <= '0;
+      ready_p_q      <= 1'b0;
+      num_t_q        <= '{default: '0};
+      den_t_q        <= '{default: '0};
+      spread_t_q     <= '{default: '0};
+      ready_t_q      <= 1'b0;
+      num_j_q        <= '{default: '0};
+      den_j_q        <= '{default: '0};
+      spread_j_q     <= '{default: '0};
+      ready_j_q      <= 1'b0;
+      num_low_s_q    <= '0;
+      num_high_a_s_q <= '0;
+      num_high_b_s_q <= '0;
+      den_s_q        <= '0;
+      spread_s_q     <= '0;
+      ready_s_q      <= 1'b0;
+      num_u_q        <= '0;
+      den_u_q        <= '0;
+      spread_u_q     <= '0;
+      ready_u_q      <= 1'b0;
     end else begin
       // Copy of the sums
       ready_o_q <= take_d_q && !restart_i && n_q >= MinSamples;
@@ -406,54 +411,64 @@ module ag_cbs_seq_zero
       end
 
       // Slice products
-      ready_p_q    <= ready_o_q && !restart_i;
-      sy_xx_ll_p_q <= WideMulW'(y_low) * WideMulW'(xx_low);
-      sy_xx_lh_p_q <= WideMulW'(y_low) * WideMulW'(xx_high);
-      sy_xx_hl_p_q <= WideMulW'(y_high) * WideMulW'(xx_low);
-      sy_xx_hh_p_q <= WideMulW'(y_high) * WideMulW'(xx_high);
-      sx_xy_ll_p_q <= WideMulW'(x_low) * WideMulW'(xy_low);
-      sx_xy_lh_p_q <= WideMulW'(x_low) * WideMulW'(xy_high);
-      sx_xy_hl_p_q <= WideMulW'(x_high) * WideMulW'(xy_low);
-      sx_xy_hh_p_q <= WideMulW'(x_high) * WideMulW'(xy_high);
-      sx_sy_ll_p_q <= MulW'(x_low) * MulW'(y_low);
-      sx_sy_lh_p_q <= MulW'(x_low) * MulW'(y_high);
-      sx_sy_hl_p_q <= MulW'(x_high) * MulW'(y_low);
-      sx_sy_hh_p_q <= MulW'(x_high) * MulW'(y_high);
-      n_xy_l_p_q   <= MulW'(count) * MulW'(xy_low);
-      n_xy_h_p_q   <= MulW'(count) * MulW'(xy_high);
-      n_xx_l_p_q   <= MulW'(count) * MulW'(xx_low);
-      n_xx_h_p_q   <= MulW'(count) * MulW'(xx_high);
-      sx_sx_ll_p_q <= MulW'(x_low) * MulW'(x_low);
-      sx_sx_lh_p_q <= MulW'(x_low) * MulW'(x_high);
-      sx_sx_hh_p_q <= MulW'(x_high) * MulW'(x_high);
+      ready_p_q <= ready_o_q && !restart_i;
+      for (int i = 0; i < 2; i++) begin
+        sy_low_xx_p_q[i] <= MulW'(y_low) * MulW'(xx_slice[i]);
+        sy_top_xx_p_q[i] <= MulW'(y_top) * MulW'(xx_slice[i]);
+        sx_low_xy_p_q[i] <= MulW'(x_low) * MulW'(xy_slice[i]);
+        sx_top_xy_p_q[i] <= MulW'(x_top) * MulW'(xy_slice[i]);
+        n_xy_p_q[i]      <= MulW'(count) * MulW'(xy_slice[i]);
+        n_xx_p_q[i]      <= MulW'(count) * MulW'(xx_slice[i]);
+      end
+      sy_low_xx_p_q[2] <= MulW'(y_low) * MulW'(xx_top);
+      sy_top_xx_p_q[2] <= MulW'(y_top) * MulW'(xx_top);
+      sx_low_xy_p_q[2] <= MulW'(x_low) * MulW'(xy_top);
+      sx_top_xy_p_q[2] <= MulW'(x_top) * MulW'(xy_top);
+      n_xy_p_q[2]      <= MulW'(count) * MulW'(xy_top);
+      n_xx_p_q[2]      <= MulW'(count) * MulW'(xx_top);
+      sx_sy_ll_p_q     <= MulW'(x_low) * MulW'(y_low);
+      sx_sy_lt_p_q     <= MulW'(x_low) * MulW'(y_top);
+      sx_sy_tl_p_q     <= MulW'(x_top) * MulW'(y_low);
+      sx_sy_tt_p_q     <= MulW'(x_top) * MulW'(y_top);
+      sx_sx_ll_p_q     <= MulW'(x_low) * MulW'(x_low);
+      sx_sx_lt_p_q     <= MulW'(x_low) * MulW'(x_top);
+      sx_sx_tt_p_q     <= MulW'(x_top) * MulW'(x_top);
 
-      // Terms by weight
+      // Sums by weight
       ready_t_q     <= ready_p_q && !restart_i;
-      num_0_t_q     <= sy_xx_ll_p_q - sx_xy_ll_p_q;
-      num_12_t_q    <= sy_xx_hl_p_q - sx_xy_hl_p_q;
-      num_18_t_q    <= sy_xx_lh_p_q - sx_xy_lh_p_q;
-      num_30_t_q    <= sy_xx_hh_p_q - sx_xy_hh_p_q;
-      den_0_t_q     <= WideMulW'(sx_sy_ll_p_q) - WideMulW'(n_xy_l_p_q);
-      den_12_t_q    <= WideMulW'(sx_sy_lh_p_q) + WideMulW'(sx_sy_hl_p_q);
-      den_18_t_q    <= (WideMulW'(sx_sy_hh_p_q) <<< (2 * LowW - HalfW)) - WideMulW'(n_xy_h_p_q);
-      spread_0_t_q  <= WideMulW'(n_xx_l_p_q) - WideMulW'(sx_sx_ll_p_q);
-      spread_12_t_q <= -(WideMulW'(sx_sx_lh_p_q) <<< 1);
-      spread_18_t_q <= WideMulW'(n_xx_h_p_q) - (WideMulW'(sx_sx_hh_p_q) <<< (2 * LowW - HalfW));
+      num_t_q[0]    <= sy_low_xx_p_q[0] - sx_low_xy_p_q[0];
+      num_t_q[1]    <= (sy_low_xx_p_q[1] + sy_top_xx_p_q[0]) - (sx_low_xy_p_q[1] + sx_top_xy_p_q[0]);
+      num_t_q[2]    <= (sy_low_xx_p_q[2] + sy_top_xx_p_q[1]) - (sx_low_xy_p_q[2] + sx_top_xy_p_q[1]);
+      num_t_q[3]    <= sy_top_xx_p_q[2] - sx_top_xy_p_q[2];
+      den_t_q[0]    <= sx_sy_ll_p_q - n_xy_p_q[0];
+      den_t_q[1]    <= (sx_sy_lt_p_q + sx_sy_tl_p_q) - n_xy_p_q[1];
+      den_t_q[2]    <= sx_sy_tt_p_q - n_xy_p_q[2];
+      spread_t_q[0] <= n_xx_p_q[0] - sx_sx_ll_p_q;
+      spread_t_q[1] <= n_xx_p_q[1] - (sx_sx_lt_p_q <<< 1);
+      spread_t_q[2] <= n_xx_p_q[2] - sx_sx_tt_p_q;
 
-      // Pairs of terms
+      // Joined by pairs
       ready_j_q     <= ready_t_q && !restart_i;
-      num_0_j_q     <= PairW'(num_0_t_q) + (PairW'(num_12_t_q) <<< LowW);
-      num_18_j_q    <= PairW'(num_18_t_q) + (PairW'(num_30_t_q) <<< LowW);
-      den_0_j_q     <= PairW'(den_0_t_q) + (PairW'(den_12_t_q) <<< LowW);
-      den_18_j_q    <= den_18_t_q;
-      spread_0_j_q  <= PairW'(spread_0_t_q) + (PairW'(spread_12_t_q) <<< LowW);
-      spread_18_j_q <= spread_18_t_q;
+      num_j_q[0]    <= JoinW'(num_t_q[0]) + (JoinW'(num_t_q[1]) <<< SliceW);
+      num_j_q[1]    <= JoinW'(num_t_q[2]) + (JoinW'(num_t_q[3]) <<< SliceW);
+      den_j_q[0]    <= JoinW'(den_t_q[0]) + (JoinW'(den_t_q[1]) <<< SliceW);
+      den_j_q[1]    <= JoinW'(den_t_q[2]);
+      spread_j_q[0] <= JoinW'(spread_t_q[0]) + (JoinW'(spread_t_q[1]) <<< SliceW);
+      spread_j_q[1] <= JoinW'(spread_t_q[2]);
 
       // Results, exact in their widths although the shifted terms are wider
-      ready_s_q  <= ready_j_q && !restart_i;
-      num_s_q    <= NumW'(num_0_j_q) + (NumW'(num_18_j_q) <<< HalfW);
-      den_s_q    <= DenW'(den_0_j_q) + (DenW'(den_18_j_q) <<< HalfW);
-      spread_s_q <= DenW'(spread_0_j_q) + (DenW'(spread_18_j_q) <<< HalfW);
+      ready_s_q      <= ready_j_q && !restart_i;
+      num_low_s_q    <= {1'b0, num_wide_a[NumLowW-1:0]} + {1'b0, num_wide_b[NumLowW-1:0]};
+      num_high_a_s_q <= num_wide_a[NumW-1:NumLowW];
+      num_high_b_s_q <= num_wide_b[NumW-1:NumLowW];
+      den_s_q        <= DenW'(den_j_q[0]) + (DenW'(den_j_q[1]) <<< (2 * SliceW));
+      spread_s_q     <= DenW'(spread_j_q[0]) + (DenW'(spread_j_q[1]) <<< (2 * SliceW));
+
+      ready_u_q  <= ready_s_q && !restart_i;
+      num_u_q    <= {num_high_a_s_q + num_high_b_s_q + NumHighW'(num_low_s_q[NumLowW]),
+                     num_low_s_q[NumLowW-1:0]};
+      den_u_q    <= den_s_q;
+      spread_u_q <= spread_s_q;
     end
   end
 
@@ -474,7 +489,7 @@ module ag_cbs_seq_zero
   quot_t quot;
   logic  quot_scale;  // the quotient is 1 / r
 
-  assign load_go = ready_s_q && den_s_q > 0 && !restart_i;
+  assign load_go = ready_u_q && den_u_q > 0 && !restart_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -487,11 +502,11 @@ module ag_cbs_seq_zero
       div_scale_q <= 1'b0;
     end else begin
       ratio_q     <= load_go;
-      ratio_num_q <= NumW'(spread_s_q) <<< CScaleFracW;
-      ratio_den_q <= den_s_q[DenW-2:0];
+      ratio_num_q <= NumW'(spread_u_q) <<< CScaleFracW;
+      ratio_den_q <= den_u_q[DenW-2:0];
       div_valid_q <= load_go || (ratio_q && !restart_i);
-      div_num_q   <= load_go ? num_s_q : ratio_num_q;
-      div_den_q   <= load_go ? den_s_q[DenW-2:0] : ratio_den_q;
+      div_num_q   <= load_go ? num_u_q : ratio_num_q;
+      div_den_q   <= load_go ? den_u_q[DenW-2:0] : ratio_den_q;
       div_scale_q <= !load_go;
     end
   end
@@ -521,10 +536,10 @@ module ag_cbs_seq_zero
   // points on one side of it, where the noise and the transient weigh most,
   // so only a load that the filtered sum has passed is given. Its ratio
   // follows a clock later and is kept until the next trip, limited to r
-  // between 1/4 and 4. The range is read three clocks late, the clocks that
+  // between 1/4 and 4. The range is read four clocks late, the clocks that
   // the fit gained after the sums when its products were split, so that it
   // covers the same beats as before that split.
-  localparam int unsigned RangeLag = 3;
+  localparam int unsigned RangeLag = 4;
 
   logic   restart_seen_q;  // a restart came while a quotient was under way
   point_t range_min_q[RangeLag];
