@@ -518,7 +518,8 @@ module ag_cbs_seq_zero
       .DenShift(0),
       .OutW    (QuotW),
       .TagW    (1),
-      .NumLag  (0)
+      .NumLag  (0),
+      .Wide    (1'b1)
   ) u_divide (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -536,10 +537,10 @@ module ag_cbs_seq_zero
   // points on one side of it, where the noise and the transient weigh most,
   // so only a load that the filtered sum has passed is given. Its ratio
   // follows a clock later and is kept until the next trip, limited to r
-  // between 1/4 and 4. The range is read four clocks late, the clocks that
-  // the fit gained after the sums when its products were split, so that it
-  // covers the same beats as before that split.
-  localparam int unsigned RangeLag = 4;
+  // between 1/4 and 4. The range is read five clocks late, the clocks that
+  // the fit and its divider gained after the sums when their stages were
+  // split, so that it covers the same beats as before that split.
+  localparam int unsigned RangeLag = 5;
 
   logic   restart_seen_q;  // a restart came while a quotient was under way
   point_t range_min_q[RangeLag];

@@ -6,7 +6,8 @@ module ag_tdet_divide #(
     parameter int unsigned DenShift = 0,
     parameter int unsigned OutW = 16,  // signed, saturated quotient
     parameter int unsigned TagW = 4,
-    parameter int unsigned NumLag = 0  // num_i comes this many clocks after valid_i, at most 4
+    parameter int unsigned NumLag = 0,  // num_i comes this many clocks after valid_i, at most 4 - Wide
+    parameter bit          Wide = 1'b0  // split the offset add and the remainder for wide operands
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -22,7 +23,10 @@ module ag_tdet_divide #(
   `include "ag_assert.svh"
 
   // WIDTHS
-  localparam int unsigned Latency = 13;
+  localparam int unsigned XStages = Wide ? 1 : 0;  // hidden under the reciprocal
+  localparam int unsigned SumStages = Wide ? 1 : 0;  // one more clock to the quotient
+  localparam int unsigned NumAt = NumLag + XStages;  // clocks from valid_i to x_q's load
+  localparam int unsigned Latency = 13 + SumStages;
   localparam int unsigned RecipLatency = 8;
   localparam int unsigned RecipFracW = 24;
   localparam int unsigned RecipW = RecipFracW + 1;
@@ -36,11 +40,12 @@ module ag_tdet_divide #(
   localparam int unsigned RecipPartW = (RecipW + RecipParts - 1) / RecipParts;
   localparam int unsigned ProdW = NormW + RecipW;
   localparam int unsigned QuotW = OutW;  // unsigned estimate, below 2^(OutW-1) when used
-  localparam int unsigned DenLowW = (DenW + 1) / 2;
-  localparam int unsigned QdW = QuotW + DenW;
+  localparam int unsigned DenParts = Wide ? 4 : 2;
+  localparam int unsigned DenPartW = (DenW + DenParts - 1) / DenParts;
   localparam int unsigned RemW = DenW + YShift + 3;  // signed remainder, within (-Y, 2Y)
   localparam int unsigned DelayW = RecipLatency - 3;
-  localparam int unsigned AlignLast = DelayW - 1 - NumLag;
+  localparam int unsigned AlignLast = DelayW - 1 - NumAt;
+  localparam int unsigned XLowW = XW / 2;
   localparam int unsigned AmountW = $clog2(DenW + YShift + 1);
 
   typedef logic signed [XW-1:0] x_t;
@@ -102,16 +107,45 @@ module ag_tdet_divide #(
   end
 
   // OFFSET NUMERATOR
-  // Round half up is floor(X / Y) with X = 2 N 2^a + D 2^b.
+  // Round half up is floor(X / Y) with X = 2 N 2^a + D 2^b. A wide X is added
+  // in two halves over two clocks, which the alignment delay makes up.
+  x_t              num_x;
+  x_t              den_x;
   x_t              x_q;
   den_t            den_a_q;
   logic [TagW-1:0] tag_a_q;
 
-  always_ff @(posedge clk_i) begin
-    if (num_valid) begin
-      x_q     <= (x_t'(num_i) <<< (NumShift + 1)) + (x_t'(num_den) << DenShift);
-      den_a_q <= num_den;
-      tag_a_q <= num_tag;
+  assign num_x = x_t'(num_i) <<< (NumShift + 1);
+  assign den_x = x_t'(num_den) << DenShift;
+
+  if (Wide) begin : g_x_split
+    logic [   XLowW:0] x_low_q;  // with its carry
+    logic [XW-XLowW-1:0] num_high_q;
+    logic [XW-XLowW-1:0] den_high_q;
+    den_t              den_x_q;
+    logic [ TagW-1:0]  tag_x_q;
+
+    always_ff @(posedge clk_i) begin
+      if (num_valid) begin
+        x_low_q    <= (XLowW + 1)'(num_x[XLowW-1:0]) + (XLowW + 1)'(den_x[XLowW-1:0]);
+        num_high_q <= num_x[XW-1:XLowW];
+        den_high_q <= den_x[XW-1:XLowW];
+        den_x_q    <= num_den;
+        tag_x_q    <= num_tag;
+      end
+      if (valid_q[NumAt-1]) begin
+        x_q     <= {num_high_q + den_high_q + (XW - XLowW)'(x_low_q[XLowW]), x_low_q[XLowW-1:0]};
+        den_a_q <= den_x_q;
+        tag_a_q <= tag_x_q;
+      end
+    end
+  end else begin : g_x_whole
+    always_ff @(posedge clk_i) begin
+      if (num_valid) begin
+        x_q     <= num_x + den_x;
+        den_a_q <= num_den;
+        tag_a_q <= num_tag;
+      end
     end
   end
 
@@ -123,7 +157,7 @@ module ag_tdet_divide #(
   logic [TagW-1:0] tag_b_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[NumLag]) begin
+    if (valid_q[NumAt]) begin
       mag_q   <= x_q[XW-1] ? mag_t'((x_t'(den_a_q) << YShift) - x_t'(1) - x_q) : mag_t'(x_q);
       neg_b_q <= x_q[XW-1];
       den_b_q <= den_a_q;
@@ -150,7 +184,7 @@ module ag_tdet_divide #(
   assign wide    = (WideW'(mag_q) << Guard) >> amount;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[NumLag+1]) begin
+    if (valid_q[NumAt+1]) begin
       norm_q   <= norm_t'(wide);
       sat_q    <= (WideW'(mag_q) >= (WideW'(den_b_q) << (YShift + OutW - 1)));
       neg_c_q  <= neg_b_q;
@@ -268,52 +302,124 @@ module ag_tdet_divide #(
   end
 
   // REMAINDER
-  localparam int unsigned DenHighW = DenW - DenLowW;
+  // Only the low bits of Q D reach the remainder. A wide instance takes the
+  // product in four slices of D and adds them a clock before the remainder.
+  localparam int unsigned QdW = RemW - YShift;
+  localparam int unsigned QdPartW = QuotW + DenPartW;
+  localparam int unsigned DenPadW = DenParts * DenPartW;
 
-  logic  [ QuotW+DenLowW-1:0] qd_low_q;
-  logic  [QuotW+DenHighW-1:0] qd_high_q;
+  logic  [ DenPadW-1:0] den_pad;
+  logic  [ QdPartW-1:0] qd_part_q[DenParts];
+  logic  [     QdW-1:0] qd;
+  logic  [     QdW-1:0] qd_sum;  // Q D as the remainder takes it
+  quot_t                est_g_q;
+  quot_t                est_h_q;
+  rem_t                 rem_q;
+  logic                 sat_g_q;
+  logic                 sat_h_q;
+  logic                 neg_g_q;
+  logic                 neg_h_q;
+  logic                 zero_g_q;
+  logic                 zero_h_q;
+  den_t                 den_g_q;
+  rem_t                 y_h_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [           QdW-1:0] qd;  // the remainder needs the low bits only
+  mag_t                 mag_g_q;  // the remainder needs the low bits only
   /* verilator lint_on UNUSEDSIGNAL */
-  quot_t                      est_g_q;
-  quot_t                      est_h_q;
-  rem_t                       rem_q;
-  logic                       sat_g_q;
-  logic                       sat_h_q;
-  logic                       neg_g_q;
-  logic                       neg_h_q;
-  logic                       zero_g_q;
-  logic                       zero_h_q;
-  den_t                       den_g_q;
-  rem_t                       y_h_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  mag_t                       mag_g_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [          TagW-1:0] tag_g_q;
-  logic  [          TagW-1:0] tag_h_q;
+  logic  [    TagW-1:0] tag_g_q;
+  logic  [    TagW-1:0] tag_h_q;
 
-  assign qd = QdW'(qd_low_q) + (QdW'(qd_high_q) << DenLowW);
+  always_comb begin
+    den_pad             = '0;
+    den_pad[DenW-1:0]   = den_f_q;
+  end
+
+  always_comb begin
+    qd = '0;
+    for (int i = 0; i < DenParts; i++) begin
+      qd = qd + (QdW'(qd_part_q[i]) << (i * DenPartW));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[RecipLatency+1]) begin
-      qd_low_q  <= (QuotW + DenLowW)'(est_q) * (QuotW + DenLowW)'(den_f_q[DenLowW-1:0]);
-      qd_high_q <= (QuotW + DenHighW)'(est_q) * (QuotW + DenHighW)'(den_f_q[DenW-1:DenLowW]);
-      est_g_q   <= est_q;
-      sat_g_q   <= sat_f_q;
-      neg_g_q   <= neg_f_q;
-      zero_g_q  <= zero_f_q;
-      den_g_q   <= den_f_q;
-      mag_g_q   <= mag_f_q;
-      tag_g_q   <= tag_f_q;
+      for (int i = 0; i < DenParts; i++) begin
+        qd_part_q[i] <= QdPartW'(est_q) * QdPartW'(den_pad[i*DenPartW+:DenPartW]);
+      end
+      est_g_q  <= est_q;
+      sat_g_q  <= sat_f_q;
+      neg_g_q  <= neg_f_q;
+      zero_g_q <= zero_f_q;
+      den_g_q  <= den_f_q;
+      mag_g_q  <= mag_f_q;
+      tag_g_q  <= tag_f_q;
     end
-    if (valid_q[RecipLatency+2]) begin
-      rem_q    <= rem_t'(mag_g_q) - rem_t'(RemW'(qd) << YShift);
-      y_h_q    <= rem_t'(den_g_q) <<< YShift;
-      est_h_q  <= est_g_q;
-      sat_h_q  <= sat_g_q;
-      neg_h_q  <= neg_g_q;
-      zero_h_q <= zero_g_q;
-      tag_h_q  <= tag_g_q;
+  end
+
+  // Sum of the slices
+  quot_t           est_s;
+  logic            sat_s;
+  logic            neg_s;
+  logic            zero_s;
+  den_t            den_s;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mag_t            mag_s;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TagW-1:0] tag_s;
+
+  if (Wide) begin : g_qd_sum
+    logic [QdW-1:0]  qd_q;
+    quot_t           est_s_q;
+    logic            sat_s_q;
+    logic            neg_s_q;
+    logic            zero_s_q;
+    den_t            den_s_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    mag_t            mag_s_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [TagW-1:0] tag_s_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[RecipLatency+2]) begin
+        qd_q     <= qd;
+        est_s_q  <= est_g_q;
+        sat_s_q  <= sat_g_q;
+        neg_s_q  <= neg_g_q;
+        zero_s_q <= zero_g_q;
+        den_s_q  <= den_g_q;
+        mag_s_q  <= mag_g_q;
+        tag_s_q  <= tag_g_q;
+      end
+    end
+
+    assign qd_sum = qd_q;
+    assign est_s  = est_s_q;
+    assign sat_s  = sat_s_q;
+    assign neg_s  = neg_s_q;
+    assign zero_s = zero_s_q;
+    assign den_s  = den_s_q;
+    assign mag_s  = mag_s_q;
+    assign tag_s  = tag_s_q;
+  end else begin : g_qd_now
+    assign qd_sum = qd;
+    assign est_s  = est_g_q;
+    assign sat_s  = sat_g_q;
+    assign neg_s  = neg_g_q;
+    assign zero_s = zero_g_q;
+    assign den_s  = den_g_q;
+    assign mag_s  = mag_g_q;
+    assign tag_s  = tag_g_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[RecipLatency+2+SumStages]) begin
+      rem_q    <= rem_t'(mag_s) - rem_t'(RemW'(qd_sum) << YShift);
+      y_h_q    <= rem_t'(den_s) <<< YShift;
+      est_h_q  <= est_s;
+      sat_h_q  <= sat_s;
+      neg_h_q  <= neg_s;
+      zero_h_q <= zero_s;
+      tag_h_q  <= tag_s;
     end
   end
 
@@ -340,7 +446,7 @@ module ag_tdet_divide #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[RecipLatency+3]) begin
+    if (valid_q[RecipLatency+3+SumStages]) begin
       quot_q <= quot;
       tag_q  <= tag_h_q;
     end
@@ -359,7 +465,7 @@ module ag_tdet_divide #(
   `AG_ASSERT(RecipAligned_A, recip_valid == valid_q[RecipLatency-1])
   `AG_ASSERT(
       EstimateClose_A,
-      valid_q[RecipLatency+3] && !sat_h_q && !zero_h_q |-> rem_q > -y_h_q && rem_q < (y_h_q <<< 1))
+      valid_q[RecipLatency+3+SumStages] && !sat_h_q && !zero_h_q |-> rem_q > -y_h_q && rem_q < (y_h_q <<< 1))
   `AG_ASSERT_KNOWN(ValidKnown_A, valid_o)
   `AG_ASSERT(ResultKnown_A, valid_o |-> !$isunknown({quot_o, tag_o}))
 
