@@ -1738,8 +1738,8 @@ plant terms with ``c_gain`` replaced by ``floor(c_gain / r)`` (the product of
 ``c_gain`` and the ratio, truncated and saturated to 24 bits), which scales
 the charge and its ESR term alike. Before that, and in every event that has
 not landed, the requests carry the plant terms as they are. The scaled
-``c_gain`` is registered, so a new ratio applies to requests from the clock
-after it.
+``c_gain`` takes two register stages, so a new ratio applies to requests from
+the second clock after it.
 
 The sequence then ends and hands back as usual. A removal alone would hand back
 with the charge the override added still on the output, about 40 mV after an

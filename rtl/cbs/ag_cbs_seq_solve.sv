@@ -366,24 +366,37 @@ module ag_cbs_seq_solve
   // PLANT TERMS OF THE REQUEST
   // A landed event's requests take the stage's C from the fit's ratio, so
   // that the landing brings the output to the reference together with the
-  // current to the load. The product and its flag are registered together,
-  // so a new ratio applies from the clock after it. The landing stays marked
-  // after the close, so the flag ends with the event and never reaches the
-  // first request of the next one.
+  // current to the load. The product is taken in two slices of the ratio,
+  // joined and limited a clock later with its flag beside it, so a new ratio
+  // applies from the second clock after it. The landing stays marked after
+  // the close, so the flag ends with the event and never reaches the first
+  // request of the next one.
   localparam int unsigned CProdW = CGainW + CScaleW;
+  localparam int unsigned CLowW = (CScaleW + 1) / 2;
+  localparam int unsigned CHighW = CScaleW - CLowW;
 
-  logic [CProdW-1:0] c_prod;
+  logic [CGainW+CLowW-1:0]  c_low_q;
+  logic [CGainW+CHighW-1:0] c_high_q;
+  logic [CProdW-1:0]        c_prod;
+  logic              c_prod_valid_q;
   logic [CGainW-1:0] c_landed_q;
   logic              c_scaled_q;
 
-  assign c_prod = CProdW'(terms_i.c_gain) * CProdW'(c_scale_i);
+  assign c_prod = CProdW'(c_low_q) + (CProdW'(c_high_q) << CLowW);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c_landed_q <= '0;
-      c_scaled_q <= 1'b0;
+      c_low_q        <= '0;
+      c_high_q       <= '0;
+      c_prod_valid_q <= 1'b0;
+      c_landed_q     <= '0;
+      c_scaled_q     <= 1'b0;
     end else begin
-      c_scaled_q <= c_scale_valid_i && state_i != EvtIdle && !accept_i;
+      c_low_q        <= (CGainW + CLowW)'(terms_i.c_gain) * (CGainW + CLowW)'(c_scale_i[CLowW-1:0]);
+      c_high_q       <= (CGainW + CHighW)'(terms_i.c_gain) *
+          (CGainW + CHighW)'(c_scale_i[CScaleW-1:CLowW]);
+      c_prod_valid_q <= c_scale_valid_i && state_i != EvtIdle && !accept_i;
+      c_scaled_q     <= c_prod_valid_q && state_i != EvtIdle && !accept_i;
       if (c_prod[CProdW-1:CGainW+CScaleFracW] != '0) begin
         c_landed_q <= '1;
       end else begin
