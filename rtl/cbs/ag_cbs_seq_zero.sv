@@ -23,8 +23,7 @@ module ag_cbs_seq_zero
   // WIDTHS
   localparam int unsigned AlphaW = 17;  // Q1.16, at most one
   localparam int unsigned AlphaFracW = 16;
-  localparam int unsigned AlphaSliceW = 5;
-  localparam int unsigned AlphaSlices = 4;
+  localparam int unsigned AlphaSliceW = 6;
   localparam int unsigned FiltFracW = 8;
   localparam int unsigned FiltW = ISumW + FiltFracW + 1;
   localparam int unsigned StepW = FiltW + AlphaW;
@@ -118,31 +117,31 @@ module ag_cbs_seq_zero
   // the point pairs i_load with the filtered sum before this beat's update.
   // Where the two are equal, the filtered capacitor current is zero whatever
   // C_eff is programmed. The filter restarts on the trip's own estimate, which
-  // keeps the step's own transient small. The gap, its products with four
-  // 5-bit slices of alpha, two clocks to join them in pairs and the update
-  // take a clock each, inside the eight clocks between valid samples.
-  localparam int unsigned PairW = FiltW + 2 * AlphaSliceW + 1;
-
+  // keeps the step's own transient small. The gap, its products with three
+  // 6-bit slices of alpha, two clocks to join them and the update take a
+  // clock each, inside the eight clocks between valid samples.
   filt_t                   filt_q;
   isum_val_t               filt_whole;
   filt_t                   gap_b_q;
   logic      [AlphaW-1:0] alpha_b_q;
-  logic signed [FiltW+AlphaSliceW:0] step_c_q[AlphaSlices];  // gap times each slice of alpha
-  logic signed [PairW-1:0] step_high_d_q;  // the upper two joined
-  logic signed [PairW-1:0] step_low_d_q;  // the lower two joined
+  logic signed [FiltW+AlphaSliceW:0] step_c_q[3];  // gap times each slice of alpha
+  logic signed [StepW-AlphaSliceW-1:0] step_high_d_q;  // the upper two joined
+  logic signed [FiltW+AlphaSliceW:0] step_low_d_q;
   logic signed [StepW-1:0] step_e_q;
   logic                    beat_b_q;
   logic                    beat_c_q;
   logic                    beat_d_q;
   logic                    beat_e_q;
-  logic [AlphaSlices*AlphaSliceW-1:0] alpha_pad;
+  logic [AlphaSliceW-1:0]  alpha_slice[3];
   point_t                  x_b_q;
   point_t                  y_b_q;
   isum_val_t               ref_q;
   count_t                  seen_q;  // usable beats since the trip
 
   assign filt_whole     = isum_val_t'(filt_q >>> FiltFracW);
-  assign alpha_pad = (AlphaSlices * AlphaSliceW)'(alpha_b_q);
+  assign alpha_slice[0] = alpha_b_q[AlphaSliceW-1:0];
+  assign alpha_slice[1] = alpha_b_q[2*AlphaSliceW-1:AlphaSliceW];
+  assign alpha_slice[2] = AlphaSliceW'(alpha_b_q[AlphaW-1:2*AlphaSliceW]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,16 +181,17 @@ module ag_cbs_seq_zero
         if (seen_q != MaxSamples) seen_q <= seen_q + count_t'(1);
       end
       if (beat_b_q) begin
-        for (int i = 0; i < AlphaSlices; i++) begin
-          step_c_q[i] <= gap_b_q * $signed({1'b0, alpha_pad[i*AlphaSliceW+:AlphaSliceW]});
+        for (int i = 0; i < 3; i++) begin
+          step_c_q[i] <= gap_b_q * $signed({1'b0, alpha_slice[i]});
         end
       end
       if (beat_c_q) begin
-        step_high_d_q <= (PairW'(step_c_q[3]) <<< AlphaSliceW) + PairW'(step_c_q[2]);
-        step_low_d_q  <= (PairW'(step_c_q[1]) <<< AlphaSliceW) + PairW'(step_c_q[0]);
+        step_high_d_q <= ((StepW - AlphaSliceW)'(step_c_q[2]) <<< AlphaSliceW) +
+            (StepW - AlphaSliceW)'(step_c_q[1]);
+        step_low_d_q  <= step_c_q[0];
       end
       if (beat_d_q) begin
-        step_e_q <= (StepW'(step_high_d_q) <<< (2 * AlphaSliceW)) + StepW'(step_low_d_q);
+        step_e_q <= (StepW'(step_high_d_q) <<< AlphaSliceW) + StepW'(step_low_d_q);
       end
       if (beat_e_q) begin
         filt_q <= filt_q + FiltW'(step_e_q >>> AlphaFracW);
