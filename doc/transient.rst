@@ -1717,7 +1717,7 @@ load ``i_base + x_0`` is given only when ``x_0`` lies between the smallest and
 the largest ``x`` of the fit, that is once the filtered summed current has
 passed the load, because a value outside them is extrapolated from points on
 one side of it, where the noise and the transient weigh most. It comes about
-27 clocks after the point's beat. The ratio of a fit that gave such a load
+28 clocks after the point's beat. The ratio of a fit that gave such a load
 follows a clock later in Q3.12, limited to ``1/r`` between 1/4 and 4, and is
 kept until the next one or the next accepted trip.
 

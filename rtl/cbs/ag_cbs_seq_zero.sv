@@ -537,10 +537,10 @@ module ag_cbs_seq_zero
   // points on one side of it, where the noise and the transient weigh most,
   // so only a load that the filtered sum has passed is given. Its ratio
   // follows a clock later and is kept until the next trip, limited to r
-  // between 1/4 and 4. The range is read five clocks late, the clocks that
+  // between 1/4 and 4. The range is read six clocks late, the clocks that
   // the fit and its divider gained after the sums when their stages were
   // split, so that it covers the same beats as before that split.
-  localparam int unsigned RangeLag = 5;
+  localparam int unsigned RangeLag = 6;
 
   logic   restart_seen_q;  // a restart came while a quotient was under way
   point_t range_min_q[RangeLag];

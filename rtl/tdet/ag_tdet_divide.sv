@@ -23,9 +23,9 @@ module ag_tdet_divide #(
   `include "ag_assert.svh"
 
   // WIDTHS
-  localparam int unsigned XStages = Wide ? 1 : 0;  // hidden under the reciprocal
-  localparam int unsigned SumStages = Wide ? 1 : 0;  // one more clock to the quotient
-  localparam int unsigned NumAt = NumLag + XStages;  // clocks from valid_i to x_q's load
+  localparam int unsigned XStages = Wide ? 2 : 0;  // hidden under the reciprocal
+  localparam int unsigned SumStages = Wide ? 2 : 0;  // more clocks to the quotient
+  localparam int unsigned NumAt = NumLag + XStages;  // clocks from valid_i to mag_q's load
   localparam int unsigned Latency = 13 + SumStages;
   localparam int unsigned RecipLatency = 8;
   localparam int unsigned RecipFracW = 24;
@@ -46,6 +46,7 @@ module ag_tdet_divide #(
   localparam int unsigned DelayW = RecipLatency - 3;
   localparam int unsigned AlignLast = DelayW - 1 - NumAt;
   localparam int unsigned XLowW = XW / 2;
+  localparam int unsigned XHighW = XW - XLowW;
   localparam int unsigned AmountW = $clog2(DenW + YShift + 1);
 
   typedef logic signed [XW-1:0] x_t;
@@ -133,7 +134,7 @@ module ag_tdet_divide #(
         den_x_q    <= num_den;
         tag_x_q    <= num_tag;
       end
-      if (valid_q[NumAt-1]) begin
+      if (valid_q[NumAt-2]) begin
         x_q     <= {num_high_q + den_high_q + (XW - XLowW)'(x_low_q[XLowW]), x_low_q[XLowW-1:0]};
         den_a_q <= den_x_q;
         tag_a_q <= tag_x_q;
@@ -150,18 +151,50 @@ module ag_tdet_divide #(
   end
 
   // MAGNITUDE
-  // A negative X takes floor(X / Y) = -floor((Y - 1 - X) / Y).
+  // A negative X takes floor(X / Y) = -floor((Y - 1 - X) / Y), and Y - 1 - X
+  // is Y + ~X. A wide one is taken in two halves over two clocks.
   mag_t            mag_q;
   logic            neg_b_q;
   den_t            den_b_q;
   logic [TagW-1:0] tag_b_q;
+  x_t              y_x;
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[NumAt]) begin
-      mag_q   <= x_q[XW-1] ? mag_t'((x_t'(den_a_q) << YShift) - x_t'(1) - x_q) : mag_t'(x_q);
-      neg_b_q <= x_q[XW-1];
-      den_b_q <= den_a_q;
-      tag_b_q <= tag_a_q;
+  assign y_x = x_t'(den_a_q) << YShift;
+
+  if (Wide) begin : g_mag_split
+    logic [ XLowW:0] mag_low_q;  // with its carry
+    logic [XHighW-1:0] x_high_q;
+    logic [XHighW-1:0] y_high_q;
+    logic            neg_m_q;
+    den_t            den_m_q;
+    logic [TagW-1:0] tag_m_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[NumAt-1]) begin
+        mag_low_q <= x_q[XW-1] ? (XLowW + 1)'(~x_q[XLowW-1:0]) + (XLowW + 1)'(y_x[XLowW-1:0])
+                               : (XLowW + 1)'(x_q[XLowW-1:0]);
+        x_high_q  <= x_q[XW-1:XLowW];
+        y_high_q  <= y_x[XW-1:XLowW];
+        neg_m_q   <= x_q[XW-1];
+        den_m_q   <= den_a_q;
+        tag_m_q   <= tag_a_q;
+      end
+      if (valid_q[NumAt]) begin
+        mag_q[XW-1:XLowW] <= neg_m_q ? ~x_high_q + y_high_q + XHighW'(mag_low_q[XLowW]) : x_high_q;
+        mag_q[XLowW-1:0]  <= mag_low_q[XLowW-1:0];
+        neg_b_q           <= neg_m_q;
+        den_b_q           <= den_m_q;
+        tag_b_q           <= tag_m_q;
+      end
+    end
+  end else begin : g_mag_whole
+    always_ff @(posedge clk_i) begin
+      if (valid_q[NumAt]) begin
+        mag_q   <= x_q[XW-1] ? mag_t'(y_x - x_t'(1) - x_q) : mag_t'(x_q);
+        neg_b_q <= x_q[XW-1];
+        den_b_q <= den_a_q;
+        tag_b_q <= tag_a_q;
+      end
     end
   end
 
@@ -303,7 +336,8 @@ module ag_tdet_divide #(
 
   // REMAINDER
   // Only the low bits of Q D reach the remainder. A wide instance takes the
-  // product in four slices of D and adds them a clock before the remainder.
+  // product in four slices of D, adds them a clock later and subtracts it in
+  // two halves over two more clocks.
   localparam int unsigned QdW = RemW - YShift;
   localparam int unsigned QdPartW = QuotW + DenPartW;
   localparam int unsigned DenPadW = DenParts * DenPartW;
@@ -311,7 +345,6 @@ module ag_tdet_divide #(
   logic  [ DenPadW-1:0] den_pad;
   logic  [ QdPartW-1:0] qd_part_q[DenParts];
   logic  [     QdW-1:0] qd;
-  logic  [     QdW-1:0] qd_sum;  // Q D as the remainder takes it
   quot_t                est_g_q;
   quot_t                est_h_q;
   rem_t                 rem_q;
@@ -356,64 +389,80 @@ module ag_tdet_divide #(
     end
   end
 
-  // Sum of the slices
+  // Sum of the slices and the remainder
+  localparam int unsigned RemLowW = RemW / 2;
+  localparam int unsigned RemHighW = RemW - RemLowW;
+
+  rem_t            rem;
   quot_t           est_s;
   logic            sat_s;
   logic            neg_s;
   logic            zero_s;
   den_t            den_s;
-  /* verilator lint_off UNUSEDSIGNAL */
-  mag_t            mag_s;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [TagW-1:0] tag_s;
 
-  if (Wide) begin : g_qd_sum
-    logic [QdW-1:0]  qd_q;
-    quot_t           est_s_q;
-    logic            sat_s_q;
-    logic            neg_s_q;
-    logic            zero_s_q;
-    den_t            den_s_q;
+  if (Wide) begin : g_rem_split
+    logic [QdW-1:0]      qd_q;
+    rem_t                qd_y;
+    logic [RemLowW:0]    rem_low_q;  // with its borrow
+    logic [RemHighW-1:0] mag_high_q;
+    logic [RemHighW-1:0] qd_high_q;
     /* verilator lint_off UNUSEDSIGNAL */
-    mag_t            mag_s_q;
+    mag_t                mag_s_q;  // the remainder needs the low bits only
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [TagW-1:0] tag_s_q;
+    quot_t               est_s_q[2];
+    logic                sat_s_q[2];
+    logic                neg_s_q[2];
+    logic                zero_s_q[2];
+    den_t                den_s_q[2];
+    logic [TagW-1:0]     tag_s_q[2];
+
+    assign qd_y = rem_t'(RemW'(qd_q) << YShift);
 
     always_ff @(posedge clk_i) begin
       if (valid_q[RecipLatency+2]) begin
-        qd_q     <= qd;
-        est_s_q  <= est_g_q;
-        sat_s_q  <= sat_g_q;
-        neg_s_q  <= neg_g_q;
-        zero_s_q <= zero_g_q;
-        den_s_q  <= den_g_q;
-        mag_s_q  <= mag_g_q;
-        tag_s_q  <= tag_g_q;
+        qd_q        <= qd;
+        mag_s_q     <= mag_g_q;
+        est_s_q[0]  <= est_g_q;
+        sat_s_q[0]  <= sat_g_q;
+        neg_s_q[0]  <= neg_g_q;
+        zero_s_q[0] <= zero_g_q;
+        den_s_q[0]  <= den_g_q;
+        tag_s_q[0]  <= tag_g_q;
+      end
+      if (valid_q[RecipLatency+3]) begin
+        rem_low_q   <= (RemLowW + 1)'(mag_s_q[RemLowW-1:0]) - (RemLowW + 1)'(qd_y[RemLowW-1:0]);
+        mag_high_q  <= mag_s_q[RemW-1:RemLowW];
+        qd_high_q   <= qd_y[RemW-1:RemLowW];
+        est_s_q[1]  <= est_s_q[0];
+        sat_s_q[1]  <= sat_s_q[0];
+        neg_s_q[1]  <= neg_s_q[0];
+        zero_s_q[1] <= zero_s_q[0];
+        den_s_q[1]  <= den_s_q[0];
+        tag_s_q[1]  <= tag_s_q[0];
       end
     end
 
-    assign qd_sum = qd_q;
-    assign est_s  = est_s_q;
-    assign sat_s  = sat_s_q;
-    assign neg_s  = neg_s_q;
-    assign zero_s = zero_s_q;
-    assign den_s  = den_s_q;
-    assign mag_s  = mag_s_q;
-    assign tag_s  = tag_s_q;
-  end else begin : g_qd_now
-    assign qd_sum = qd;
+    assign rem    = {mag_high_q - qd_high_q - RemHighW'(rem_low_q[RemLowW]), rem_low_q[RemLowW-1:0]};
+    assign est_s  = est_s_q[1];
+    assign sat_s  = sat_s_q[1];
+    assign neg_s  = neg_s_q[1];
+    assign zero_s = zero_s_q[1];
+    assign den_s  = den_s_q[1];
+    assign tag_s  = tag_s_q[1];
+  end else begin : g_rem_whole
+    assign rem    = rem_t'(mag_g_q) - rem_t'(RemW'(qd) << YShift);
     assign est_s  = est_g_q;
     assign sat_s  = sat_g_q;
     assign neg_s  = neg_g_q;
     assign zero_s = zero_g_q;
     assign den_s  = den_g_q;
-    assign mag_s  = mag_g_q;
     assign tag_s  = tag_g_q;
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[RecipLatency+2+SumStages]) begin
-      rem_q    <= rem_t'(mag_s) - rem_t'(RemW'(qd_sum) << YShift);
+      rem_q    <= rem;
       y_h_q    <= rem_t'(den_s) <<< YShift;
       est_h_q  <= est_s;
       sat_h_q  <= sat_s;
