@@ -1718,7 +1718,7 @@ load ``i_base + x_0`` is given only when ``x_0`` lies between the smallest and
 the largest ``x`` of the fit, that is once the filtered summed current has
 passed the load, because a value outside them is extrapolated from points on
 one side of it, where the noise and the transient weigh most. It comes about
-20 clocks after the point's beat. The ratio of a fit that gave such a load
+28 clocks after the point's beat. The ratio of a fit that gave such a load
 follows a clock later in Q3.12, limited to ``1/r`` between 1/4 and 4, and is
 kept until the next one or the next accepted trip.
 
@@ -1739,8 +1739,8 @@ plant terms with ``c_gain`` replaced by ``floor(c_gain / r)`` (the product of
 ``c_gain`` and the ratio, truncated and saturated to 24 bits), which scales
 the charge and its ESR term alike. Before that, and in every event that has
 not landed, the requests carry the plant terms as they are. The scaled
-``c_gain`` is registered, so a new ratio applies to requests from the clock
-after it.
+``c_gain`` takes two register stages, so a new ratio applies to requests from
+the second clock after it.
 
 The sequence then ends and hands back as usual. A removal alone would hand back
 with the charge the override added still on the output, about 40 mV after an

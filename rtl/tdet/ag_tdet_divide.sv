@@ -6,7 +6,8 @@ module ag_tdet_divide #(
     parameter int unsigned DenShift = 0,
     parameter int unsigned OutW = 16,  // signed, saturated quotient
     parameter int unsigned TagW = 4,
-    parameter int unsigned NumLag = 0  // num_i comes this many clocks after valid_i, at most 4
+    parameter int unsigned NumLag = 0,  // num_i comes this many clocks after valid_i, at most 4 - Wide
+    parameter bit          Wide = 1'b0  // split the offset add and the remainder for wide operands
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -22,7 +23,10 @@ module ag_tdet_divide #(
   `include "ag_assert.svh"
 
   // WIDTHS
-  localparam int unsigned Latency = 13;
+  localparam int unsigned XStages = Wide ? 2 : 0;  // hidden under the reciprocal
+  localparam int unsigned SumStages = Wide ? 2 : 0;  // more clocks to the quotient
+  localparam int unsigned NumAt = NumLag + XStages;  // clocks from valid_i to mag_q's load
+  localparam int unsigned Latency = 13 + SumStages;
   localparam int unsigned RecipLatency = 8;
   localparam int unsigned RecipFracW = 24;
   localparam int unsigned RecipW = RecipFracW + 1;
@@ -36,11 +40,13 @@ module ag_tdet_divide #(
   localparam int unsigned RecipPartW = (RecipW + RecipParts - 1) / RecipParts;
   localparam int unsigned ProdW = NormW + RecipW;
   localparam int unsigned QuotW = OutW;  // unsigned estimate, below 2^(OutW-1) when used
-  localparam int unsigned DenLowW = (DenW + 1) / 2;
-  localparam int unsigned QdW = QuotW + DenW;
+  localparam int unsigned DenParts = Wide ? 4 : 2;
+  localparam int unsigned DenPartW = (DenW + DenParts - 1) / DenParts;
   localparam int unsigned RemW = DenW + YShift + 3;  // signed remainder, within (-Y, 2Y)
   localparam int unsigned DelayW = RecipLatency - 3;
-  localparam int unsigned AlignLast = DelayW - 1 - NumLag;
+  localparam int unsigned AlignLast = DelayW - 1 - NumAt;
+  localparam int unsigned XLowW = XW / 2;
+  localparam int unsigned XHighW = XW - XLowW;
   localparam int unsigned AmountW = $clog2(DenW + YShift + 1);
 
   typedef logic signed [XW-1:0] x_t;
@@ -102,32 +108,93 @@ module ag_tdet_divide #(
   end
 
   // OFFSET NUMERATOR
-  // Round half up is floor(X / Y) with X = 2 N 2^a + D 2^b.
+  // Round half up is floor(X / Y) with X = 2 N 2^a + D 2^b. A wide X is added
+  // in two halves over two clocks, which the alignment delay makes up.
+  x_t              num_x;
+  x_t              den_x;
   x_t              x_q;
   den_t            den_a_q;
   logic [TagW-1:0] tag_a_q;
 
-  always_ff @(posedge clk_i) begin
-    if (num_valid) begin
-      x_q     <= (x_t'(num_i) <<< (NumShift + 1)) + (x_t'(num_den) << DenShift);
-      den_a_q <= num_den;
-      tag_a_q <= num_tag;
+  assign num_x = x_t'(num_i) <<< (NumShift + 1);
+  assign den_x = x_t'(num_den) << DenShift;
+
+  if (Wide) begin : g_x_split
+    logic [   XLowW:0] x_low_q;  // with its carry
+    logic [XW-XLowW-1:0] num_high_q;
+    logic [XW-XLowW-1:0] den_high_q;
+    den_t              den_x_q;
+    logic [ TagW-1:0]  tag_x_q;
+
+    always_ff @(posedge clk_i) begin
+      if (num_valid) begin
+        x_low_q    <= (XLowW + 1)'(num_x[XLowW-1:0]) + (XLowW + 1)'(den_x[XLowW-1:0]);
+        num_high_q <= num_x[XW-1:XLowW];
+        den_high_q <= den_x[XW-1:XLowW];
+        den_x_q    <= num_den;
+        tag_x_q    <= num_tag;
+      end
+      if (valid_q[NumAt-2]) begin
+        x_q     <= {num_high_q + den_high_q + (XW - XLowW)'(x_low_q[XLowW]), x_low_q[XLowW-1:0]};
+        den_a_q <= den_x_q;
+        tag_a_q <= tag_x_q;
+      end
+    end
+  end else begin : g_x_whole
+    always_ff @(posedge clk_i) begin
+      if (num_valid) begin
+        x_q     <= num_x + den_x;
+        den_a_q <= num_den;
+        tag_a_q <= num_tag;
+      end
     end
   end
 
   // MAGNITUDE
-  // A negative X takes floor(X / Y) = -floor((Y - 1 - X) / Y).
+  // A negative X takes floor(X / Y) = -floor((Y - 1 - X) / Y), and Y - 1 - X
+  // is Y + ~X. A wide one is taken in two halves over two clocks.
   mag_t            mag_q;
   logic            neg_b_q;
   den_t            den_b_q;
   logic [TagW-1:0] tag_b_q;
+  x_t              y_x;
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[NumLag]) begin
-      mag_q   <= x_q[XW-1] ? mag_t'((x_t'(den_a_q) << YShift) - x_t'(1) - x_q) : mag_t'(x_q);
-      neg_b_q <= x_q[XW-1];
-      den_b_q <= den_a_q;
-      tag_b_q <= tag_a_q;
+  assign y_x = x_t'(den_a_q) << YShift;
+
+  if (Wide) begin : g_mag_split
+    logic [ XLowW:0] mag_low_q;  // with its carry
+    logic [XHighW-1:0] x_high_q;
+    logic [XHighW-1:0] y_high_q;
+    logic            neg_m_q;
+    den_t            den_m_q;
+    logic [TagW-1:0] tag_m_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[NumAt-1]) begin
+        mag_low_q <= x_q[XW-1] ? (XLowW + 1)'(~x_q[XLowW-1:0]) + (XLowW + 1)'(y_x[XLowW-1:0])
+                               : (XLowW + 1)'(x_q[XLowW-1:0]);
+        x_high_q  <= x_q[XW-1:XLowW];
+        y_high_q  <= y_x[XW-1:XLowW];
+        neg_m_q   <= x_q[XW-1];
+        den_m_q   <= den_a_q;
+        tag_m_q   <= tag_a_q;
+      end
+      if (valid_q[NumAt]) begin
+        mag_q[XW-1:XLowW] <= neg_m_q ? ~x_high_q + y_high_q + XHighW'(mag_low_q[XLowW]) : x_high_q;
+        mag_q[XLowW-1:0]  <= mag_low_q[XLowW-1:0];
+        neg_b_q           <= neg_m_q;
+        den_b_q           <= den_m_q;
+        tag_b_q           <= tag_m_q;
+      end
+    end
+  end else begin : g_mag_whole
+    always_ff @(posedge clk_i) begin
+      if (valid_q[NumAt]) begin
+        mag_q   <= x_q[XW-1] ? mag_t'(y_x - x_t'(1) - x_q) : mag_t'(x_q);
+        neg_b_q <= x_q[XW-1];
+        den_b_q <= den_a_q;
+        tag_b_q <= tag_a_q;
+      end
     end
   end
 
@@ -150,7 +217,7 @@ module ag_tdet_divide #(
   assign wide    = (WideW'(mag_q) << Guard) >> amount;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[NumLag+1]) begin
+    if (valid_q[NumAt+1]) begin
       norm_q   <= norm_t'(wide);
       sat_q    <= (WideW'(mag_q) >= (WideW'(den_b_q) << (YShift + OutW - 1)));
       neg_c_q  <= neg_b_q;
@@ -268,52 +335,140 @@ module ag_tdet_divide #(
   end
 
   // REMAINDER
-  localparam int unsigned DenHighW = DenW - DenLowW;
+  // Only the low bits of Q D reach the remainder. A wide instance takes the
+  // product in four slices of D, adds them a clock later and subtracts it in
+  // two halves over two more clocks.
+  localparam int unsigned QdW = RemW - YShift;
+  localparam int unsigned QdPartW = QuotW + DenPartW;
+  localparam int unsigned DenPadW = DenParts * DenPartW;
 
-  logic  [ QuotW+DenLowW-1:0] qd_low_q;
-  logic  [QuotW+DenHighW-1:0] qd_high_q;
+  logic  [ DenPadW-1:0] den_pad;
+  logic  [ QdPartW-1:0] qd_part_q[DenParts];
+  logic  [     QdW-1:0] qd;
+  quot_t                est_g_q;
+  quot_t                est_h_q;
+  rem_t                 rem_q;
+  logic                 sat_g_q;
+  logic                 sat_h_q;
+  logic                 neg_g_q;
+  logic                 neg_h_q;
+  logic                 zero_g_q;
+  logic                 zero_h_q;
+  den_t                 den_g_q;
+  rem_t                 y_h_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [           QdW-1:0] qd;  // the remainder needs the low bits only
+  mag_t                 mag_g_q;  // the remainder needs the low bits only
   /* verilator lint_on UNUSEDSIGNAL */
-  quot_t                      est_g_q;
-  quot_t                      est_h_q;
-  rem_t                       rem_q;
-  logic                       sat_g_q;
-  logic                       sat_h_q;
-  logic                       neg_g_q;
-  logic                       neg_h_q;
-  logic                       zero_g_q;
-  logic                       zero_h_q;
-  den_t                       den_g_q;
-  rem_t                       y_h_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  mag_t                       mag_g_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [          TagW-1:0] tag_g_q;
-  logic  [          TagW-1:0] tag_h_q;
+  logic  [    TagW-1:0] tag_g_q;
+  logic  [    TagW-1:0] tag_h_q;
 
-  assign qd = QdW'(qd_low_q) + (QdW'(qd_high_q) << DenLowW);
+  always_comb begin
+    den_pad             = '0;
+    den_pad[DenW-1:0]   = den_f_q;
+  end
+
+  always_comb begin
+    qd = '0;
+    for (int i = 0; i < DenParts; i++) begin
+      qd = qd + (QdW'(qd_part_q[i]) << (i * DenPartW));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[RecipLatency+1]) begin
-      qd_low_q  <= (QuotW + DenLowW)'(est_q) * (QuotW + DenLowW)'(den_f_q[DenLowW-1:0]);
-      qd_high_q <= (QuotW + DenHighW)'(est_q) * (QuotW + DenHighW)'(den_f_q[DenW-1:DenLowW]);
-      est_g_q   <= est_q;
-      sat_g_q   <= sat_f_q;
-      neg_g_q   <= neg_f_q;
-      zero_g_q  <= zero_f_q;
-      den_g_q   <= den_f_q;
-      mag_g_q   <= mag_f_q;
-      tag_g_q   <= tag_f_q;
+      for (int i = 0; i < DenParts; i++) begin
+        qd_part_q[i] <= QdPartW'(est_q) * QdPartW'(den_pad[i*DenPartW+:DenPartW]);
+      end
+      est_g_q  <= est_q;
+      sat_g_q  <= sat_f_q;
+      neg_g_q  <= neg_f_q;
+      zero_g_q <= zero_f_q;
+      den_g_q  <= den_f_q;
+      mag_g_q  <= mag_f_q;
+      tag_g_q  <= tag_f_q;
     end
-    if (valid_q[RecipLatency+2]) begin
-      rem_q    <= rem_t'(mag_g_q) - rem_t'(RemW'(qd) << YShift);
-      y_h_q    <= rem_t'(den_g_q) <<< YShift;
-      est_h_q  <= est_g_q;
-      sat_h_q  <= sat_g_q;
-      neg_h_q  <= neg_g_q;
-      zero_h_q <= zero_g_q;
-      tag_h_q  <= tag_g_q;
+  end
+
+  // Sum of the slices and the remainder
+  localparam int unsigned RemLowW = RemW / 2;
+  localparam int unsigned RemHighW = RemW - RemLowW;
+
+  rem_t            rem;
+  quot_t           est_s;
+  logic            sat_s;
+  logic            neg_s;
+  logic            zero_s;
+  den_t            den_s;
+  logic [TagW-1:0] tag_s;
+
+  if (Wide) begin : g_rem_split
+    logic [QdW-1:0]      qd_q;
+    rem_t                qd_y;
+    logic [RemLowW:0]    rem_low_q;  // with its borrow
+    logic [RemHighW-1:0] mag_high_q;
+    logic [RemHighW-1:0] qd_high_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    mag_t                mag_s_q;  // the remainder needs the low bits only
+    /* verilator lint_on UNUSEDSIGNAL */
+    quot_t               est_s_q[2];
+    logic                sat_s_q[2];
+    logic                neg_s_q[2];
+    logic                zero_s_q[2];
+    den_t                den_s_q[2];
+    logic [TagW-1:0]     tag_s_q[2];
+
+    assign qd_y = rem_t'(RemW'(qd_q) << YShift);
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[RecipLatency+2]) begin
+        qd_q        <= qd;
+        mag_s_q     <= mag_g_q;
+        est_s_q[0]  <= est_g_q;
+        sat_s_q[0]  <= sat_g_q;
+        neg_s_q[0]  <= neg_g_q;
+        zero_s_q[0] <= zero_g_q;
+        den_s_q[0]  <= den_g_q;
+        tag_s_q[0]  <= tag_g_q;
+      end
+      if (valid_q[RecipLatency+3]) begin
+        rem_low_q   <= (RemLowW + 1)'(mag_s_q[RemLowW-1:0]) - (RemLowW + 1)'(qd_y[RemLowW-1:0]);
+        mag_high_q  <= mag_s_q[RemW-1:RemLowW];
+        qd_high_q   <= qd_y[RemW-1:RemLowW];
+        est_s_q[1]  <= est_s_q[0];
+        sat_s_q[1]  <= sat_s_q[0];
+        neg_s_q[1]  <= neg_s_q[0];
+        zero_s_q[1] <= zero_s_q[0];
+        den_s_q[1]  <= den_s_q[0];
+        tag_s_q[1]  <= tag_s_q[0];
+      end
+    end
+
+    assign rem    = {mag_high_q - qd_high_q - RemHighW'(rem_low_q[RemLowW]), rem_low_q[RemLowW-1:0]};
+    assign est_s  = est_s_q[1];
+    assign sat_s  = sat_s_q[1];
+    assign neg_s  = neg_s_q[1];
+    assign zero_s = zero_s_q[1];
+    assign den_s  = den_s_q[1];
+    assign tag_s  = tag_s_q[1];
+  end else begin : g_rem_whole
+    assign rem    = rem_t'(mag_g_q) - rem_t'(RemW'(qd) << YShift);
+    assign est_s  = est_g_q;
+    assign sat_s  = sat_g_q;
+    assign neg_s  = neg_g_q;
+    assign zero_s = zero_g_q;
+    assign den_s  = den_g_q;
+    assign tag_s  = tag_g_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[RecipLatency+2+SumStages]) begin
+      rem_q    <= rem;
+      y_h_q    <= rem_t'(den_s) <<< YShift;
+      est_h_q  <= est_s;
+      sat_h_q  <= sat_s;
+      neg_h_q  <= neg_s;
+      zero_h_q <= zero_s;
+      tag_h_q  <= tag_s;
     end
   end
 
@@ -340,7 +495,7 @@ module ag_tdet_divide #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[RecipLatency+3]) begin
+    if (valid_q[RecipLatency+3+SumStages]) begin
       quot_q <= quot;
       tag_q  <= tag_h_q;
     end
@@ -359,7 +514,7 @@ module ag_tdet_divide #(
   `AG_ASSERT(RecipAligned_A, recip_valid == valid_q[RecipLatency-1])
   `AG_ASSERT(
       EstimateClose_A,
-      valid_q[RecipLatency+3] && !sat_h_q && !zero_h_q |-> rem_q > -y_h_q && rem_q < (y_h_q <<< 1))
+      valid_q[RecipLatency+3+SumStages] && !sat_h_q && !zero_h_q |-> rem_q > -y_h_q && rem_q < (y_h_q <<< 1))
   `AG_ASSERT_KNOWN(ValidKnown_A, valid_o)
   `AG_ASSERT(ResultKnown_A, valid_o |-> !$isunknown({quot_o, tag_o}))
 
