@@ -21,6 +21,9 @@ module ag_dpwm
     input  duty_t                       duty_ff_i,
     input  slope_t                      slope_up_i,
     input  slope_t                      slope_down_i,
+    input  vsample_t                    vout_i,
+    input  vcode_t                      vref_i,
+    input  logic        [InvVinW-1:0]   inv_vin_i,
     output phase_mask_t                 pwmh_o,
     output phase_mask_t                 pwml_o,
     output gate_t       [NumPhases-1:0] gate_o,
@@ -122,6 +125,8 @@ module ag_dpwm
 
   // HOLD LOOP
   localparam int unsigned HoldTrimW = 9;  // signed ticks with 4 fraction bits
+  localparam int unsigned HoldFeedW = 11;
+  localparam int unsigned HoldAdjustW = 11;
 
   logic signed [HoldTrimW-1:0] hold_trim;
   phase_cnt_t                  enabled_count;
@@ -130,14 +135,19 @@ module ag_dpwm
   // carrier is still inside its on-time.
   logic low_interval_q;
   logic hold_start;
+  logic hold_running_q;
+  logic hold_first;
 
   assign hold_start = hold_running & low_interval_q;
+  assign hold_first = hold_running & !hold_running_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       low_interval_q <= 1'b0;
+      hold_running_q <= 1'b0;
     end else begin
       low_interval_q <= override_busy & !override_high & !override_hold;
+      hold_running_q <= hold_running;
     end
   end
 
@@ -164,6 +174,59 @@ module ag_dpwm
       .slope_down_i(slope_down_i),
       .trim_o      (hold_trim)
   );
+
+  // HOLD VOLTAGE TERM
+  // The preset duty holds the level with the output at the reference, but a
+  // hold starts with the output away from it, up to 100 mV above after a
+  // release, and the phases then drift by a few ticks of slope a period until
+  // the loop's trim arrives. The on-time therefore takes (v - vref) P / Vin of
+  // the hold's start from its first pulse on. The term is not followed through
+  // the hold, because a hold whose level lies under the load lets the output
+  // fall, and the on-time that the fall adds raises the level toward the load.
+  logic signed [  HoldFeedW-1:0] hold_feed;
+  logic signed [HoldAdjustW-1:0] hold_adjust_q;
+  logic signed [HoldAdjustW:0]   adjust_sum;
+
+  localparam logic signed [HoldAdjustW:0] AdjustMax = (HoldAdjustW + 1)'((1 << (HoldAdjustW - 1)) - 1);
+  localparam logic signed [HoldAdjustW:0] AdjustMin = -AdjustMax;
+
+  ag_dpwm_hold_ff #(
+      .FeedW(HoldFeedW)
+  ) u_hold_ff (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .vout_i   (vout_i),
+      .vref_i   (vref_i),
+      .inv_vin_i(inv_vin_i),
+      .period_i (period),
+      .feed_o   (hold_feed)
+  );
+
+  logic signed [HoldFeedW-1:0] feed_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_start_q <= '0;
+    end else if (!hold_running) begin
+      feed_start_q <= hold_feed;
+    end
+  end
+
+  assign adjust_sum = (HoldAdjustW + 1)'(hold_trim) + (HoldAdjustW + 1)'(feed_start_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_adjust_q <= '0;
+    end else if (!override_busy) begin
+      hold_adjust_q <= '0;
+    end else if (adjust_sum > AdjustMax) begin
+      hold_adjust_q <= HoldAdjustW'(AdjustMax);
+    end else if (adjust_sum < AdjustMin) begin
+      hold_adjust_q <= HoldAdjustW'(AdjustMin);
+    end else begin
+      hold_adjust_q <= HoldAdjustW'(adjust_sum);
+    end
+  end
 
   // PHASES
   phase_mask_t modulator_high;
@@ -194,7 +257,7 @@ module ag_dpwm
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_phase
     ag_dpwm_modulator #(
-        .HoldTrimW(HoldTrimW),
+        .HoldTrimW(HoldAdjustW),
         .PartialW (PartialW)
     ) u_modulator (
         .clk_i         (clk_i),
@@ -208,7 +271,8 @@ module ag_dpwm
         .min_on_i      (cfg_i.min_on),
         .hold_time_i   (hold_time),
         .hold_i        (hold_running),
-        .hold_trim_i   (hold_trim),
+        .hold_trim_i   (hold_adjust_q),
+        .hold_first_i  (hold_first),
         .dead_comp_i   (dead_comp[p]),
         .hold_start_i  (hold_start),
         .partial_comp_i(partial_comp[p]),
