@@ -82,6 +82,16 @@ Ports
      - in
      - Per-phase down slope Vo / L, current LSB per tick, Q6.12, from the plant
        terms.
+   * - ``vout_i``
+     - in
+     - Checked output voltage samples of the sense front end. Used by the
+       hold's voltage term only.
+   * - ``vref_i``
+     - in
+     - The reference, in the units of ``vout_i``.
+   * - ``inv_vin_i``
+     - in
+     - 2^32 / Vin with Vin in mV, from the plant terms.
    * - ``pwmh_o``, ``pwml_o``
      - out
      - Gate commands, straight from the guard registers.
@@ -508,8 +518,9 @@ instead (Dead-time compensation) and keeps it until its next carrier start, so
 a phase whose carrier is still inside its on-time delivers the rest of its
 pulse as the steady carrier would. The hold's on-time
 ``T_h = floor(hold_duty * P / 2^12)`` has 4 fraction bits and uses the period
-in force when the load was seen. Each phase adds the hold trim ``u[p]`` (below)
-to it and limits the sum to the on-time range, ``T_p = T_h + u[p]``.
+in force when the load was seen. Each phase adds the hold trim ``u[p]`` and the
+voltage term ``f`` (both below) to it and limits the sum to the on-time range,
+``T_p = T_h + u[p] + f``.
 ``K_h[p]`` is ``T_p >> 4`` plus a carry that each phase forms at every carrier
 start by the rule of the modulator's dither, from a 4-bit hold accumulator of
 its own. The accumulator moves in and outside a hold and is cleared with dither
@@ -575,9 +586,8 @@ of one period holds every phase's ripple once, so the ripple cancels in the
 mean and a difference between the phases does not reach the trim. With a delay
 of about a period the loop stays damped for errors of ``g`` from 0.7 to 1.5.
 
-A release's hold starts with the output above the reference and the preset
-duty a few ticks short, and the summed current falls by several amperes in
-the periods before the integral has found the error. In a hold that follows a
+An error of the preset moves the summed current by several amperes in the
+periods before the integral has found it. In a hold that follows a
 low interval, with ``N`` of three or more enabled phases and as many
 interleave slots (``n_slots_i``), the loop therefore also measures the slope
 at the start. The summed ripple repeats every slot there, so:
@@ -601,6 +611,30 @@ there the step raised the phases' first peaks.
 Outside a hold the target, the windows, ``s`` and ``u`` are cleared, and a
 phase drops its trim in the first cycle without the hold, so a hold always
 starts from the untrimmed on-time.
+
+Hold voltage term
+~~~~~~~~~~~~~~~~~
+
+The preset duty keeps a phase's level with the output at the reference. A hold
+starts with the output away from it, up to about 100 mV above after a release
+and in the droop after a step up, and the on-time that keeps the level then
+differs by ``(v - vref) P / Vin``, 2.6 ticks at 12 V in, 1 MHz and 90 mV. The
+DPWM therefore forms that term from the latest valid sample of ``vout_i``::
+
+  f = ((v - vref) * floor(inv_vin * P / 2^14)) >> 15
+
+in ticks with 4 fraction bits, with ``v - vref`` limited to +/-2047 LSB and
+``f`` to +/-1023. The product ``inv_vin * P`` is registered in the background,
+and ``f`` follows a sample three cycles after its beat. The value of
+``f`` in the cycle before the hold's first one is kept for the whole hold and
+added to the loop's trim, limited to +/-1023. Every phase takes the sum in
+the hold's first cycle as well as at its carrier starts, so a pulse that the
+hold starts part-way through has it too.
+
+``f`` is not followed through the hold. A hold whose level lies under the load
+lets the output fall, and the on-time that the fall adds to the preset raises
+the level toward the load until the sequencer's re-solves act. The loop's
+trim takes the rest of the error, which is that of the preset itself.
 
 Return to the carrier
 ~~~~~~~~~~~~~~~~~~~~~

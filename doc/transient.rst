@@ -875,16 +875,24 @@ high-side slope a phase in every period. For the same reason the DPWM dithers
 the hold's on-time as it does the modulator's (DPWM, Override). Cut to whole
 ticks, the hold would run up to one tick a period short of the preset duty.
 
-The preset is no better than its pre-event mean and the learned slope, and a
-release's hold starts with the output above the reference, so the hold duty can
-be a few ticks short. The DPWM therefore closes a loop around the hold (DPWM,
-Hold loop). It keeps the summed current at its value at the start of the hold
+The preset holds the level with the output at the reference. A hold starts
+with the output away from it, above after a release and in the droop after a
+step up, so the DPWM adds the on-time of that offset at the hold's start,
+``(v - vref) T / Vin``, from the hold's first pulse on (DPWM, Hold voltage
+term). The preset is still no better than its pre-event mean and the learned
+slope, so the DPWM also closes a loop around the hold (DPWM, Hold loop). It keeps the summed current at its value at the start of the hold
 by a trim of the on-time that is common to every phase, taken once a period
 from the period's mean, and after a low interval it also takes most of the
 slope it sees in the first two slots at once. A difference between the phases
 is left as it is.
 
-Each phase of the hold keeps the level the bound assumes only if its pulses
+A hold must keep each phase's level, and the bound takes its ripple as the
+steady carrier's with a high part of ``D T``. The hold's on-time is longer by
+the dead time, the drops and the voltage term, which go to keeping the level
+and do not widen the ripple, so the bound does not take them. A hold whose
+on-time is off the one that keeps the level moves the phases instead, by a
+tick's high-side slope a period for every tick. Each phase of the hold keeps
+the level the bound assumes only if its pulses
 lose no more than the steady carrier's. The dead-time compensation of the hold
 is therefore taken from each phase's latest sample moved to its valley, and a
 phase that the hold starts part-way through its on-time after a low interval
