@@ -1639,7 +1639,8 @@ oldest sample of each mean.
      - ``FallbackSaturated``, low-side time after the cut, no OV, recovery
    * - ``tob_dr02_hold_cut``
      - 0 to 200 A at 12 V to 1.5 V and 0.5 MHz with ``T_HOLD_MAX`` at 600
-       ticks, under the hold of about 2,100 ticks that the step needs (DR-02)
+       ticks, under the hold of about 2,100 ticks that the step needs (DR-02),
+       at seeds 305 and 2
      - ``FallbackSaturated``, ``t_hold`` of at least 600, no fault, recovery
    * - ``tob_handback_1ph``, ``tob_handback_8ph``
      - one phase from 0 to 25 A and back, eight phases from 40 to 160 A and
@@ -1724,7 +1725,7 @@ oldest sample of each mean.
        handback
    * - ``tob_hold_window_ramp``, ``tob_hold_drift_ramp``
      - 6 and 8 phases, I_MAX 26.72 A and I_MIN -0.38 A, 30 A to 128 A steps
-       with slow ramps back, repeated
+       with slow ramps back, repeated, the drift test at seeds 409 and 4
      - every phase within 1.0 A of the window from the takeover to the
        handback
    * - ``tob_window_one_phase``, ``tob_window_one_phase_peak``
