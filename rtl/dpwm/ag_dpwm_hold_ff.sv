@@ -36,17 +36,26 @@ module ag_dpwm_hold_ff
   localparam feed_t FeedMin = -FeedMax;
 
   // SCALE
-  // Vin and the period move slowly, so their product is kept in the background.
-  logic [ScaleFullW-1:0] scale_full;
-  scale_t                scale_q;
+  // Vin and the period move slowly, so their product is kept in the
+  // background. Both are registered here first, so that the multiplier does
+  // not load the carrier's period register, which already drives the gate
+  // guards' paths.
+  logic    [   InvVinW-1:0] inv_vin_q;
+  period_t                  period_q;
+  logic    [ScaleFullW-1:0] scale_full;
+  scale_t                   scale_q;
 
-  assign scale_full = ScaleFullW'(inv_vin_i) * ScaleFullW'(period_i);
+  assign scale_full = ScaleFullW'(inv_vin_q) * ScaleFullW'(period_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scale_q <= '0;
+      inv_vin_q <= '0;
+      period_q  <= '0;
+      scale_q   <= '0;
     end else begin
-      scale_q <= scale_t'(scale_full >> ScaleShift);
+      inv_vin_q <= inv_vin_i;
+      period_q  <= period_i;
+      scale_q   <= scale_t'(scale_full >> ScaleShift);
     end
   end
 
