@@ -608,8 +608,9 @@ the master carrier. The slope is not taken after a high interval, because the
 first period of a hold after a step up lies at the window's upper bound, and
 there the step raised the phases' first peaks.
 
-Outside a hold the target, the windows, ``s`` and ``u`` are cleared, so a
-hold always starts without the loop's trim.
+Outside a hold the target, the windows, ``s`` and ``u`` are cleared, and a
+phase drops its trim in the first cycle without the hold, so a hold always
+starts without the loop's trim.
 
 Hold voltage term
 ~~~~~~~~~~~~~~~~~
@@ -626,10 +627,9 @@ in ticks with 4 fraction bits, with ``v - vref`` limited to +/-2047 LSB and
 ``f`` to +/-1023. The product ``inv_vin * P`` is registered in the background,
 and ``f`` follows a sample three cycles after its beat. The value of
 ``f`` in the cycle before the hold's first one is kept for the whole hold and
-added to the loop's trim, limited to +/-1023, and the sum is 0 outside an
-override. In a hold every phase takes the sum at its carrier starts, and
-outside a hold it follows the sum in every cycle, so a pulse that the hold
-starts part-way through has it too.
+added to the loop's trim, limited to +/-1023. Every phase takes the sum in
+the hold's first cycle as well as at its carrier starts, so a pulse that the
+hold starts part-way through has it too.
 
 ``f`` is not followed through the hold. A hold whose level lies under the load
 lets the output fall, and the on-time that the fall adds to the preset raises

@@ -135,14 +135,19 @@ module ag_dpwm
   // carrier is still inside its on-time.
   logic low_interval_q;
   logic hold_start;
+  logic hold_running_q;
+  logic hold_first;
 
   assign hold_start = hold_running & low_interval_q;
+  assign hold_first = hold_running & !hold_running_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       low_interval_q <= 1'b0;
+      hold_running_q <= 1'b0;
     end else begin
       low_interval_q <= override_busy & !override_high & !override_hold;
+      hold_running_q <= hold_running;
     end
   end
 
@@ -267,6 +272,7 @@ module ag_dpwm
         .hold_time_i   (hold_time),
         .hold_i        (hold_running),
         .hold_trim_i   (hold_adjust_q),
+        .hold_first_i  (hold_first),
         .dead_comp_i   (dead_comp[p]),
         .hold_start_i  (hold_start),
         .partial_comp_i(partial_comp[p]),

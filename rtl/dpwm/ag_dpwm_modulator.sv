@@ -17,6 +17,7 @@ module ag_dpwm_modulator
     input  ontime_t                 hold_time_i,
     input  logic                    hold_i,          // the override runs its hold
     input  logic    [HoldTrimW-1:0] hold_trim_i,     // signed, Q.4 ticks
+    input  logic                    hold_first_i,    // first cycle of a hold
     input  logic    [      DeadW:0] dead_comp_i,     // dead time the current hands to the high side
     input  logic                    hold_start_i,    // first hold cycle after a low interval
     input  logic    [ PartialW-1:0] partial_comp_i,  // signed, for the pulse the hold starts in
@@ -174,10 +175,10 @@ module ag_dpwm_modulator
   // A hold can last thousands of ticks, so its on-time fraction is dithered
   // like the modulator's, by an accumulator of its own that moves at every
   // carrier start. A truncated hold ran up to a tick a cycle short of the
-  // modulator at the same duty. In the hold the trim is taken at the carrier
-  // start and kept for the cycle. Outside it the trim follows its input, so a
-  // pulse that the hold starts part-way through has the trim of the hold's
-  // start, and the loop's part is zero there.
+  // modulator at the same duty. The trim is taken at the carrier start and
+  // kept for the cycle, and it is dropped when the hold ends, so the next hold
+  // starts without the loop's part. A pulse that the hold starts part-way
+  // through takes it in the hold's first cycle.
   localparam int unsigned TrimmedW = OnTimeW + 2;
   localparam ontime_t OnTimeMax = '1;
 
@@ -192,7 +193,7 @@ module ag_dpwm_modulator
   dither_sum_t                   hold_sum;
   carrier_t                      hold_ticks;
 
-  assign trim_now = cstart_next_i ? hold_trim_i : hold_trim_q;
+  assign trim_now = (cstart_next_i || hold_first_i) ? hold_trim_i : hold_trim_q;
   assign trimmed  = trimmed_t'({2'b00, hold_time_i}) + trimmed_t'(signed'(trim_now));
 
   always_comb begin
@@ -218,8 +219,10 @@ module ag_dpwm_modulator
         hold_acc_q   <= dither_en_i ? hold_sum[OnTimeFracW-1:0] : '0;
         hold_carry_q <= dither_en_i & hold_sum[OnTimeFracW];
       end
-      if (cstart_next_i || !hold_i) begin
+      if (cstart_next_i || hold_first_i) begin
         hold_trim_q <= hold_trim_i;
+      end else if (!hold_i) begin
+        hold_trim_q <= '0;
       end
     end
   end
