@@ -1723,13 +1723,14 @@ oldest sample of each mean.
      - every phase within 1.0 A of the window from the takeover to the
        handback
    * - ``tob_hold_window_ramp``, ``tob_hold_drift_ramp``
-     - 6 and 8 phases, I_MAX 26.72 A and I_MIN -0.38 A, 30 A to 128 A steps
-       with slow ramps back, repeated
+     - 6 phases at 1.33 MHz, I_MAX 26.72 A and I_MIN -0.38 A, 60,000 clocks
+       at 30 A before each step to 128 A, ramps back over 30,000 clocks, 4
+       and 6 steps, the first test also at seeds 3 and 7
      - every phase within 1.0 A of the window from the takeover to the
        handback
    * - ``tob_window_one_phase``, ``tob_window_one_phase_peak``
      - one phase, 10 V to 1.4 V, 500 kHz, reset window (I_MAX 40 A), steps
-       between 8 A and 20 A, the peak test at seeds 407, 20 and 21
+       between 8 A and 20 A, the peak test at seeds 407, 20, 21, 5 and 6
      - the phase within 41 A, one event a step
 
 A protection kill exactly in the trip beat is not tested, because the bench
