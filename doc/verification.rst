@@ -1732,6 +1732,15 @@ oldest sample of each mean.
      - one phase, 10 V to 1.4 V, 500 kHz, reset window (I_MAX 40 A), steps
        between 8 A and 20 A, the peak test at seeds 407, 20, 21, 5 and 6
      - the phase within 41 A, one event a step
+   * - ``tob_window_spread``
+     - the stage at 112.2 nH, 720 uF and 0.311 mOhm against the reset plant
+       registers, ``TDET_RELEASE`` 0x0B0E0009, ``TDET_THRESH`` 0x000A002E,
+       ``TDET_SLOPE`` 0xFEDE, ``CBS_WINDOW`` 0x06B001BE (I_MAX 41.8 A),
+       ``CBS_SETTLE`` 0x00140028 and OV at 1.45 V, 120 steps between 31 A
+       and 92 A, each 500 to 3,000 clocks after the detector re-arms
+     - every phase within 1.0 A of the window from the takeover to the
+       handback, with each phase's mean over the 1,000 clocks before every
+       takeover printed
 
 A protection kill exactly in the trip beat is not tested, because the bench
 cannot place it from outside. No plant state gives a negative radicand,

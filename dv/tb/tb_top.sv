@@ -341,6 +341,7 @@ module tb_top;
   `include "tests/tob_land_cap_tries.svh"
   `include "tests/false_trip_opposite_latency.svh"
   `include "tests/false_trip_pairs.svh"
+  `include "tests/tob_window_spread.svh"
 
   // Every test runs in its own process, started when its name is selected.
   // One process per test keeps each generated function small in Verilator.
@@ -565,6 +566,7 @@ module tb_top;
   `TB_TEST("false_trip_pairs", test_false_trip_pairs())
   `TB_TEST("tob_hold_window_release", test_tob_hold_window_release())
   `TB_TEST("tob_hold_window_ramp", test_tob_hold_window_ramp())
+  `TB_TEST("tob_window_spread", test_tob_window_spread())
 
   // DISPATCH
   // Reset falls shortly after time 0, so that the block sees an edge from its
