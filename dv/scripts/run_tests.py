@@ -292,6 +292,7 @@ def run_one(test, options, lock_table, queue):
     log_dir.mkdir(parents=True, exist_ok=True)
     log = log_dir / f"{name}.log"
     start = time.time()
+    ran = True
     try:
         if bench == "python":
             cmd = [sys.executable] + [expand(word) for word in test["args"]]
@@ -313,7 +314,7 @@ def run_one(test, options, lock_table, queue):
                 queue.built(bench)
                 if binary is None:
                     log.write_text(text)
-                    return name, False, time.time() - start, "build failed"
+                    return name, False, False, time.time() - start, "build failed"
                 run_dir = build / f"run_{name}"
                 run_dir.mkdir(exist_ok=True)
                 cmd = [str(binary), f"+verilator+seed+{int(seed) + 1}",
@@ -341,15 +342,17 @@ def run_one(test, options, lock_table, queue):
                                     re.MULTILINE)
             passed = (proc.returncode == 0 and f"PASS {test_of(name, args)}" in output
                       and not failed_line)
+            # The simulator reports a compile or elaboration error as FILE:LINE: error
+            ran = not re.search(r"^\S+:\d+: error:", output, re.MULTILINE)
         log.write_text(" ".join(map(str, cmd)) + "\n" + output)
         reason = "" if passed else last_error(output)
     except subprocess.TimeoutExpired:
-        passed, reason = False, f"time-out after {options.timeout} s"
+        passed, ran, reason = False, False, f"time-out after {options.timeout} s"
         log.write_text(reason + "\n")
     except (OSError, ValueError, RuntimeError) as error:
-        passed, reason = False, str(error)
+        passed, ran, reason = False, False, str(error)
         log.write_text(reason + "\n")
-    return name, passed, time.time() - start, reason
+    return name, passed, ran, time.time() - start, reason
 
 
 def last_error(output):
@@ -415,17 +418,19 @@ def main():
             try:
                 if stop.is_set():
                     return
-                name, passed, seconds, reason = run_one(test, options, lock_table, queue)
+                name, passed, ran, seconds, reason = run_one(test, options, lock_table, queue)
             finally:
                 tokens.give(token)
                 queue.built(test["bench"])
             if options.stop_on_fail and not passed:
                 stop.set()
-            tag = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
-            note = "" if passed else f"  {reason}"
+            # A known issue must still reach its verdict: a test that did not
+            # build or run fails whether it is listed or not
+            tag = "PASS" if passed else ("KNOWN" if name in known and ran else "FAIL")
+            note = "" if passed else f"  {reason}" + ("" if ran else " (did not run)")
             with print_lock:
                 print(f"{tag:5} {name:36} {seconds:7.1f} s{note}", flush=True)
-                results.append((name, passed, seconds))
+                results.append((name, passed, ran, seconds))
 
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for future in [pool.submit(worker) for _ in range(options.jobs)]:
@@ -435,16 +440,16 @@ def main():
         seeds = {test["name"]: options.seed or seed_of(test["args"]) for test in tests}
         Path(options.results).write_text("".join(
             f"{name}\t{'PASS' if passed else 'FAIL'}\t{seeds[name]}\t{seconds:.1f}\n"
-            for name, passed, seconds in results))
+            for name, passed, _, seconds in results))
 
-    failed = [n for n, p, _ in results if not p and n not in known]
-    known_failed = [n for n, p, _ in results if not p and n in known]
-    fixed = [n for n, p, _ in results if p and n in known]
+    failed = [n for n, p, r, _ in results if not p and (n not in known or not r)]
+    known_failed = [n for n, p, r, _ in results if not p and n in known and r]
+    fixed = [n for n, p, _, _ in results if p and n in known]
     for name in known_failed:
         print(f"known issue: {name}: {known[name]}")
     for name in fixed:
         print(f"note: {name} is listed as a known issue but passed")
-    passed = sum(1 for _, p, _ in results if p)
+    passed = sum(1 for _, p, _, _ in results if p)
     print(f"{len(known_failed)} known failures listed in dv/tests/known_issues.list")
     print(f"{passed} passed, {len(failed)} failed")
     sys.exit(1 if failed else 0)
