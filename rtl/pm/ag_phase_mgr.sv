@@ -23,7 +23,8 @@ module ag_phase_mgr
     output phase_idx_t  [NumPhases-1:0] slot_o,
     output phase_cnt_t                  n_slots_o,
     output phase_cnt_t                  n_active_o,
-    output ival_t       [NumPhases-1:0] iph_avg_o       // latest cycle average, events included
+    output ival_t       [NumPhases-1:0] iph_avg_o,      // latest cycle average, events included
+    output isum_val_t   [NumPhases-1:0] deviation_o     // each phase's mean against the average
 );
 
   `include "ag_assert.svh"
@@ -161,16 +162,20 @@ module ag_phase_mgr
       .slot_i        (slot_o),
       .n_slots_i     (n_slots_o),
       .avg_valid_i   (avg_valid_clean),
+      .any_valid_i   (avg_valid),
       .avg_phase_i   (avg_phase),
       .avg_i         (avg_fresh),
       .ramp_target_i (handover_target),
       .join_target_i (join_target),
       .duty_i        (duty_i),
+      .override_busy_i(override_busy_i),
+      .event_open_i  (event_open_i),
       .phase_duty_o  (phase_duty_o),
       .avg_o         (avg_latest),
       .have_o        (have),
       .load_mean_o   (load_mean),
-      .load_ready_o  (load_ready)
+      .load_ready_o  (load_ready),
+      .deviation_o   (deviation_o)
   );
 
   // HANDOVER RAMP

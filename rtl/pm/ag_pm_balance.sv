@@ -15,17 +15,21 @@ module ag_pm_balance
     input  phase_mask_t                 cstart_i,
     input  phase_idx_t  [NumPhases-1:0] slot_i,
     input  phase_cnt_t                  n_slots_i,
-    input  logic                        avg_valid_i,
+    input  logic                        avg_valid_i,   // clean windows
+    input  logic                        any_valid_i,   // every window
     input  phase_idx_t                  avg_phase_i,
     input  ival_t                       avg_i,
     input  ival_t                       ramp_target_i,
     input  ival_t                       join_target_i,
     input  duty_t                       duty_i,
+    input  logic                        override_busy_i,
+    input  logic                        event_open_i,
     output duty_t       [NumPhases-1:0] phase_duty_o,
     output ival_t       [NumPhases-1:0] avg_o,
     output phase_mask_t                 have_o,
     output ival_t                       load_mean_o,
-    output logic                        load_ready_o
+    output logic                        load_ready_o,
+    output isum_val_t   [NumPhases-1:0] deviation_o    // N A[p] less the sum, summed-current LSB
 );
 
   `include "ag_assert.svh"
@@ -674,6 +678,112 @@ module ag_pm_balance
       end
     end
   end
+
+  // DEVIATIONS FROM THE AVERAGE CURRENT
+  // The solver's current window takes each phase's mean less the average of
+  // the phases, N A[p] less their sum, from the latest whole window of every
+  // phase. A window is whole when no override dropped its samples, and the
+  // window in which an override ends never is. An override moves every phase
+  // by the same current but leaves each one on another carrier position, so
+  // the set of before it is kept until every active phase has a whole window
+  // after it. The set is frozen while an event is open, so that every request
+  // of the event sees the phases as they were at its start.
+  localparam int unsigned LevelSumW = IValW + 3;
+
+  typedef logic signed [LevelSumW-1:0] level_sum_t;
+
+  phase_mask_t                 window_whole_q;  // no override in the open window
+  phase_mask_t                 closed_whole_q;  // nor in the one that closed last
+  phase_mask_t                 fresh_q;  // a whole window since the last override
+  ival_t       [NumPhases-1:0] level_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_whole_q <= '0;
+      closed_whole_q <= '0;
+      fresh_q        <= '0;
+      level_q        <= '0;
+    end else begin
+      for (int p = 0; p < NumPhases; p++) begin
+        if (clear_i || !carry_i[p]) begin
+          window_whole_q[p] <= 1'b0;
+          closed_whole_q[p] <= 1'b0;
+          fresh_q[p]        <= 1'b0;
+          level_q[p]        <= '0;
+        end else begin
+          if (cstart_i[p]) begin
+            closed_whole_q[p] <= window_whole_q[p];
+            window_whole_q[p] <= !override_busy_i;
+          end else if (override_busy_i) begin
+            window_whole_q[p] <= 1'b0;
+          end
+
+          if (override_busy_i) begin
+            fresh_q[p] <= 1'b0;
+          end else if (any_valid_i && avg_phase_i == phase_idx_t'(p) && closed_whole_q[p]) begin
+            fresh_q[p] <= 1'b1;
+            level_q[p] <= avg_i;
+          end
+        end
+      end
+    end
+  end
+
+  // The sum is formed in two quads and the products N A[p] beside it, then
+  // the difference, all from one clock's levels. A change of the active set
+  // clears the set, since its N and its sum no longer apply.
+  phase_cnt_t                      level_count;
+  level_sum_t [1:0]                level_quad_q;
+  level_sum_t [NumPhases-1:0]      level_scaled_q;
+  logic                            level_ok_q;
+  phase_mask_t                     level_carry_q;
+  level_sum_t                      level_total_q;
+  level_sum_t [NumPhases-1:0]      level_scaled_r_q;
+  logic                            level_ok_r_q;
+  phase_mask_t                     level_carry_r_q;
+  isum_val_t  [NumPhases-1:0]      deviation_q;
+
+  assign level_count = popcount(carry_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_quad_q     <= '0;
+      level_scaled_q   <= '0;
+      level_ok_q       <= 1'b0;
+      level_carry_q    <= '0;
+      level_total_q    <= '0;
+      level_scaled_r_q <= '0;
+      level_ok_r_q     <= 1'b0;
+      level_carry_r_q  <= '0;
+      deviation_q      <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        level_quad_q[h] <= level_sum_t'(level_q[4*h]) + level_sum_t'(level_q[4*h+1]) +
+            level_sum_t'(level_q[4*h+2]) + level_sum_t'(level_q[4*h+3]);
+      end
+      for (int p = 0; p < NumPhases; p++) begin
+        level_scaled_q[p] <= level_sum_t'(level_q[p]) * level_sum_t'($signed({1'b0, level_count}));
+      end
+      level_ok_q       <= carry_i != '0 && (carry_i & ~fresh_q) == '0 && !clear_i;
+      level_carry_q    <= carry_i;
+
+      level_total_q    <= level_quad_q[0] + level_quad_q[1];
+      level_scaled_r_q <= level_scaled_q;
+      level_ok_r_q     <= level_ok_q;
+      level_carry_r_q  <= level_carry_q;
+
+      if (clear_i || level_carry_r_q != carry_i) begin
+        deviation_q <= '0;
+      end else if (level_ok_r_q && !event_open_i) begin
+        for (int p = 0; p < NumPhases; p++) begin
+          deviation_q[p] <= level_carry_r_q[p] ?
+              isum_val_t'(level_scaled_r_q[p]) - isum_val_t'(level_total_q) : '0;
+        end
+      end
+    end
+  end
+
+  assign deviation_o = deviation_q;
 
   // CHECKS
   `AG_ASSERT(TrimMaxFollowsConfig, $past(rst_ni) && $stable(bal_trim_max_i)
