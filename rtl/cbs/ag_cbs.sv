@@ -20,6 +20,7 @@ module ag_cbs
     input  ts_t                            now_i,
     input  phase_mask_t                    cstart_i,
     input  phase_mask_t                    active_i,
+    input  isum_val_t       [NumPhases-1:0] deviation_i,  // each phase's mean against the average
     input  period_t                        period_i,
     input  duty_t                          duty_i,
     input  override_state_t                override_state_i,
@@ -86,6 +87,7 @@ module ag_cbs
       .active_i  (active_i),
       .period_i  (period_i),
       .dead_lh_i (dead_lh_i),
+      .deviation_i(deviation_i),
       .req_i     (req),
       .early_o   (early),
       .sol_o     (sol)

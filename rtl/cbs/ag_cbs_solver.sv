@@ -14,6 +14,7 @@ module ag_cbs_solver
     input  phase_mask_t                 active_i = '0,
     input  period_t                     period_i = period_t'(333),
     input  logic         [   DeadW-1:0] dead_lh_i = '0,   // low-to-high dead time of the DPWM
+    input  isum_val_t    [NumPhases-1:0] deviation_i = '0,  // each phase's mean against the average
     input  cbs_req_t                    req_i,
     output cbs_sol_t                    early_o,     // unlimited instants of the request
     output cbs_sol_t                    sol_o
@@ -40,7 +41,6 @@ module ag_cbs_solver
   localparam int unsigned InvSlopeW = 30;  // Q6.24
   localparam int unsigned InvTW = 21;  // Q0.28
   localparam int unsigned CycW = 20;
-  localparam int unsigned EW = 23;
   localparam int unsigned MtW = 24;
   localparam int unsigned CurW = 30;
   localparam int unsigned TqW = 20;  // Q15.4 ticks
@@ -221,6 +221,7 @@ module ag_cbs_solver
   logic [DW-1:0] duty_fine_q;
   logic [DW-1:0] duty_wide_q;
   period_t [NumPhases-1:0] position_q;
+  isum_val_t [NumPhases-1:0] deviation_q;
   phase_mask_t take_q;
   period_t period_q;
   logic [InvTW-1:0] inv_period_q;
@@ -265,6 +266,7 @@ module ag_cbs_solver
     t_off_max_q <= cfg_i.t_off_max;
     t_hold_max_q <= cfg_i.t_hold_max;
     position_q <= position_lead;
+    deviation_q <= deviation_i;
     take_q <= counted ? take : '0;
     period_q <= period;
     inv_period_q <= inv_period;
@@ -381,9 +383,7 @@ module ag_cbs_solver
   );
 
   // STAGES 2 TO 9: CARRIER PHASES AND PHASE OFFSETS
-  logic signed [NumPhases-1:0][EW-1:0] offset;
-  logic signed [EW-1:0] offset_max;
-  logic signed [EW-1:0] offset_min;
+  logic signed [NumPhases-1:0][CurW-1:0] offset;
   logic signed [CurW-1:0] o_max;
   logic signed [CurW-1:0] o_min;
   logic signed [CurW-1:0] o_mean;
@@ -415,9 +415,8 @@ module ag_cbs_solver
       .n_i         (n_q),
       .tau_i       (tau_q),
       .follow_i    (follow_q),
+      .deviation_i (deviation_q),
       .offset_o    (offset),
-      .offset_max_o(offset_max),
-      .offset_min_o(offset_min),
       .o_max_o     (o_max),
       .o_min_o     (o_min),
       .o_mean_o    (o_mean),
@@ -479,8 +478,6 @@ module ag_cbs_solver
       .i_min_i      (i_min_f),
       .i_load_i     (i_load_f),
       .offset_i     (offset),
-      .offset_max_i (offset_max),
-      .offset_min_i (offset_min),
       .o_max_i      (o_max),
       .o_min_i      (o_min),
       .o_mean_i     (o_mean),

@@ -1,4 +1,4 @@
-// Carrier phases at the origin and the takeover, and the phase offsets at the origin.
+// Carrier phases at the origin and the takeover, and the phase offsets with each phase's deviation.
 module ag_cbs_solver_offsets
   import ag_pkg::*;
 #(
@@ -27,11 +27,10 @@ module ag_cbs_solver_offsets
     input  phase_cnt_t                            n_i,
     input  logic        [     TauW-1:0]           tau_i,          // sample to takeover
     input  logic                                  follow_i,       // the phases run on their carriers
+    input  isum_val_t   [NumPhases-1:0]           deviation_i,    // N mean_j less the sum of the means
     // Stage 9
-    output logic signed [NumPhases-1:0][  EW-1:0] offset_o,       // o_j / ((m1 + m2) T)
-    output logic signed [       EW-1:0]           offset_max_o,
-    output logic signed [       EW-1:0]           offset_min_o,
-    output logic signed [     CurW-1:0]           o_max_o,        // summed-current units
+    output logic signed [NumPhases-1:0][CurW-1:0] offset_o,       // o_j, summed-current units
+    output logic signed [     CurW-1:0]           o_max_o,
     output logic signed [     CurW-1:0]           o_min_o,
     output logic signed [     CurW-1:0]           o_mean_o,       // sum of o_j over N
     output logic signed [     CurW-1:0]           carried_o,      // mean ripple, takeover less sample
@@ -53,21 +52,19 @@ module ag_cbs_solver_offsets
   localparam int unsigned PosProdW = PeriodW + InvTW;
   localparam int unsigned DiffProdW = TsW + InvTW + 1;
   localparam int unsigned MtProdW = MW + PeriodW + 1;
-  localparam int unsigned NormProdW = EW + CycW + 2;  // Q.40
   localparam int unsigned CurProdW = EW + MtW + 1;  // Q.28
   localparam int unsigned KtProdW = CycW + 1 + MtW + 1;  // Q.28
+  localparam int unsigned CurFracW = 12;
   localparam int unsigned SumW = CurW + 3;  // signed Q20.12, eight offsets
+  localparam int unsigned DevSumW = ISumW + 3;
   localparam int unsigned RecipW = 17;  // 2^16 / N
   localparam int unsigned MeanProdW = SumW + RecipW;
 
   typedef logic [CycW-1:0] cyc_t;
-  typedef logic signed [EW-1:0] e_t;
   typedef logic signed [CurW-1:0] cur_t;
 
-  localparam e_t EMax = {1'b0, {(EW - 1) {1'b1}}};
   localparam cur_t CurMax = {1'b0, {(CurW - 1) {1'b1}}};
   localparam cur_t CurMin = {1'b1, {(CurW - 1) {1'b0}}};
-  localparam e_t EMin = {1'b1, {(EW - 1) {1'b0}}};
 
   // STAGE 2: DIFFERENCES, COUNTS IN CYCLES
   logic [PosProdW-1:0] pos_prod[NumPhases];
@@ -237,24 +234,11 @@ module ag_cbs_solver_offsets
   assign unused_mt = ^{m1t_prod[7:0], m2t_prod[7:0], duty_prod[2*CycW+2:2*CycW], duty_prod[CycW-1:0]};
 
   // STAGES 5 AND 6: RIPPLE PRODUCTS
-  // Over (m1 + m2) T the ripple is (1 - D) w - D (1 - D) / 2 on the high side
-  // and D (1 - D) / 2 - D w on the low side. In current it is m1 T w - k T / 2
-  // and k T / 2 - m2 T w. Both are formed, so no product follows the extremes.
-  logic signed [NormProdW-1:0] norm_prod[NumPhases];
+  // In current the ripple is m1 T w - k T / 2 on the high side and
+  // k T / 2 - m2 T w on the low side, for a phase w cycles past its edge.
   logic signed [CurProdW-1:0] cur_prod[NumPhases];
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_phase
-    ag_cbs_solver_mul #(
-        .AW(CycW + 1),
-        .BW(CycW + 1)
-    ) u_mul_norm (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .a_i   ($signed({1'b0, part_d_q[p]})),
-        .b_i   (high_d_q[p] ? duty_rest_d_q : {1'b0, duty_d_q}),
-        .p_o   (norm_prod[p][2*CycW+1:0])
-    );
-
     ag_cbs_solver_mul #(
         .AW(CycW + 1),
         .BW(MtW)
@@ -266,7 +250,6 @@ module ag_cbs_solver_offsets
         .p_o   (cur_prod[p][CycW+MtW:0])
     );
 
-    assign norm_prod[p][NormProdW-1:2*CycW+2] = '0;
     assign cur_prod[p][CurProdW-1:CycW+MtW+1] = '0;
   end
 
@@ -288,13 +271,59 @@ module ag_cbs_solver_offsets
 
   logic [NumPhases-1:0] high_e_q;
   logic [NumPhases-1:0] high_f_q;
-  cyc_t duty_prod_f_q;
 
   always_ff @(posedge clk_i) begin
-    high_e_q      <= high_d_q;
-    high_f_q      <= high_e_q;
-    duty_prod_f_q <= duty_prod_e;
+    high_e_q <= high_d_q;
+    high_f_q <= high_e_q;
   end
+
+  // DEVIATIONS FROM THE AVERAGE CURRENT
+  // Each phase's deviation of its mean from the average of the phases adds to
+  // its offset. It is zero for a phase that does not take part, and the sum
+  // over the phases that do enters the mean offset.
+  typedef logic signed [DevSumW-1:0] dev_sum_t;
+
+  isum_val_t [NumPhases-1:0] deviation_b_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPhases; p++) begin
+      deviation_b_q[p] <= take_i[p] ? deviation_i[p] : '0;
+    end
+  end
+
+  dev_sum_t [1:0] dev_quad_c_q;
+  dev_sum_t dev_sum_d_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < 2; h++) begin
+      dev_quad_c_q[h] <= dev_sum_t'(deviation_b_q[4*h]) + dev_sum_t'(deviation_b_q[4*h+1]) +
+          dev_sum_t'(deviation_b_q[4*h+2]) + dev_sum_t'(deviation_b_q[4*h+3]);
+    end
+    dev_sum_d_q <= dev_quad_c_q[0] + dev_quad_c_q[1];
+  end
+
+  isum_val_t [NumPhases-1:0] deviation_f;
+  dev_sum_t dev_sum_f;
+
+  ag_cbs_solver_delay #(
+      .Width(NumPhases * ISumW),
+      .Depth(4)
+  ) u_delay_deviation (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(deviation_b_q),
+      .data_o(deviation_f)
+  );
+
+  ag_cbs_solver_delay #(
+      .Width(DevSumW),
+      .Depth(2)
+  ) u_delay_dev_sum (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(dev_sum_d_q),
+      .data_o(dev_sum_f)
+  );
 
   // STAGE 7: OFFSETS
   // Phases that do not take part also enter the extremes as the far end of
@@ -311,108 +340,82 @@ module ag_cbs_solver_offsets
       .data_o(take_f)
   );
 
-  e_t   half_norm;
+  // The ripple and the deviation are added as a - b + deviation in one
+  // three-input add, with a and b picked by the side.
   cur_t half_cur;
-  e_t   [NumPhases-1:0] offset_next;
+  cur_t [NumPhases-1:0] ripple_cur;
+  cur_t [NumPhases-1:0] minuend;
+  cur_t [NumPhases-1:0] subtrahend;
+  cur_t [NumPhases-1:0] current_next;
 
-  assign half_norm = e_t'(duty_prod_f_q[CycW-1:1]);
-  assign half_cur  = cur_t'(kt_prod >>> 17);
+  assign half_cur = cur_t'(kt_prod >>> 17);
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
-      offset_next[p] = high_f_q[p] ? e_t'(norm_prod[p] >>> CycW) - half_norm :
-          half_norm - e_t'(norm_prod[p] >>> CycW);
+      ripple_cur[p]   = cur_t'(cur_prod[p] >>> 16);
+      minuend[p]      = high_f_q[p] ? ripple_cur[p] : half_cur;
+      subtrahend[p]   = high_f_q[p] ? half_cur : ripple_cur[p];
+      current_next[p] = minuend[p] + ~subtrahend[p] + (cur_t'(deviation_f[p]) <<< CurFracW) +
+          cur_t'(1);
     end
   end
 
-  e_t   [NumPhases-1:0] offset_g_q;
-  e_t   [NumPhases-1:0] for_max_g_q;
-  e_t   [NumPhases-1:0] for_min_g_q;
   cur_t [NumPhases-1:0] current_g_q;
+  cur_t [NumPhases-1:0] for_max_g_q;
+  cur_t [NumPhases-1:0] for_min_g_q;
   logic none_g_q;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPhases; p++) begin
-      offset_g_q[p]  <= offset_next[p];
-      for_max_g_q[p] <= take_f[p] ? offset_next[p] : EMin;
-      for_min_g_q[p] <= take_f[p] ? offset_next[p] : EMax;
-      current_g_q[p] <= high_f_q[p] ? cur_t'(cur_prod[p] >>> 16) - half_cur :
-          half_cur - cur_t'(cur_prod[p] >>> 16);
+      current_g_q[p] <= current_next[p];
+      for_max_g_q[p] <= take_f[p] ? current_next[p] : CurMin;
+      for_min_g_q[p] <= take_f[p] ? current_next[p] : CurMax;
     end
     none_g_q <= take_f == '0;
   end
 
-  logic unused_norm;
+  logic unused_cur;
 
   always_comb begin
-    unused_norm = ^{kt_prod[16:0], duty_prod_f_q[0]};
+    unused_cur = ^kt_prod[16:0];
     for (int p = 0; p < NumPhases; p++) begin
-      unused_norm ^= ^{norm_prod[p][CycW-1:0], cur_prod[p][15:0]};
+      unused_cur ^= ^cur_prod[p][15:0];
     end
   end
 
   // STAGES 8 AND 9: LARGEST AND SMALLEST OFFSET, FOUR AND THEN ONE
-  // The extremes are found on the normalized offsets, and the offsets in
-  // current are taken from the same phases, which keeps the compares short.
-  typedef struct packed {
-    e_t         value;
-    phase_idx_t index;
-  } pick_t;
-
-  function automatic pick_t pick_larger(pick_t a, pick_t b);
-    return (b.value > a.value) ? b : a;
+  function automatic cur_t larger(cur_t a, cur_t b);
+    return (b > a) ? b : a;
   endfunction
 
-  function automatic pick_t pick_smaller(pick_t a, pick_t b);
-    return (b.value < a.value) ? b : a;
+  function automatic cur_t smaller(cur_t a, cur_t b);
+    return (b < a) ? b : a;
   endfunction
 
-  pick_t [NumPhases-1:0] max_in;
-  pick_t [NumPhases-1:0] min_in;
-
-  always_comb begin
-    for (int p = 0; p < NumPhases; p++) begin
-      max_in[p] = '{value: for_max_g_q[p], index: phase_idx_t'(p)};
-      min_in[p] = '{value: for_min_g_q[p], index: phase_idx_t'(p)};
-    end
-  end
-
-  pick_t [1:0] max_h_q;
-  pick_t [1:0] min_h_q;
-  e_t    [NumPhases-1:0] offset_h_q;
-  cur_t  [NumPhases-1:0] current_h_q;
+  cur_t [1:0] max_h_q;
+  cur_t [1:0] min_h_q;
+  cur_t [NumPhases-1:0] current_h_q;
   logic none_h_q;
 
   always_ff @(posedge clk_i) begin
     for (int h = 0; h < 2; h++) begin
-      max_h_q[h] <= pick_larger(pick_larger(max_in[4*h], max_in[4*h+1]),
-                                pick_larger(max_in[4*h+2], max_in[4*h+3]));
-      min_h_q[h] <= pick_smaller(pick_smaller(min_in[4*h], min_in[4*h+1]),
-                                 pick_smaller(min_in[4*h+2], min_in[4*h+3]));
+      max_h_q[h] <= larger(larger(for_max_g_q[4*h], for_max_g_q[4*h+1]),
+                           larger(for_max_g_q[4*h+2], for_max_g_q[4*h+3]));
+      min_h_q[h] <= smaller(smaller(for_min_g_q[4*h], for_min_g_q[4*h+1]),
+                            smaller(for_min_g_q[4*h+2], for_min_g_q[4*h+3]));
     end
-    offset_h_q  <= offset_g_q;
     current_h_q <= current_g_q;
     none_h_q    <= none_g_q;
   end
 
-  pick_t max_pick;
-  pick_t min_pick;
-
-  assign max_pick = pick_larger(max_h_q[0], max_h_q[1]);
-  assign min_pick = pick_smaller(min_h_q[0], min_h_q[1]);
-
-  e_t [NumPhases-1:0] offset_i_q;
-  e_t max_i_q;
-  e_t min_i_q;
+  cur_t [NumPhases-1:0] offset_i_q;
   cur_t o_max_i_q;
   cur_t o_min_i_q;
 
   always_ff @(posedge clk_i) begin
-    offset_i_q <= offset_h_q;
-    max_i_q    <= none_h_q ? '0 : max_pick.value;
-    min_i_q    <= none_h_q ? '0 : min_pick.value;
-    o_max_i_q  <= none_h_q ? '0 : current_h_q[max_pick.index];
-    o_min_i_q  <= none_h_q ? '0 : current_h_q[min_pick.index];
+    offset_i_q <= current_h_q;
+    o_max_i_q  <= none_h_q ? '0 : larger(max_h_q[0], max_h_q[1]);
+    o_min_i_q  <= none_h_q ? '0 : smaller(min_h_q[0], min_h_q[1]);
   end
 
   // STAGES 7 TO 9: MEAN OFFSET
@@ -450,7 +453,9 @@ module ag_cbs_solver_offsets
   // products, so that the product by 1 / N gets stages 8 and 9. A term c - h
   // is taken as c + ~h + 1 and h - c as ~c + h + 1. All terms are reduced in
   // carry-save form, and the two halves of the last add are registered apart,
-  // the carry of the low half staying in its top bit.
+  // the carry of the low half staying in its top bit. The sum of the
+  // deviations has no fraction bits, so it shares one word with the count of
+  // the ones.
   word_t cur_term[NumPhases];
   word_t half_term;
   word_t level0[Terms];
@@ -471,7 +476,7 @@ module ag_cbs_solver_offsets
       level0[2*p+1] = ({SumW{keep_high_f_q[p]}} & ~half_term) |
           ({SumW{keep_low_f_q[p]}} & half_term);
     end
-    level0[Terms-1] = word_t'(taken_f_q);
+    level0[Terms-1] = word_t'(taken_f_q) | (word_t'(sum_t'(dev_sum_f)) << CurFracW);
 
     for (int i = 0; i < 5; i++) begin
       {level1[2*i+1], level1[2*i]} = compress(level0[3*i], level0[3*i+1], level0[3*i+2]);
@@ -823,15 +828,13 @@ module ag_cbs_solver_offsets
   );
 
   assign offset_o     = offset_i_q;
-  assign offset_max_o = max_i_q;
-  assign offset_min_o = min_i_q;
   assign o_max_o      = o_max_i_q;
   assign o_min_o      = o_min_i_q;
   assign o_mean_o     = o_mean_i_q;
   assign carried_o    = carried_i_q;
 
   // ASSERTIONS
-  `AG_ASSERT_NEVER(OffsetOrder_A, !$isunknown({max_i_q, min_i_q}) && max_i_q < min_i_q)
+  `AG_ASSERT_NEVER(OffsetOrder_A, !$isunknown({o_max_i_q, o_min_i_q}) && o_max_i_q < o_min_i_q)
 
 
 endmodule

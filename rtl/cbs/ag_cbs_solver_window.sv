@@ -26,9 +26,7 @@ module ag_cbs_solver_window
     input  ival_t                                 i_max_i,
     input  ival_t                                 i_min_i,
     input  isum_val_t                             i_load_i,
-    input  logic signed [NumPhases-1:0][  EW-1:0] offset_i,
-    input  logic signed [         EW-1:0]         offset_max_i,
-    input  logic signed [         EW-1:0]         offset_min_i,
+    input  logic signed [NumPhases-1:0][CurW-1:0] offset_i,        // o_j with its deviation
     input  logic signed [       CurW-1:0]         o_max_i,
     input  logic signed [       CurW-1:0]         o_min_i,
     input  logic signed [       CurW-1:0]         o_mean_i,        // sum of o_j over N
@@ -89,6 +87,8 @@ module ag_cbs_solver_window
   localparam ramp_t RampMin = {1'b1, {(RampW - 1) {1'b0}}};
   localparam tq_t TqMax = {1'b0, {(TqW - 1) {1'b1}}};
   localparam tq_t TqMin = {1'b1, {(TqW - 1) {1'b0}}};
+  localparam e_t EMax = {1'b0, {(EW - 1) {1'b1}}};
+  localparam e_t EMin = {1'b1, {(EW - 1) {1'b0}}};
 
   // The value is in range when its top five bits agree.
   function automatic cur_t cur_sat(logic signed [CurW+3:0] value);
@@ -158,6 +158,40 @@ module ag_cbs_solver_window
   logic unused_cyc;
 
   assign unused_cyc = ^{cyc_m1_prod[15:0], cyc_m2_prod[15:0]};
+
+  // CYCLES PER CURRENT LSB OF BOTH SLOPES, READY IN STAGE 11
+  // 1 / ((m1 + m2) T) is (1 - D) / (m1 T), which turns a phase's drop below
+  // the extreme into cycles of the hold bound.
+  localparam int unsigned UnitProdW = CycFracW + 1 + CycW + 1;  // Q.52
+
+  logic signed [UnitProdW-1:0] unit_prod;
+
+  ag_cbs_solver_mul #(
+      .AW(CycFracW + 1),
+      .BW(CycW + 1)
+  ) u_mul_unit (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, cyc_m1_j[CycFracW-1:0]})),
+      .b_i   (duty_rest_i),
+      .p_o   (unit_prod)
+  );
+
+  logic [CycFracW-1:0] unit_m;
+
+  ag_cbs_solver_delay #(
+      .Width(CycFracW),
+      .Depth(2)
+  ) u_delay_unit (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(unit_prod[CycW+:CycFracW]),
+      .data_o(unit_m)
+  );
+
+  logic unused_unit;
+
+  assign unused_unit = ^{unit_prod[UnitProdW-1:CycW+CycFracW], unit_prod[CycW-1:0]};
 
   // STAGE 10: RAMP MARGINS AND THE CURRENT TO THE RAMP BOUND
   // H_r = N I_MAX - o_max + o_mean - i_load on the high side, and
@@ -304,9 +338,9 @@ module ag_cbs_solver_window
   // rising edge) and 1 - q in the low part (the next one). Low first, e is
   // D - q. A ramp bound that saturates is far beyond every time maximum, so
   // its fraction is taken from the product as it is.
-  e_t [NumPhases-1:0] offset_l;
-  e_t offset_max_l;
-  e_t offset_min_l;
+  cur_t [NumPhases-1:0] offset_l;
+  cur_t o_max_l;
+  cur_t o_min_l;
   logic [NumPhases-1:0][CycW-1:0] phase_l;
   phase_mask_t take_l;
   logic [CycW-1:0] duty_l;
@@ -318,15 +352,15 @@ module ag_cbs_solver_window
   logic signed [XW-1:0] delta_l;
 
   ag_cbs_solver_delay #(
-      .Width(NumPhases * EW + 2 * EW + NumPhases * CycW + NumPhases + 3 * CycW + 1 + 2 * MtW + PeriodW),
+      .Width(NumPhases * CurW + 2 * CurW + NumPhases * CycW + NumPhases + 3 * CycW + 1 + 2 * MtW + PeriodW),
       .Depth(3)
   ) u_delay_side_terms (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i({
         offset_i,
-        offset_max_i,
-        offset_min_i,
+        o_max_i,
+        o_min_i,
         phase_i,
         take_i,
         duty_i,
@@ -338,8 +372,8 @@ module ag_cbs_solver_window
       }),
       .data_o({
         offset_l,
-        offset_max_l,
-        offset_min_l,
+        o_max_l,
+        o_min_l,
         phase_l,
         take_l,
         duty_l,
@@ -382,7 +416,7 @@ module ag_cbs_solver_window
 
   logic limited_m_q;
   e_t [NumPhases-1:0] edge_m_q;
-  e_t [NumPhases-1:0] drop_m_q;  // offset below the extreme, normalized
+  a_t [NumPhases-1:0] drop_m_q;  // offset below the extreme, in current
   logic [CycW:0] rate_m_q;  // 1 - D high first, D low first
   cur_t hr_m_q;
   logic [MtW-1:0] mt_m_q;
@@ -404,7 +438,8 @@ module ag_cbs_solver_window
       end else begin
         edge_m_q[p] <= e_t'(1 << CycW) - e_t'(phase_end[p]);
       end
-      drop_m_q[p] <= high_l_q ? offset_l[p] - offset_max_l : offset_min_l - offset_l[p];
+      drop_m_q[p] <= a_sat((AW + 4)'((high_l_q ? offset_l[p] - o_max_l : o_min_l - offset_l[p]) >>>
+                                     (CurFracW - 10)));
     end
     rate_m_q      <= high_l_q ? duty_rest_l : (CycW + 1)'(duty_l);
     hr_m_q        <= high_l_q ? hr_high_l : hr_low_l;
@@ -422,7 +457,25 @@ module ag_cbs_solver_window
 
   assign unused_sq = hr_high_sq[HsqW-1] ^ hr_low_sq[HsqW-1];
 
-  // STAGES 14 AND 15: RATE TIMES EDGE, RAMP BOUND IN TICKS
+  // STAGES 14 AND 15: RATE TIMES EDGE, RAMP BOUND IN TICKS, DROPS IN CYCLES
+  // A drop is normalized here rather than with the offsets, because the
+  // deviations of the phases' means make it a current.
+  logic signed [CycProdW-1:0] drop_cyc[NumPhases];
+
+  for (genvar p = 0; p < NumPhases; p++) begin : g_drop
+    ag_cbs_solver_mul #(
+        .AW     (AW),
+        .BW     (CycFracW),
+        .APieces(3)
+    ) u_mul_drop (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .a_i   (drop_m_q[p]),
+        .b_i   (unit_m),
+        .p_o   (drop_cyc[p])
+    );
+  end
+
   logic signed [RateProdW-1:0] edge_rate[NumPhases];
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_rate
@@ -456,8 +509,6 @@ module ag_cbs_solver_window
 
   e_t [NumPhases-1:0] edge_n_q;
   e_t [NumPhases-1:0] edge_o_q;
-  e_t [NumPhases-1:0] drop_n_q;
-  e_t [NumPhases-1:0] drop_o_q;
   phase_mask_t take_n_q;
   phase_mask_t take_o_q;
   logic [CycW-1:0] duty_prod_n_q;
@@ -471,12 +522,30 @@ module ag_cbs_solver_window
     bound_n_q     <= (hr_m_q > 0) && (ramp_m_q > 0);
     edge_n_q      <= edge_m_q;
     edge_o_q      <= edge_n_q;
-    drop_n_q      <= drop_m_q;
-    drop_o_q      <= drop_n_q;
     take_n_q      <= take_m_q;
     take_o_q      <= take_n_q;
     duty_prod_n_q <= duty_prod_m_q;
     duty_prod_o_q <= duty_prod_n_q;
+  end
+
+  // Each drop in cycles, saturated to the range of the edges. A drop beyond
+  // it leaves the phase in bounds either way.
+  logic signed [CycProdW-RampShift-1:0] drop_wide[NumPhases];
+  e_t [NumPhases-1:0] drop_o;
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      drop_wide[p] = drop_cyc[p][CycProdW-1:RampShift];
+      drop_o[p] = (drop_wide[p] > (CycProdW - RampShift)'(EMax)) ? EMax :
+          (drop_wide[p] < (CycProdW - RampShift)'(EMin)) ? EMin : e_t'(drop_wide[p]);
+    end
+  end
+
+  logic unused_drop_cyc;
+
+  always_comb begin
+    unused_drop_cyc = 1'b0;
+    for (int p = 0; p < NumPhases; p++) unused_drop_cyc ^= ^drop_cyc[p][RampShift-1:0];
   end
 
   // STAGE 16: START NEEDED BEFORE THE EDGE, u = drop + rate e + D (1 - D)
@@ -487,7 +556,7 @@ module ag_cbs_solver_window
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPhases; p++) begin
-      need_p_q[p] <= (EW + 3)'(drop_o_q[p]) + (EW + 3)'(edge_rate[p] >>> CycW) +
+      need_p_q[p] <= (EW + 3)'(drop_o[p]) + (EW + 3)'(edge_rate[p] >>> CycW) +
           (EW + 3)'($signed({1'b0, duty_prod_o_q}));
     end
     edge_p_q <= edge_o_q;

@@ -133,6 +133,7 @@ module ag_top
   // PHASES AND MODULATOR
   duty_t      [NumPhases-1:0]   phase_duty;
   ival_t      [NumPhases-1:0]   iph_avg;
+  isum_val_t  [NumPhases-1:0]   phase_deviation;  // each phase's mean against the average
   phase_mask_t                  active;
   phase_mask_t                  carry;
   phase_idx_t [NumPhases-1:0]   slot;
@@ -382,6 +383,7 @@ module ag_top
     .now_i           (now),
     .cstart_i        (cstart),
     .active_i        (active),
+    .deviation_i     (phase_deviation),
     .period_i        (cfg_dpwm.period),
     .duty_i          (duty),
     .override_state_i(override_state),
@@ -468,7 +470,8 @@ module ag_top
     .slot_o          (slot),
     .n_slots_o       (n_slots),
     .n_active_o      (n_active),
-    .iph_avg_o       (iph_avg)
+    .iph_avg_o       (iph_avg),
+    .deviation_o     (phase_deviation)
   );
 
   // MULTIPHASE DPWM
