@@ -156,14 +156,15 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   /* the interval that vanishes on the curve, on either side */
   detail->curve_s = dp >= 0.0 ? t_off : t_on;
 
-  /* phase offsets at the origin move the window of the sum */
+  /* phase offsets, the ripple at the origin and the deviation of the phase's
+     mean, move the window of the sum */
   if (options->carriers > 0) {
     double k = m1 * m2 / (m1 + m2);
     double period = options->period_s;
     double offset_max = -HUGE_VAL, offset_min = HUGE_VAL, offset_sum = 0.0;
     for (int j = 0; j < options->carriers; j++) {
       double q = carrier_wrap(options->position_s[j] + options->origin_s, period);
-      double offset = carrier_ripple(q, period, duty, m1, m2, k);
+      double offset = carrier_ripple(q, period, duty, m1, m2, k) + options->deviation_a[j];
       if (offset > offset_max) offset_max = offset;
       if (offset < offset_min) offset_min = offset;
       offset_sum += offset;
@@ -196,7 +197,8 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
     double shift = 0.0;
     for (int j = 0; j < options->carriers; j++) {
       double o = carrier_ripple(carrier_wrap(options->position_s[j] + options->origin_s, period),
-                                period, duty, m1, m2, k);
+                                period, duty, m1, m2, k) +
+                 options->deviation_a[j];
       double q = carrier_wrap(options->position_s[j] + ramp, period);
       double edge, excess;
       if (high_first) {

@@ -114,6 +114,8 @@ typedef struct {
   int carriers_run;                   /* the phases run on their carriers from the
                                          sample to the takeover (free interval, hold) */
   double origin_s;                    /* origin less the takeover */
+  double deviation_a[8];              /* each one's mean less the average of the phases,
+                                         summed units (N times the phase's own) */
   double hold_shift_extra_s;          /* added to a hold shift G below zero */
   double level_min_a;                 /* a hold level H below it is cut, one current LSB */
 } model_cbs_options_t;

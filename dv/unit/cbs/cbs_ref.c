@@ -28,6 +28,8 @@ void cbs_ref_pick_carriers(int *period, int *mask, int *position0, int *position
 void cbs_ref_carriers(int period, int mask, int position0, int position1, int position2,
                       int position3, int position4, int position5, int position6, int position7,
                       int takeover_ahead, int origin_ahead, int dead_lh);
+void cbs_ref_deviations(int deviation0, int deviation1, int deviation2, int deviation3,
+                        int deviation4, int deviation5, int deviation6, int deviation7);
 #ifdef __cplusplus
 }
 #endif
@@ -341,6 +343,7 @@ static struct {
   int mask;
   int lead;
   int position[8];
+  int deviation[8];    /* summed-current LSB */
   int takeover_ahead;  /* takeover less the request clock */
   int origin_ahead;    /* origin less the request clock */
 } carriers;
@@ -377,6 +380,15 @@ void cbs_ref_carriers(int period, int mask, int position0, int position1, int po
   carriers.lead = 1 + (dead_lh > 1 ? dead_lh : 1);
 }
 
+/* Each phase's deviation of its mean from the average, N times the phase's
+   own in current LSB, as the phase manager gives it */
+void cbs_ref_deviations(int deviation0, int deviation1, int deviation2, int deviation3,
+                        int deviation4, int deviation5, int deviation6, int deviation7) {
+  int deviations[8] = {deviation0, deviation1, deviation2, deviation3,
+                       deviation4, deviation5, deviation6, deviation7};
+  memcpy(carriers.deviation, deviations, sizeof(deviations));
+}
+
 /* Options for the phases that take part, with every position moved by nudge
    ticks, since a position within a tick of an edge can flip a phase's test */
 static void carrier_options(model_cbs_options_t *options, int nudge) {
@@ -389,6 +401,7 @@ static void carrier_options(model_cbs_options_t *options, int nudge) {
     position = (carriers.position[k] + carriers.takeover_ahead - carriers.lead + nudge) %
                carriers.period;
     if (position < 0) position += carriers.period;
+    options->deviation_a[count] = carriers.deviation[k] * I_LSB;
     options->position_s[count++] = position * TICK_S;
   }
   options->carriers = count;

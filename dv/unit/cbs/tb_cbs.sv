@@ -89,6 +89,16 @@ module tb_cbs;
     input int origin_ahead,
     input int dead_lh
   );
+  import "DPI-C" function void cbs_ref_deviations(
+    input int deviation0,
+    input int deviation1,
+    input int deviation2,
+    input int deviation3,
+    input int deviation4,
+    input int deviation5,
+    input int deviation6,
+    input int deviation7
+  );
   import "DPI-C" function int cbs_ref_count(input int which);
   import "DPI-C" function int cbs_ref_summary();
 
@@ -145,6 +155,8 @@ module tb_cbs;
   phase_mask_t                 active;
   period_t                     period;
   logic         [   DeadW-1:0] dead_lh;
+  isum_val_t    [NumPhases-1:0] deviation;
+  bit                          spread;  // the phases' means lie apart
 
   initial begin
     clk = 1'b0;
@@ -175,6 +187,7 @@ module tb_cbs;
       .active_i  (active),
       .period_i  (period),
       .dead_lh_i (dead_lh),
+      .deviation_i(deviation),
       .early_o   (early),
       .sol_o     (sol)
   );
@@ -407,6 +420,26 @@ module tb_cbs;
       if ($urandom_range(9) == 0) since[k] = Stopped;
     end
     if ($urandom_range(9) == 0) active = '0;
+    pick_deviations();
+  endtask
+
+  // Each active phase's mean is drawn within 7.5 A of the others, and the
+  // solver takes N times it less the sum, as the phase manager gives it.
+  task automatic pick_deviations();
+    int mean[NumPhases], total, count;
+    total = 0;
+    count = 0;
+    for (int k = 0; k < NumPhases; k++) begin
+      mean[k] = (spread && active[k]) ? $urandom_range(80) - 40 : 0;
+      total += mean[k];
+      count += int'(active[k]);
+    end
+    for (int k = 0; k < NumPhases; k++) begin
+      deviation[k] = active[k] ? isum_val_t'(count * mean[k] - total) : '0;
+    end
+    cbs_ref_deviations(int'(deviation[0]), int'(deviation[1]), int'(deviation[2]),
+                       int'(deviation[3]), int'(deviation[4]), int'(deviation[5]),
+                       int'(deviation[6]), int'(deviation[7]));
   endtask
 
   // REQUESTS
@@ -549,6 +582,8 @@ module tb_cbs;
     active    = '0;
     period    = '0;
     dead_lh   = '0;
+    deviation = '0;
+    spread    = test_name == "cbs_solve_spread";
     foreach (since[k]) since[k] = Stopped;
     errors    = 0;
     requests  = 0;
@@ -579,6 +614,11 @@ module tb_cbs;
         need("rounded limited results", cbs_ref_count(CountRuleLimited), 50);
         need("rounded results with the load outside the window", cbs_ref_count(CountRuleLimited - 1),
              5);
+      end
+      "cbs_solve_spread": begin
+        run_configs(KindLimited, 30, 200);
+        minimum = 5_000;
+        need("limited results", cbs_ref_count(CountLimited), 1_000);
       end
       "cbs_solve_few_phases": begin
         run_configs(KindFewPhases, 30, 200);
