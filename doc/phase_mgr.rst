@@ -43,7 +43,7 @@ The unit is split into five modules.
      - Per-phase accumulators, one shared divide-by-count pipeline
    * - ``ag_pm_balance``
      - Latest averages, the two means, trim integrators and proportional path,
-       join cut and carrier-move corrections, trimmed duties
+       join cut and carrier-move corrections, trimmed duties, deviations
    * - ``ag_pm_handover``
      - Ramps of the leaving and incoming phases' targets, the gate-off condition
        and timeout
@@ -122,6 +122,10 @@ Ports
      - out
      - Current of phase p for the DPWM's dead-time compensation (see Cycle
        averages).
+   * - ``deviation_o[p]``
+     - out
+     - Deviation of phase p's mean from the average of the phases, summed-current
+       LSB, for the transient solver's current window (see Deviations)
 
 Configuration
 -------------
@@ -264,6 +268,33 @@ The update is skipped for the first average of a phase after it joins, which
 only seeds A[p], because the mean it would be compared with does not contain
 the phase yet. It is also skipped while M has no phase in it. The trims of idle
 phases are held at zero.
+
+Deviations
+----------
+
+The transient solver bounds each phase's own current in an override, so it
+needs to know how far each phase's mean lies from the average of the phases.
+We give it ``deviation_o[p] = N W[p] - (sum of W over the active phases)``,
+with N = ``n_active_o`` and ``W[p]`` the latest average of phase p from a
+whole window, clean or not. A window is whole when no clock of it had
+``override_busy_i`` high. The window in which an override ends averages only
+the samples after it, over part of a period, so it is never whole.
+
+An override moves every phase by the same current, but each phase resumes its
+carrier at another position than at the takeover, so the deviations of before
+it no longer hold exactly afterwards. Every phase is therefore marked stale in
+each clock of ``override_busy_i``, and the outputs keep the set of before the
+override until every active phase has a whole window after it. The set is
+formed in three clocks from one clock's averages. It is frozen while
+``event_open_i`` is high, so that every request of an event sees the same set.
+A change of ``active_o`` clears the set, and so does a low ``run_i``. Until
+every active phase has a whole window after that, the outputs are zero and the
+solver takes the phases' offsets from their carriers alone. The output of an
+idle phase is always zero.
+
+The windows of the phases close at their own carrier starts, up to one period
+apart, so a change of the common current within a period is read as a small
+deviation.
 
 Loop gains
 ----------

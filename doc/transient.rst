@@ -568,6 +568,9 @@ Besides the request, the solver takes these inputs from the top:
    * - ``dead_lh_i``
      - ``DPWM_DEAD`` low-to-high dead time as committed
      - start of each phase's high side in its carrier
+   * - ``deviation_i``
+     - phase manager, each phase's mean against the average
+     - deviations ``b_j`` of the phase offsets
 
 Left unconnected, these inputs take no phase into the bounds or the end
 condition, and the solver behaves as with a window on the average current.
@@ -692,12 +695,25 @@ carrier, and its ripple about its own average is, in summed-current units
   rip(q) = m1 q - k T / 2          for q <  D T
   rip(q) = k T / 2 - m2 (q - D T)  for q >= D T
 
-so the peak-to-peak ripple of one phase is ``k T / N``. The offset of phase
-``j`` is its ripple at the origin, ``o_j = rip(theta_j(origin))``. Both ramps
-drive every phase the same way, so a phase keeps this offset against the
+so the peak-to-peak ripple of one phase is ``k T / N``. The phases' means
+also differ, by the balance error and by what earlier overrides left. The
+offset of phase ``j`` is its ripple at the origin plus the deviation of its
+mean from the average of the phases, ::
+
+  o_j = rip(theta_j(origin)) + b_j,   b_j = N A_j - (sum of A over the phases)
+
+in summed-current units, with ``A_j`` the phase's mean over a switching
+period as the phase manager measures it (Phase manager, Deviations). Both
+ramps drive every phase the same way, so a phase keeps this offset against the
 average until a hold begins. ``o_max`` and ``o_min`` are the largest and
 smallest ``o_j`` of the phases that take part, and both are zero when none
 does.
+
+The deviations are sampled with the request like the carrier positions. The
+phase manager freezes them while an event is open, so every request of an
+event sees the phases as they were before its takeover. They are zero until
+every active phase has a mean, and the offsets then come from the carriers
+alone.
 
 Switching curve
 ~~~~~~~~~~~~~~~
@@ -890,9 +906,10 @@ is therefore taken from each phase's latest sample moved to its valley, and a
 phase that the hold starts part-way through its on-time after a low interval
 gets back the dead time of the new edge (DPWM, Dead-time compensation).
 
-The bound uses the ripple of the steady carrier, not the sensed phase
-currents, so a balance error between the phases is not seen, and the offsets
-of a re-solve made after a hold has started are still those at the origin. In
+The bound takes each phase's ripple from the steady carrier and its level from
+the mean the phase manager measured before the event, not from the sensed
+phase currents, and the offsets of a re-solve made after a hold has started
+are still those at the origin. In
 a hold each phase keeps its offset at the hold's start less its ripple there,
 plus its ripple as it goes on. The request does not carry the hold's start,
 and offsets taken at the takeover alone leave out that first part, which is
@@ -953,7 +970,11 @@ and so always fits in one part where the average moves.
 ``r_end`` is within half the peak-to-peak ripple of one phase either way
 (about 3.8 A at one phase on the default plant) and is small with eight
 interleaved phases. No per-phase trim follows the override, and the balance
-loop evens the phases after it.
+loop evens the phases after it. Each phase leaves the override with its
+current at the takeover plus the common change, but resumes its carrier at
+another position than at the origin, so its mean moves by up to its own ripple
+against the others. The deviations of the next event take this in once every
+phase has a whole period after the handback.
 
 Saturation and flags
 ~~~~~~~~~~~~~~~~~~~~
@@ -1061,21 +1082,26 @@ four partial products that the subtraction for ``delta'`` adds in, and
 ``s tau^2`` is formed as ``s`` times ``tau^2``. The widest
 product formed in one clock is the end instant times ``1 / T``, 21 by 21 bits.
 
-The sum of the offsets in current for ``o_mean`` is taken in stage 7 from the
-ripple products, beside the offsets themselves, in carry-save form with the
-two halves of its last add registered apart. Its product by ``1 / N`` is then
-formed from registered part products in stages 8 and 9.
+The deviations enter each offset in the same add as the ripple in stage 7,
+and their sum, formed in stages 3 and 4, enters the sum for ``o_mean``. That
+sum is taken in stage 7 from the ripple products, beside the offsets
+themselves, in carry-save form with the two halves of its last add registered
+apart. Its product by ``1 / N`` is then formed from registered part products
+in stages 8 and 9.
 
 Carrier phases are kept in cycles, as fractions of ``T``, so that the modulo
-of every position is the dropping of the integer part. The offsets are kept
-divided by ``(m1 + m2) T``, which leaves ``(1 - D) w - D (1 - D) / 2`` or
-``D (1 - D) / 2 - D w`` for a phase ``w`` cycles past its rising or falling
-edge, and the time each phase needs before its edge is then
-``u_j = drop_j + rate e_j + D (1 - D)`` in cycles, with ``drop_j`` the
-normalized offset below the extreme and ``rate`` equal to ``1 - D`` high first
-and ``D`` low first. No divide is needed per phase.
+of every position is the dropping of the integer part. The offsets and their
+extremes are kept in current. Each phase's offset below the extreme
+(``o_j - o_max`` high first, ``o_min - o_j`` low first) is taken in stage 13
+and divided by ``(m1 + m2) T`` in stages 14 and 15, as its product with
+``(1 - D) / (m1 T)``, which is formed from the ramp bound's ``1 / (m1 T)`` in
+stages 10 and 11. The time each phase needs before its edge is then
+``u_j = drop_j + rate e_j + D (1 - D)`` in cycles, with ``drop_j`` that
+quotient and ``rate`` equal to ``1 - D`` high first and ``D`` low first. A
+drop of more than four cycles is cut to four, which leaves the phase in
+bounds.
 
-The ripple carried to the takeover needs no product per phase either. Up to a
+The ripple carried to the takeover needs no product per phase. Up to a
 constant, ``rip`` of a phase ``w`` cycles into its carrier is
 ``m1 T min(w, D) - m2 T max(w - D, 0)``, so the change over the phases is
 ``m1 T`` times their net high-side cycles less ``m2 T`` times their net
@@ -1144,23 +1170,26 @@ would delay the unlimited instants by nine clocks.
    * - 4 to 9
      - ``s tau^2`` (4), ``Q'`` summed (5) and saturated (6), ``delta'^2`` (6);
        carrier phases at the origin, the takeover and the sample (4), ripple
-       products (5 and 6), offsets normalized and in current and their sum
-       (7), their extremes and their mean (8 and 9); ripple carried to the
-       takeover (5 to 9)
+       products (5 and 6), sum of the deviations (3 and 4), offsets with
+       their deviations and their sum (7), their extremes and their mean (8
+       and 9); ripple carried to the takeover (5 to 9)
    * - 7 to 9
      - ``k Q'`` and ``D delta'^2``
    * - 10 and 11
      - ``R_high`` and ``R_low``; reciprocals of ``m1`` and ``m2`` ready (9);
        ramp margins ``H_r`` and ``H_r + delta_t``, ``H_r - delta_t`` of both
-       sides (10); ramp bound in cycles (11 and 12)
+       sides (10); ramp bound in cycles (11 and 12); ``1 / ((m1 + m2) T)``
+       (10 and 11)
    * - 12 and 13
      - side of the curve, operands of the first interval, root normalization and
-       seed (12); ``H_r^2`` of both sides (12); limit test and the carrier edge
-       ``e_j`` of each phase at the ramp bound (13); inverse slopes in fixed
+       seed (12); ``H_r^2`` of both sides (12); limit test, the carrier edge
+       ``e_j`` of each phase at the ramp bound and its drop below the extreme
+       (13); inverse slopes in fixed
        point (13), ``x^2 / m_first`` (to 15), low-side times of the minimum
        on-time rule (to 15)
    * - 14 to 19
-     - rate times edge and the ramp bound in ticks (15), ``u_j`` (16), the
+     - rate times edge, each drop in cycles and the ramp bound in ticks
+       (15), ``u_j`` (16), the
        start each phase allows (17), ``G`` in two steps (18 and 19); ``A``
        (19); root ready (17); ``P`` (18), ``x + P`` (19) and the unlimited
        instants (20 to 23)
