@@ -609,8 +609,10 @@ closed-form bounds, not a copy of them.
 With carriers, ``model_cbs_solve_ex`` applies the rules of the transient note's
 Current window and End condition sections: the offsets at the origin move the
 window of the sum, the hold bound can start the hold earlier (``G``), and the
-summed ripple at the end instant moves the last interval. The solver bench
-passes the carrier positions through ``cbs_ref_carriers``. Because a position
+summed ripple at the end instant moves the last interval. Each phase's
+deviation of its mean from the average adds to its offset. The solver bench
+passes the carrier positions through ``cbs_ref_carriers`` and the deviations
+through ``cbs_ref_deviations``. Because a position
 within a tick of an edge can flip a phase's test, a result that does not match
 is compared again with every position moved by one tick either way.
 
@@ -698,6 +700,11 @@ result, and every test needs half its results checked with carriers.
    * - ``cbs_solve_limited``
      - windows of 3.75 to 20 A a phase, 5% of the loads outside the window
      - 1,000 limited results, 20 with the load outside
+   * - ``cbs_solve_spread``
+     - windows as in ``cbs_solve_limited``, with each active phase's mean drawn
+       within 7.5 A of the others per configuration and ``deviation_i`` driven
+       as the phase manager gives it
+     - 1,000 limited results
    * - ``cbs_solve_few_phases``
      - windows as in ``cbs_solve_limited`` with 1 to 3 phases and 60 to
        120 nH, where the offsets do not cancel in the sum
