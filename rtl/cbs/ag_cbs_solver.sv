@@ -652,7 +652,6 @@ module ag_cbs_solver
   logic signed [TqW-1:0] first_lim;
   logic signed [TqW-1:0] hold_lim;
   logic signed [TqW-1:0] second_lim;
-  logic level_low;
 
   ag_cbs_solver_hold u_hold (
       .clk_i       (clk_i),
@@ -666,8 +665,7 @@ module ag_cbs_solver
       .first_i     (first_limited),
       .first_o     (first_lim),
       .hold_o      (hold_lim),
-      .second_o    (second_lim),
-      .level_low_o (level_low)
+      .second_o    (second_lim)
   );
 
   // STAGES 24 TO 39 AND 47: EARLY RESULT, LIMITS AND RESULT
@@ -712,7 +710,6 @@ module ag_cbs_solver
       .first_lim_i   (first_lim),
       .hold_lim_i    (hold_lim),
       .second_lim_i  (second_lim),
-      .level_low_i   (level_low),
       .on_sol_o      (on_sol),
       .hold_sol_o    (hold_sol),
       .off_sol_o     (off_sol),

@@ -18,13 +18,12 @@ module ag_cbs_solver_hold
     input  logic        [ InvSlopeW-1:0] inv_second_i,
     // Stage 23
     input  logic                         valid_i,
-    input  logic signed [    CurW+3:0] hold_level_i,  // H, not yet saturated
+    input  logic signed [    CurW+3:0] hold_level_i,  // L, not yet saturated
     input  logic signed [       TqW-1:0] first_i,
     // Stage 37
     output logic signed [       TqW-1:0] first_o,
     output logic signed [       TqW-1:0] hold_o,
-    output logic signed [       TqW-1:0] second_o,
-    output logic                         level_low_o    // H below one current LSB
+    output logic signed [       TqW-1:0] second_o
 );
 
   `include "ag_assert.svh"
@@ -42,6 +41,9 @@ module ag_cbs_solver_hold
   localparam int unsigned StLevel = 23;
   localparam int unsigned StRecip = StLevel + 8;  // 1 / H ready
   localparam int unsigned StProduct = StRecip + 4;  // A / H ready
+  localparam int unsigned StRaise = StLevel + 4;  // first ramp's extension ready
+  localparam int unsigned ShortW = CurW;  // unsigned Q18.12 current LSB
+  localparam int unsigned ExtProdW = ShortW + 1 + InvSlopeW;  // Q.36
 
   typedef logic signed [TqW-1:0] tq_t;
   typedef logic signed [AW-1:0] a_t;
@@ -148,7 +150,16 @@ module ag_cbs_solver_hold
   assign level_sat = (hold_level_i[CurW+3:CurW-1] != '0 && hold_level_i[CurW+3:CurW-1] != '1) ?
       (hold_level_i[CurW+3] ? {1'b1, {(CurW - 1) {1'b0}}} : {1'b0, {(CurW - 1) {1'b1}}}) :
       hold_level_i[CurW-1:0];
-  assign level = (level_sat > 0) ? LevelW'(level_sat) : LevelW'(1);
+  // A level below one current LSB is raised to one LSB, because a hold
+  // under the load only drives the output toward UV.
+  localparam logic signed [CurW-1:0] OneLsb = CurW'(4096);
+
+  logic raise;
+  logic signed [CurW-1:0] level_used;
+
+  assign raise      = level_sat < OneLsb;
+  assign level_used = raise ? OneLsb : level_sat;
+  assign level      = LevelW'(level_used);
 
   ag_newton_recip #(
       .InW  (LevelW),
@@ -168,15 +179,16 @@ module ag_cbs_solver_hold
   // are ready in stage 28 and held to the end.
   logic [InvSumW-1:0] inv_sum_w;
   logic [InvSlopeW-1:0] inv_second_w;
+  logic [InvSlopeW-1:0] inv_first_w;
 
   ag_cbs_solver_delay #(
-      .Width(InvSumW + InvSlopeW),
+      .Width(InvSumW + 2 * InvSlopeW),
       .Depth(StLevel + 1 - 13)
   ) u_delay_inv (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({InvSumW'(inv_first_i) + InvSumW'(inv_second_i), inv_second_i}),
-      .data_o({inv_sum_w, inv_second_w})
+      .data_i({InvSumW'(inv_first_i) + InvSumW'(inv_second_i), inv_second_i, inv_first_i}),
+      .data_o({inv_sum_w, inv_second_w, inv_first_w})
   );
 
   logic signed [CurW-1:0] level_w_q;
@@ -184,12 +196,52 @@ module ag_cbs_solver_hold
   logic [InvSumW-1:0] inv_sum_x_q;
   logic [InvSlopeW-1:0] inv_second_x_q;
 
+  // First ramp extended by the raise, (1 - L) / m_first
+  logic [ShortW-1:0] short_w_q;
+
   always_ff @(posedge clk_i) begin
-    level_w_q      <= level_sat;
+    level_w_q      <= level_used;
+    short_w_q      <= raise ? OneLsb - level_sat : '0;
     level_x_q      <= level_w_q;
     inv_sum_x_q    <= inv_sum_w;
     inv_second_x_q <= inv_second_w;
   end
+
+  logic signed [ExtProdW-1:0] ext_prod;
+
+  ag_cbs_solver_mul #(
+      .AW     (ShortW + 1),
+      .BW     (InvSlopeW),
+      .APieces(3),
+      .BPieces(3),
+      .Latency(3)
+  ) u_mul_extension (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ($signed({1'b0, short_w_q})),
+      .b_i   (inv_first_w),
+      .p_o   (ext_prod)
+  );
+
+  // The extension is not negative, and Q.36 turns into Q.4 ticks.
+  tq_t extension;
+  logic [ExtProdW-33:0] ext_ticks;
+
+  assign ext_ticks = ext_prod[ExtProdW-1:32] + (ExtProdW - 32)'(ext_prod[31]);
+
+  ag_cbs_solver_delay #(
+      .Width(TqW),
+      .Depth(StProduct - StRaise)
+  ) u_delay_extension (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i((ext_ticks > (ExtProdW - 32)'(TqMax)) ? TqMax : tq_t'(ext_ticks)),
+      .data_o(extension)
+  );
+
+  logic unused_extension;
+
+  assign unused_extension = ^ext_prod[30:0];
 
   logic signed [LevelProdW-1:0] level_k;
   logic signed [LevelProdW-1:0] level_second;
@@ -267,7 +319,6 @@ module ag_cbs_solver_hold
   logic signed [LevelProdW-1:0] level_k_e;
   logic signed [LevelProdW-1:0] level_second_e;
   tq_t first_e;
-  logic level_low_e;
 
   ag_cbs_solver_delay #(
       .Width(2 * LevelProdW),
@@ -280,43 +331,39 @@ module ag_cbs_solver_hold
   );
 
   ag_cbs_solver_delay #(
-      .Width(TqW + 1),
+      .Width(TqW),
       .Depth(StProduct - StLevel)
   ) u_delay_first (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({first_i, level_sat < CurW'(4096)}),
-      .data_o({first_e, level_low_e})
+      .data_i(first_i),
+      .data_o(first_e)
   );
 
   // Hold in Q.4 ticks: A / H is Q.34, H / (2 k) is Q.36 before the half
   logic signed [HoldProdW:0] hold_wide_q;
   logic signed [LevelProdW-1:0] level_second_q;
   tq_t first_q;
-  logic level_low_q;
 
   always_ff @(posedge clk_i) begin
     hold_wide_q    <= (HoldProdW + 1)'(hold_prod) - ((HoldProdW + 1)'(level_k_e) >>> 3);
     level_second_q <= level_second_e;
-    first_q        <= first_e;
-    level_low_q    <= level_low_e;
+    first_q        <= ((TqW + 1)'(first_e) + (TqW + 1)'(extension) > (TqW + 1)'(TqMax)) ? TqMax :
+        first_e + extension;
   end
 
   tq_t first_f_q;
   tq_t hold_f_q;
   tq_t second_f_q;
-  logic level_low_f_q;
 
   always_ff @(posedge clk_i) begin
     first_f_q     <= first_q;
     hold_f_q      <= tq_round(hold_wide_q, 30);
     second_f_q    <= tq_round((HoldProdW + 1)'(level_second_q), 32);
-    level_low_f_q <= level_low_q;
   end
 
   assign first_o     = first_f_q;
   assign hold_o      = hold_f_q;
   assign second_o    = second_f_q;
-  assign level_low_o = level_low_f_q;
 
 endmodule

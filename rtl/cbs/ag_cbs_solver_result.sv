@@ -32,7 +32,6 @@ module ag_cbs_solver_result
     input  logic signed [         TqW-1:0]        first_lim_i,
     input  logic signed [         TqW-1:0]        hold_lim_i,
     input  logic signed [         TqW-1:0]        second_lim_i,
-    input  logic                                  level_low_i,     // H below one current LSB
     // Stage 39, instants in Q.4 ticks, limited and not negative
     output logic signed [         TqW-1:0]        on_sol_o,
     output logic signed [         TqW-1:0]        hold_sol_o,
@@ -259,13 +258,9 @@ module ag_cbs_solver_result
   assign early_o = early_q;
 
   // STAGE 38: SOLUTION ORDERED AS HIGH AND LOW SIDE, IN TICKS
-  // A level of zero or less leaves no window to ramp into, so the hold runs
-  // to its maximum and the solution is re-solved after it.
   logic signed [TqW-1:0] first_sel;
   logic signed [TqW-1:0] second_sel;
-  logic hold_full;
 
-  assign hold_full  = limited_e && level_low_i;
   assign first_sel  = limited_e ? first_lim_i : first_free_e;
   assign second_sel = limited_e ? second_lim_i : second_free_e;
 
@@ -279,7 +274,6 @@ module ag_cbs_solver_result
   logic [TickW:0] hold_ticks_x_q;
   logic [TickW:0] off_zero_ticks_x_q;
   logic [TickW:0] off_min_ticks_x_q;
-  logic hold_full_x_q;
   logic limited_x_q;
   logic high_x_q;
   logic none_x_q;
@@ -297,11 +291,9 @@ module ag_cbs_solver_result
     off_min_x_q        <= off_min_e;
     on_ticks_x_q       <= to_ticks((TqW + 1)'(high_e ? first_sel : second_sel));
     off_ticks_x_q      <= to_ticks((TqW + 1)'(high_e ? second_sel : first_sel));
-    hold_ticks_x_q     <= !limited_e ? '0 : hold_full ? {1'b1, {TickW{1'b1}}} :
-        to_ticks((TqW + 1)'(hold_lim_i));
+    hold_ticks_x_q     <= !limited_e ? '0 : to_ticks((TqW + 1)'(hold_lim_i));
     off_zero_ticks_x_q <= to_ticks((TqW + 1)'(off_zero_e));
     off_min_ticks_x_q  <= to_ticks((TqW + 1)'(off_min_e));
-    hold_full_x_q      <= hold_full;
     limited_x_q        <= limited_e;
     high_x_q           <= high_e;
     none_x_q           <= rad_negative_e || no_solution_e;
@@ -362,7 +354,7 @@ module ag_cbs_solver_result
   always_ff @(posedge clk_i) begin
     on_sol_q      <= to_range(on_rule_exact, over_on_sol, t_on_max_x_q);
     off_sol_q     <= to_range(off_rule_exact, over_off_sol, t_off_max_x_q);
-    hold_sol_q    <= to_range(hold_x_q, over_hold_sol || hold_full_x_q, t_hold_max_x_q);
+    hold_sol_q    <= to_range(hold_x_q, over_hold_sol, t_hold_max_x_q);
     cut_sol_q     <= over_on_sol || over_off_sol || over_hold_sol;
     none_sol_q    <= none_x_q;
     limited_sol_q <= limited_x_q;
