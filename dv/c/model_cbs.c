@@ -245,7 +245,20 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
       t_on = level / m1;
     }
     t_hold = detail->hold_s;
-    if (level <= 0.0 || level < options->level_min_a) {
+    /* a level short of one LSB is raised to it, the first ramp extended to reach it */
+    if (level < options->level_min_a && options->level_raise) {
+      double raise = options->level_min_a - level;
+      detail->hold_raised = 1;
+      level = options->level_min_a;
+      if (high_first) {
+        t_on += raise / m1;
+        t_off = level / m2;
+      } else {
+        t_off += raise / m2;
+        t_on = level / m1;
+      }
+      t_hold = hold_length(high_first, qp, dp, level, m1, m2);
+    } else if (level <= 0.0 || level < options->level_min_a) {
       detail->hold_cut = 1;
       t_hold = plant->t_hold_max_s;
       out->cut = 1;

@@ -117,7 +117,8 @@ typedef struct {
   double deviation_a[8];              /* each one's mean less the average of the phases,
                                          summed units (N times the phase's own) */
   double hold_shift_extra_s;          /* added to a hold shift G below zero */
-  double level_min_a;                 /* a hold level H below it is cut, one current LSB */
+  double level_min_a;                 /* a hold level below it is cut, one current LSB */
+  int level_raise;                    /* a level below level_min_a is raised to it instead */
 } model_cbs_options_t;
 
 typedef struct {
@@ -134,6 +135,7 @@ typedef struct {
   double t_off_raw_s;
   int rounded;        /* 0 to zero, 1 to the minimum on-time, 2 kept, -1 rule not applied */
   int hold_cut;       /* limited with the load alone outside the window */
+  int hold_raised;    /* limited with the level raised to one LSB */
   double offset_max_a; /* largest and smallest phase offset at the origin, summed units */
   double offset_min_a;
   double ramp_margin_a; /* H_r */

@@ -504,6 +504,7 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
   options.second_half = second_half;
   options.min_on_s = cfg.min_on * TICK_S;
   options.level_min_a = I_LSB;
+  options.level_raise = 1;
   carrier_options(&options, 0);
   model_cbs_solve_ex(&cfg.plant, &state, &options, &nominal, &detail);
   model_ticks(&nominal, model_t);
@@ -566,7 +567,7 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
     }
   }
 
-  /* A held level within a tick of G of one current LSB may or may not be cut.
+  /* A held level within a tick of G of one current LSB may or may not be raised.
      The level and the ripple at the hold's start both move with G. */
   level_mins[0] = I_LSB;
   if (nominal.limited && detail.hold_average_a > 0.0 &&
@@ -600,6 +601,11 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
           for (int i = 0; i < 3; i++) {
             int last = i == (trial.high_first ? 2 : 0);
             if (within(dut.t[i], t_model[i])) continue;
+            /* a hold raised to one LSB takes each LSB tick of its charge's
+               rounding as a tick */
+            if (i == 1 && trial_detail.hold_raised &&
+                fabs(dut.t[1] - t_model[1]) <= 4.0 + 0.01 * t_model[1])
+              continue;
             if (last && end_matches(&trial, &trial_detail, &options, &dut)) {
               moved = 1;
               continue;
@@ -687,12 +693,12 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
   else counts[COUNT_LOW_FIRST]++;
   if (nominal.limited) counts[COUNT_LIMITED]++;
   if (nominal.cut) counts[COUNT_CUT]++;
-  if (detail.hold_cut) counts[COUNT_HOLD_CUT]++;
+  if (detail.hold_cut || detail.hold_raised) counts[COUNT_HOLD_CUT]++;
   if (detail.rounded == 0) counts[COUNT_ROUNDED_ZERO]++;
   if (detail.rounded == 1) counts[COUNT_ROUNDED_MIN]++;
   if (nominal.limited && (detail.rounded == 0 || detail.rounded == 1)) {
     counts[COUNT_LIMITED_RULE]++;
-    if (detail.hold_cut) counts[COUNT_RULE_OUTSIDE]++;
+    if (detail.hold_cut || detail.hold_raised) counts[COUNT_RULE_OUTSIDE]++;
   }
   if (detail.rounded == 2) counts[COUNT_ROUND_KEPT]++;
   return failed;

@@ -221,14 +221,20 @@ module tb_cbs;
   // EARLY RESULT CHECK
   // A limited solution's early result already ends its first interval at the
   // window, as the full result does, and holds there. In the second half the
-  // minimum on-time rule can move a low-first result's first interval.
+  // minimum on-time rule can move a low-first result's first interval. A
+  // level raised to one current LSB lengthens the full result's first ramp
+  // only.
   function automatic void check_early(cbs_sol_t first_look, logic second_half);
+    tick_t early_ramp;
+    tick_t full_ramp;
     if (sol.radicand_neg) return;
+    early_ramp = sol.high_first ? first_look.t_on : first_look.t_off;
+    full_ramp  = sol.high_first ? sol.t_on : sol.t_off;
     if (first_look.limited !== sol.limited) begin
       fail($sformatf("cycle %0d: early limited %b, result %b", cycle, first_look.limited,
                      sol.limited));
     end else if (sol.limited && first_look.high_first == sol.high_first && !second_half) begin
-      if (sol.high_first ? first_look.t_on != sol.t_on : first_look.t_off != sol.t_off) begin
+      if (full_ramp < early_ramp) begin
         fail($sformatf("cycle %0d: early first ramp %0d, result %0d", cycle,
                        sol.high_first ? first_look.t_on : first_look.t_off,
                        sol.high_first ? sol.t_on : sol.t_off));
