@@ -604,8 +604,9 @@ window and holds there:
      - ``T_HOLD_MAX`` with ``limited``, zero otherwise
 
 The early instants have not seen the hold's length, the minimum on-time rule of
-the second interval or the end condition, so ``t_on``, ``t_off``, ``t_hold``
-and ``cut`` can differ from the full result. The hold of a limited early
+the second interval, the end condition or a level raised to one LSB (Hold
+bound), so ``t_on``, ``t_off``, ``t_hold`` and ``cut`` can differ from the full
+result. A raised level only lengthens the full result's first ramp. The hold of a limited early
 result only keeps the phases at the window until the full result comes.
 The full result of the same request always follows,
 ``CbsLatency - CbsEarlyLatency`` (23) clocks after the early one, and replaces
@@ -874,9 +875,16 @@ a part period of the hold to the re-solves. The last ramp starts from
 
 ``limited`` is set. The hold bound is applied only when ``H_r`` and ``t_r``
 are both above zero.
-When ``L`` is zero or negative, or below one current LSB (the load alone, or
-the load with the hold's ripple, is outside the window), the hold is
-``T_HOLD_MAX`` and ``cut`` is set. With no phase taking part, ``G``, ``o_mean``
+When ``L`` is below one current LSB (the load alone, or the load with the
+hold's ripple, is outside the window), ``L`` is raised to one LSB and the
+first ramp is lengthened to reach it, by ``(1 - L) / m1`` high first or
+``(1 - L) / m2`` low first, with ``L`` in current LSB. A hold under the load
+would only drive the output toward UV (or OV after a release), so we let the
+phases pass the window by the shortfall instead, ``(1 - L) / N`` a phase. That
+stays within the allowance below wherever the window can carry the load with
+its ripple, and where it cannot, no hold keeps a phase inside it. The hold and
+the last ramp are then taken at one LSB, so the hold usually exceeds
+``T_HOLD_MAX`` and is cut, and the sequencer re-solves at its end. With no phase taking part, ``G``, ``o_mean``
 and ``r`` are zero, the window is the plain ``N I_MAX`` and ``N I_MIN`` and
 ``L`` is ``H``.
 
@@ -1048,7 +1056,7 @@ is split by stage into these files:
      - Unlimited instants
    * - ``rtl/cbs/ag_cbs_solver_hold.sv``
      - 13 to 37
-     - Hold and last ramp of the limited solution
+     - Level raised to one LSB, hold and last ramp of the limited solution
    * - ``rtl/cbs/ag_cbs_solver_result.sv``
      - 24 to 39, 47
      - Early result, minimum on-time rule, maxima and the result
@@ -2242,7 +2250,7 @@ At 5 V in, 1.5 V out and 0.5 MHz with eight phases the ripple is 17.5 A peak
 to peak, and the hold bound allows a level of about 19.2 A a phase under an
 ``I_MAX`` of 36.2 A, and about 25.4 A under 45 A, against the 25 A a phase of
 a full load. A full-load step at that point is then limited to a hold just
-above the load, or cut.
+above the load, or to a hold at one LSB above it that passes the window.
 
 The time maxima bound each solution. The re-solves of the first interval can
 keep extending it past its maximum, because every new result starts a new count,
