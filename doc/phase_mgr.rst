@@ -724,6 +724,12 @@ Z + 8 current LSB.
      - Commit from 8 to 7 with phase 7 blind and a 20-cycle event inside, the
        phase is gated off at exactly H + 129 counted wraps (360 to 380 LSB in
        this model, where its trim is frozen)
+   * - ``pm_deviation``
+     - Four phases at +60, -40, +20 and -40 LSB with the trims held at zero
+       give deviations within 4 LSB a phase of N times each current less the
+       sum, summing to zero, frozen over a 3-cycle event and at its close,
+       taken again within 4 cycles after it, and zero before run and with run low
 
-All seven tests pass in both simulators for seeds 1 to 3, and the whole set
-runs in about 5 seconds in the simulator.
+The first seven tests pass in both simulators for seeds 1 to 3, and the whole
+set runs in about 5 seconds in the simulator. ``pm_deviation`` was run in the
+simulator at seed 1 only.

@@ -33,6 +33,7 @@ module tb_pm;
   phase_idx_t  [NumPhases-1:0] slot;
   phase_cnt_t                  n_slots;
   phase_cnt_t                  n_active;
+  isum_val_t   [NumPhases-1:0] deviation;
 
   ag_phase_mgr dut (
       .clk_i        (clk),
@@ -55,7 +56,8 @@ module tb_pm;
       .carry_o      (carry),
       .slot_o       (slot),
       .n_slots_o    (n_slots),
-      .n_active_o   (n_active)
+      .n_active_o   (n_active),
+      .deviation_o  (deviation)
   );
 
   // CARRIER MODEL
@@ -534,6 +536,77 @@ module tb_pm;
     check(trims_checked > 1000, $sformatf("only %0d trims checked", trims_checked));
   endtask
 
+  // Each active phase's deviation is N times its mean less the sum of the
+  // means. The balance trims are held at zero so the phases stand still, and
+  // the sample noise and the ripple's rounding leave 2 LSB a phase.
+  task automatic check_deviations(string when);
+    int total;
+    real expected;
+    real sum;
+    sum = 0.0;
+    total = 0;
+    for (int p = 0; p < NumPhases; p++) if (active[p]) sum += current[p];
+    for (int p = 0; p < NumPhases; p++) begin
+      if (!active[p]) begin
+        check(deviation[p] == '0, $sformatf("%s: idle phase %0d deviation %0d", when, p,
+                                            deviation[p]));
+        continue;
+      end
+      expected = n_active * current[p] - sum;
+      total += int'(deviation[p]);
+      check(deviation[p] > expected - 4.0 * n_active && deviation[p] < expected + 4.0 * n_active,
+            $sformatf("%s: phase %0d deviation %0d, model %0.1f", when, p, deviation[p], expected));
+    end
+    check(total == 0, $sformatf("%s: deviations sum to %0d", when, total));
+  endtask
+
+  task automatic test_deviation();
+    isum_val_t [NumPhases-1:0] frozen;
+    cfg_core.phases = 4'd4;
+    cfg.bal_trim_max = '0;
+    do_commit();
+    offset[0] = 60.0;
+    offset[1] = -40.0;
+    offset[2] = 20.0;
+    offset[3] = -40.0;
+    load = 400.0;
+    repeat (2) @(negedge clk);
+    check(deviation == '0, "deviations before run");
+    run = 1'b1;
+    wait_cycles(6);
+    @(negedge clk);
+    $display("deviations %0d %0d %0d %0d", deviation[0], deviation[1], deviation[2],
+             deviation[3]);
+    check(deviation[0] > 200 && deviation[1] < -120, "deviations do not show the offsets");
+    check_deviations("after 6 cycles");
+
+    // frozen through an event and kept until whole windows follow it
+    @(negedge clk);
+    event_open = 1'b1;
+    frozen = deviation;
+    for (int c = 0; c < 3 * Period; c++) begin
+      @(negedge clk);
+      check(deviation == frozen, "deviations move in an event");
+    end
+    current[0] = current[0] - 100.0;
+    current[2] = current[2] + 100.0;
+    event_open = 1'b0;
+    @(negedge clk);
+    check(deviation == frozen, "deviations move at the close");
+    wait_cycles(4);
+    @(negedge clk);
+    check(deviation != frozen, "deviations never taken again after the event");
+    check_deviations("after the event");
+    wait_cycles(10);
+    @(negedge clk);
+    check_deviations("10 cycles later");
+
+    // cleared by run low
+    run = 1'b0;
+    repeat (4) @(negedge clk);
+    check(deviation == '0, "deviations kept with run low");
+  endtask
+
   task automatic test_rotate();
     int rotations;
     phase_mask_t prev;
@@ -771,6 +844,7 @@ module tb_pm;
       "pm_commit_hold": test_commit_hold();
       "pm_handover_dead": test_handover_dead();
       "pm_handover_timeout": test_handover_timeout();
+      "pm_deviation": test_deviation();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
