@@ -156,14 +156,15 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
   /* the interval that vanishes on the curve, on either side */
   detail->curve_s = dp >= 0.0 ? t_off : t_on;
 
-  /* phase offsets at the origin move the window of the sum */
+  /* phase offsets, the ripple at the origin and the deviation of the phase's
+     mean, move the window of the sum */
   if (options->carriers > 0) {
     double k = m1 * m2 / (m1 + m2);
     double period = options->period_s;
     double offset_max = -HUGE_VAL, offset_min = HUGE_VAL, offset_sum = 0.0;
     for (int j = 0; j < options->carriers; j++) {
       double q = carrier_wrap(options->position_s[j] + options->origin_s, period);
-      double offset = carrier_ripple(q, period, duty, m1, m2, k);
+      double offset = carrier_ripple(q, period, duty, m1, m2, k) + options->deviation_a[j];
       if (offset > offset_max) offset_max = offset;
       if (offset < offset_min) offset_min = offset;
       offset_sum += offset;
@@ -196,7 +197,8 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
     double shift = 0.0;
     for (int j = 0; j < options->carriers; j++) {
       double o = carrier_ripple(carrier_wrap(options->position_s[j] + options->origin_s, period),
-                                period, duty, m1, m2, k);
+                                period, duty, m1, m2, k) +
+                 options->deviation_a[j];
       double q = carrier_wrap(options->position_s[j] + ramp, period);
       double edge, excess;
       if (high_first) {
@@ -243,7 +245,20 @@ void model_cbs_solve_ex(const model_cbs_plant_t *plant, const model_cbs_state_t 
       t_on = level / m1;
     }
     t_hold = detail->hold_s;
-    if (level <= 0.0 || level < options->level_min_a) {
+    /* a level short of one LSB is raised to it, the first ramp extended to reach it */
+    if (level < options->level_min_a && options->level_raise) {
+      double raise = options->level_min_a - level;
+      detail->hold_raised = 1;
+      level = options->level_min_a;
+      if (high_first) {
+        t_on += raise / m1;
+        t_off = level / m2;
+      } else {
+        t_off += raise / m2;
+        t_on = level / m1;
+      }
+      t_hold = hold_length(high_first, qp, dp, level, m1, m2);
+    } else if (level <= 0.0 || level < options->level_min_a) {
       detail->hold_cut = 1;
       t_hold = plant->t_hold_max_s;
       out->cut = 1;

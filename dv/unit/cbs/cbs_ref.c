@@ -28,6 +28,8 @@ void cbs_ref_pick_carriers(int *period, int *mask, int *position0, int *position
 void cbs_ref_carriers(int period, int mask, int position0, int position1, int position2,
                       int position3, int position4, int position5, int position6, int position7,
                       int takeover_ahead, int origin_ahead, int dead_lh);
+void cbs_ref_deviations(int deviation0, int deviation1, int deviation2, int deviation3,
+                        int deviation4, int deviation5, int deviation6, int deviation7);
 #ifdef __cplusplus
 }
 #endif
@@ -341,6 +343,7 @@ static struct {
   int mask;
   int lead;
   int position[8];
+  int deviation[8];    /* summed-current LSB */
   int takeover_ahead;  /* takeover less the request clock */
   int origin_ahead;    /* origin less the request clock */
 } carriers;
@@ -377,6 +380,15 @@ void cbs_ref_carriers(int period, int mask, int position0, int position1, int po
   carriers.lead = 1 + (dead_lh > 1 ? dead_lh : 1);
 }
 
+/* Each phase's deviation of its mean from the average, N times the phase's
+   own in current LSB, as the phase manager gives it */
+void cbs_ref_deviations(int deviation0, int deviation1, int deviation2, int deviation3,
+                        int deviation4, int deviation5, int deviation6, int deviation7) {
+  int deviations[8] = {deviation0, deviation1, deviation2, deviation3,
+                       deviation4, deviation5, deviation6, deviation7};
+  memcpy(carriers.deviation, deviations, sizeof(deviations));
+}
+
 /* Options for the phases that take part, with every position moved by nudge
    ticks, since a position within a tick of an edge can flip a phase's test */
 static void carrier_options(model_cbs_options_t *options, int nudge) {
@@ -389,6 +401,7 @@ static void carrier_options(model_cbs_options_t *options, int nudge) {
     position = (carriers.position[k] + carriers.takeover_ahead - carriers.lead + nudge) %
                carriers.period;
     if (position < 0) position += carriers.period;
+    options->deviation_a[count] = carriers.deviation[k] * I_LSB;
     options->position_s[count++] = position * TICK_S;
   }
   options->carriers = count;
@@ -491,6 +504,7 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
   options.second_half = second_half;
   options.min_on_s = cfg.min_on * TICK_S;
   options.level_min_a = I_LSB;
+  options.level_raise = 1;
   carrier_options(&options, 0);
   model_cbs_solve_ex(&cfg.plant, &state, &options, &nominal, &detail);
   model_ticks(&nominal, model_t);
@@ -553,7 +567,7 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
     }
   }
 
-  /* A held level within a tick of G of one current LSB may or may not be cut.
+  /* A held level within a tick of G of one current LSB may or may not be raised.
      The level and the ripple at the hold's start both move with G. */
   level_mins[0] = I_LSB;
   if (nominal.limited && detail.hold_average_a > 0.0 &&
@@ -587,6 +601,11 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
           for (int i = 0; i < 3; i++) {
             int last = i == (trial.high_first ? 2 : 0);
             if (within(dut.t[i], t_model[i])) continue;
+            /* a hold raised to one LSB takes each LSB tick of its charge's
+               rounding as a tick */
+            if (i == 1 && trial_detail.hold_raised &&
+                fabs(dut.t[1] - t_model[1]) <= 4.0 + 0.01 * t_model[1])
+              continue;
             if (last && end_matches(&trial, &trial_detail, &options, &dut)) {
               moved = 1;
               continue;
@@ -674,12 +693,12 @@ int cbs_ref_check(int seg, int tau, int code, int isum, int i_load, int second_h
   else counts[COUNT_LOW_FIRST]++;
   if (nominal.limited) counts[COUNT_LIMITED]++;
   if (nominal.cut) counts[COUNT_CUT]++;
-  if (detail.hold_cut) counts[COUNT_HOLD_CUT]++;
+  if (detail.hold_cut || detail.hold_raised) counts[COUNT_HOLD_CUT]++;
   if (detail.rounded == 0) counts[COUNT_ROUNDED_ZERO]++;
   if (detail.rounded == 1) counts[COUNT_ROUNDED_MIN]++;
   if (nominal.limited && (detail.rounded == 0 || detail.rounded == 1)) {
     counts[COUNT_LIMITED_RULE]++;
-    if (detail.hold_cut) counts[COUNT_RULE_OUTSIDE]++;
+    if (detail.hold_cut || detail.hold_raised) counts[COUNT_RULE_OUTSIDE]++;
   }
   if (detail.rounded == 2) counts[COUNT_ROUND_KEPT]++;
   return failed;

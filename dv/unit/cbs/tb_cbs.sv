@@ -89,6 +89,16 @@ module tb_cbs;
     input int origin_ahead,
     input int dead_lh
   );
+  import "DPI-C" function void cbs_ref_deviations(
+    input int deviation0,
+    input int deviation1,
+    input int deviation2,
+    input int deviation3,
+    input int deviation4,
+    input int deviation5,
+    input int deviation6,
+    input int deviation7
+  );
   import "DPI-C" function int cbs_ref_count(input int which);
   import "DPI-C" function int cbs_ref_summary();
 
@@ -145,6 +155,8 @@ module tb_cbs;
   phase_mask_t                 active;
   period_t                     period;
   logic         [   DeadW-1:0] dead_lh;
+  isum_val_t    [NumPhases-1:0] deviation;
+  bit                          spread;  // the phases' means lie apart
 
   initial begin
     clk = 1'b0;
@@ -175,6 +187,7 @@ module tb_cbs;
       .active_i  (active),
       .period_i  (period),
       .dead_lh_i (dead_lh),
+      .deviation_i(deviation),
       .early_o   (early),
       .sol_o     (sol)
   );
@@ -208,14 +221,20 @@ module tb_cbs;
   // EARLY RESULT CHECK
   // A limited solution's early result already ends its first interval at the
   // window, as the full result does, and holds there. In the second half the
-  // minimum on-time rule can move a low-first result's first interval.
+  // minimum on-time rule can move a low-first result's first interval. A
+  // level raised to one current LSB lengthens the full result's first ramp
+  // only.
   function automatic void check_early(cbs_sol_t first_look, logic second_half);
+    tick_t early_ramp;
+    tick_t full_ramp;
     if (sol.radicand_neg) return;
+    early_ramp = sol.high_first ? first_look.t_on : first_look.t_off;
+    full_ramp  = sol.high_first ? sol.t_on : sol.t_off;
     if (first_look.limited !== sol.limited) begin
       fail($sformatf("cycle %0d: early limited %b, result %b", cycle, first_look.limited,
                      sol.limited));
     end else if (sol.limited && first_look.high_first == sol.high_first && !second_half) begin
-      if (sol.high_first ? first_look.t_on != sol.t_on : first_look.t_off != sol.t_off) begin
+      if (full_ramp < early_ramp) begin
         fail($sformatf("cycle %0d: early first ramp %0d, result %0d", cycle,
                        sol.high_first ? first_look.t_on : first_look.t_off,
                        sol.high_first ? sol.t_on : sol.t_off));
@@ -407,6 +426,26 @@ module tb_cbs;
       if ($urandom_range(9) == 0) since[k] = Stopped;
     end
     if ($urandom_range(9) == 0) active = '0;
+    pick_deviations();
+  endtask
+
+  // Each active phase's mean is drawn within 7.5 A of the others, and the
+  // solver takes N times it less the sum, as the phase manager gives it.
+  task automatic pick_deviations();
+    int mean[NumPhases], total, count;
+    total = 0;
+    count = 0;
+    for (int k = 0; k < NumPhases; k++) begin
+      mean[k] = (spread && active[k]) ? $urandom_range(80) - 40 : 0;
+      total += mean[k];
+      count += int'(active[k]);
+    end
+    for (int k = 0; k < NumPhases; k++) begin
+      deviation[k] = active[k] ? isum_val_t'(count * mean[k] - total) : '0;
+    end
+    cbs_ref_deviations(int'(deviation[0]), int'(deviation[1]), int'(deviation[2]),
+                       int'(deviation[3]), int'(deviation[4]), int'(deviation[5]),
+                       int'(deviation[6]), int'(deviation[7]));
   endtask
 
   // REQUESTS
@@ -549,6 +588,8 @@ module tb_cbs;
     active    = '0;
     period    = '0;
     dead_lh   = '0;
+    deviation = '0;
+    spread    = test_name == "cbs_solve_spread";
     foreach (since[k]) since[k] = Stopped;
     errors    = 0;
     requests  = 0;
@@ -579,6 +620,11 @@ module tb_cbs;
         need("rounded limited results", cbs_ref_count(CountRuleLimited), 50);
         need("rounded results with the load outside the window", cbs_ref_count(CountRuleLimited - 1),
              5);
+      end
+      "cbs_solve_spread": begin
+        run_configs(KindLimited, 30, 200);
+        minimum = 5_000;
+        need("limited results", cbs_ref_count(CountLimited), 1_000);
       end
       "cbs_solve_few_phases": begin
         run_configs(KindFewPhases, 30, 200);
