@@ -72,14 +72,19 @@ module ag_dpwm_carrier
   end
 
   // MASTER COUNT
+  // The wrap is decoded a clock ahead into end_q, to keep the period compare
+  // off the carrier start decode that the gate guards wait on.
   period_t master_q;
   period_t master_d;
   period_t period_q;
   period_t period_d;
   logic    at_end;
+  logic    end_q;
+  logic    end_d;
   logic    at_capture;
 
-  assign at_end     = master_q == period_q - period_t'(1);
+  assign at_end     = end_q;
+  assign end_d      = !at_end && (master_q + period_t'(2) == period_q);
   assign at_capture = master_q == period_q - CaptureLead;
   assign master_d   = at_end ? '0 : master_q + period_t'(1);
 
@@ -133,17 +138,20 @@ module ag_dpwm_carrier
 
   // OFFSET STAGE
   period_t [NumPhases-1:0] staged_offset_q;
+  phase_mask_t             staged_zero_q;  // staged offset is zero
   period_t [NumPhases-1:0] offset_q;
   period_t [NumPhases-1:0] offset_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       staged_offset_q <= '0;
+      staged_zero_q   <= '1;
     end else begin
       for (int unsigned p = 0; p < NumPhases; p++) begin
         offset_product_t product;
         product = offset_product_t'(capture_slot_q[p]) * offset_product_t'(capture_step_q);
         staged_offset_q[p] <= period_t'(product >> RecipShift);
+        staged_zero_q[p]   <= period_t'(product >> RecipShift) == '0;
       end
     end
   end
@@ -162,9 +170,21 @@ module ag_dpwm_carrier
   period_t     period_ahead_d;
   period_t     period_ahead_q;
 
+  // CARRIER START DECODE
+  // The match of the count with each offset is registered a clock ahead in
+  // hit_q, so a carrier start is only a select between two flops.
+  phase_mask_t hit_q;
+  phase_mask_t hit_d;
+
   always_comb begin
     for (int unsigned p = 0; p < NumPhases; p++) begin
-      cstart_d[p] = member_d[p] && (master_d == offset_d[p]);
+      if (at_end) begin
+        hit_d[p]    = staged_offset_q[p] == period_t'(1);
+        cstart_d[p] = member_d[p] && staged_zero_q[p];
+      end else begin
+        hit_d[p]    = master_q + period_t'(2) == offset_q[p];
+        cstart_d[p] = member_d[p] && hit_q[p];
+      end
     end
   end
 
@@ -178,6 +198,8 @@ module ag_dpwm_carrier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       master_q <= PeriodMin - CaptureLead;
+      end_q <= 1'b0;
+      hit_q <= '0;
       period_q <= PeriodMin;
       offset_q <= '0;
       member_q <= '0;
@@ -187,6 +209,8 @@ module ag_dpwm_carrier
       period_ahead_q <= PeriodMin;
     end else begin
       master_q <= master_d;
+      end_q <= end_d;
+      hit_q <= hit_d;
       period_q <= period_d;
       offset_q <= offset_d;
       member_q <= member_d;
@@ -209,11 +233,13 @@ module ag_dpwm_carrier
   `AG_ASSERT(MasterInPeriod, master_q < period_q)
   `AG_ASSERT(PeriodInRange, period_q >= PeriodMin && period_q <= PeriodMax)
   `AG_ASSERT(WrapIsMasterZero, wrap_q == (master_q == '0))
+  `AG_ASSERT(EndDecoded, end_q == (master_q == period_q - period_t'(1)))
   `AG_ASSERT_KNOWN(CstartKnown, cstart_q)
   `AG_ASSERT_NEVER(IdleCstart, |(cstart_q & ~member_q))
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_check
     `AG_ASSERT(OffsetInPeriod, offset_q[p] < period_q)
+    `AG_ASSERT(HitDecoded, hit_q[p] == (master_q + period_t'(1) == offset_q[p]))
   end
 
 endmodule
