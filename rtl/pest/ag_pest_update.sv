@@ -88,14 +88,16 @@ module ag_pest_update
 
   // MULTIPLIER
   // Products arrive three steps after their operands are issued, from part
-  // products of the operand halves.
+  // products of the operand halves. The cross products are split again by the
+  // quarters of the low half, to give the part stage margin.
+  localparam int unsigned QuarterW = HalfW / 2;
   mul_t                       mul_a_d;
   mul_t                       mul_b_d;
   mul_t                       mul_a_q;
   mul_t                       mul_b_q;
   logic        [ 2*HalfW-1:0] low_low_q;
-  logic signed [HalfW+TopW:0] low_high_q;
-  logic signed [HalfW+TopW:0] high_low_q;
+  logic signed [QuarterW+TopW:0] low_high_q[2];
+  logic signed [QuarterW+TopW:0] high_low_q[2];
   logic signed [  2*TopW-1:0] high_high_q;
   prod_t                      prod_q;
 
@@ -338,8 +340,8 @@ module ag_pest_update
       mul_a_q       <= '0;
       mul_b_q       <= '0;
       low_low_q     <= '0;
-      low_high_q    <= '0;
-      high_low_q    <= '0;
+      low_high_q    <= '{default: '0};
+      high_low_q    <= '{default: '0};
       high_high_q   <= '0;
       prod_q        <= '0;
       n_slope_q     <= '0;
@@ -375,12 +377,14 @@ module ag_pest_update
       mul_a_q <= mul_a_d;
       mul_b_q <= mul_b_d;
       low_low_q <= mul_a_q[HalfW-1:0] * mul_b_q[HalfW-1:0];
-      low_high_q <= $signed({1'b0, mul_a_q[HalfW-1:0]}) * $signed(mul_b_q[MulW-1:HalfW]);
-      high_low_q <= $signed(mul_a_q[MulW-1:HalfW]) * $signed({1'b0, mul_b_q[HalfW-1:0]});
+      low_high_q[0] <= $signed({1'b0, mul_a_q[QuarterW-1:0]}) * $signed(mul_b_q[MulW-1:HalfW]);
+      low_high_q[1] <= $signed({1'b0, mul_a_q[HalfW-1:QuarterW]}) * $signed(mul_b_q[MulW-1:HalfW]);
+      high_low_q[0] <= $signed(mul_a_q[MulW-1:HalfW]) * $signed({1'b0, mul_b_q[QuarterW-1:0]});
+      high_low_q[1] <= $signed(mul_a_q[MulW-1:HalfW]) * $signed({1'b0, mul_b_q[HalfW-1:QuarterW]});
       high_high_q <= $signed(mul_a_q[MulW-1:HalfW]) * $signed(mul_b_q[MulW-1:HalfW]);
-      prod_q <= $signed(
-          {high_high_q, low_low_q}
-      ) + (ProdW'(low_high_q) <<< HalfW) + (ProdW'(high_low_q) <<< HalfW);
+      prod_q <= $signed({high_high_q, low_low_q}) +
+          (ProdW'(low_high_q[0]) <<< HalfW) + (ProdW'(low_high_q[1]) <<< (HalfW + QuarterW)) +
+          (ProdW'(high_low_q[0]) <<< HalfW) + (ProdW'(high_low_q[1]) <<< (HalfW + QuarterW));
 
       if (step_q == StepIdle && start_i) begin
         meas_q       <= meas_i;
