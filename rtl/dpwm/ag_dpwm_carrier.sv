@@ -123,36 +123,43 @@ module ag_dpwm_carrier
   // start at the stale offset of its idle slot, in step with slot 0, for a
   // whole cycle.
   phase_mask_t capture_member_q;
+  phase_mask_t capture_member_d;
   phase_mask_t member_q;
   phase_mask_t member_d;
+
+  assign capture_member_d = at_capture ? active_i : capture_member_q & active_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_member_q <= '0;
-    end else if (at_capture) begin
-      capture_member_q <= active_i;
     end else begin
-      capture_member_q <= capture_member_q & active_i;
+      capture_member_q <= capture_member_d;
     end
   end
 
   // OFFSET STAGE
   period_t [NumPhases-1:0] staged_offset_q;
-  phase_mask_t             staged_zero_q;  // staged offset is zero
+  phase_mask_t             staged_zero_d;  // staged offset is zero
   period_t [NumPhases-1:0] offset_q;
   period_t [NumPhases-1:0] offset_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       staged_offset_q <= '0;
-      staged_zero_q   <= '1;
     end else begin
       for (int unsigned p = 0; p < NumPhases; p++) begin
         offset_product_t product;
         product = offset_product_t'(capture_slot_q[p]) * offset_product_t'(capture_step_q);
         staged_offset_q[p] <= period_t'(product >> RecipShift);
-        staged_zero_q[p]   <= period_t'(product >> RecipShift) == '0;
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPhases; p++) begin
+      offset_product_t product;
+      product = offset_product_t'(capture_slot_q[p]) * offset_product_t'(capture_step_q);
+      staged_zero_d[p] = period_t'(product >> RecipShift) == '0;
     end
   end
 
@@ -171,22 +178,20 @@ module ag_dpwm_carrier
   period_t     period_ahead_q;
 
   // CARRIER START DECODE
-  // The match of the count with each offset is registered a clock ahead in
-  // hit_q, so a carrier start is only a select between two flops.
-  phase_mask_t hit_q;
+  // The start of the next clock is decoded a clock ahead into start_q, all but
+  // the phase's own active bit, so a carrier start is one gate after the flops.
   phase_mask_t hit_d;
+  phase_mask_t start_q;
+  phase_mask_t start_d;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPhases; p++) begin
-      if (at_end) begin
-        hit_d[p]    = staged_offset_q[p] == period_t'(1);
-        cstart_d[p] = member_d[p] && staged_zero_q[p];
-      end else begin
-        hit_d[p]    = master_q + period_t'(2) == offset_q[p];
-        cstart_d[p] = member_d[p] && hit_q[p];
-      end
+      hit_d[p]   = at_end ? staged_offset_q[p] == period_t'(1) : master_q + period_t'(2) == offset_q[p];
+      start_d[p] = end_d ? capture_member_d[p] && staged_zero_d[p] : member_d[p] && hit_d[p];
     end
   end
+
+  assign cstart_d = start_q & active_i;
 
   assign ahead_d             = master_d >= period_d - AheadLead;
 
@@ -199,7 +204,7 @@ module ag_dpwm_carrier
     if (!rst_ni) begin
       master_q <= PeriodMin - CaptureLead;
       end_q <= 1'b0;
-      hit_q <= '0;
+      start_q <= '0;
       period_q <= PeriodMin;
       offset_q <= '0;
       member_q <= '0;
@@ -210,7 +215,7 @@ module ag_dpwm_carrier
     end else begin
       master_q <= master_d;
       end_q <= end_d;
-      hit_q <= hit_d;
+      start_q <= start_d;
       period_q <= period_d;
       offset_q <= offset_d;
       member_q <= member_d;
@@ -239,7 +244,8 @@ module ag_dpwm_carrier
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_check
     `AG_ASSERT(OffsetInPeriod, offset_q[p] < period_q)
-    `AG_ASSERT(HitDecoded, hit_q[p] == (master_q + period_t'(1) == offset_q[p]))
+    `AG_ASSERT(StartDecoded, start_q[p] == (at_end ? capture_member_q[p] && staged_offset_q[p] == '0 :
+                                           member_q[p] && master_q + period_t'(1) == offset_q[p]))
   end
 
 endmodule
