@@ -72,14 +72,19 @@ module ag_dpwm_carrier
   end
 
   // MASTER COUNT
+  // The wrap is decoded a clock ahead into end_q, to keep the period compare
+  // off the carrier start decode that the gate guards wait on.
   period_t master_q;
   period_t master_d;
   period_t period_q;
   period_t period_d;
   logic    at_end;
+  logic    end_q;
+  logic    end_d;
   logic    at_capture;
 
-  assign at_end     = master_q == period_q - period_t'(1);
+  assign at_end     = end_q;
+  assign end_d      = !at_end && (master_q + period_t'(2) == period_q);
   assign at_capture = master_q == period_q - CaptureLead;
   assign master_d   = at_end ? '0 : master_q + period_t'(1);
 
@@ -118,21 +123,23 @@ module ag_dpwm_carrier
   // start at the stale offset of its idle slot, in step with slot 0, for a
   // whole cycle.
   phase_mask_t capture_member_q;
+  phase_mask_t capture_member_d;
   phase_mask_t member_q;
   phase_mask_t member_d;
+
+  assign capture_member_d = at_capture ? active_i : capture_member_q & active_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_member_q <= '0;
-    end else if (at_capture) begin
-      capture_member_q <= active_i;
     end else begin
-      capture_member_q <= capture_member_q & active_i;
+      capture_member_q <= capture_member_d;
     end
   end
 
   // OFFSET STAGE
   period_t [NumPhases-1:0] staged_offset_q;
+  phase_mask_t             staged_zero_d;  // staged offset is zero
   period_t [NumPhases-1:0] offset_q;
   period_t [NumPhases-1:0] offset_d;
 
@@ -145,6 +152,14 @@ module ag_dpwm_carrier
         product = offset_product_t'(capture_slot_q[p]) * offset_product_t'(capture_step_q);
         staged_offset_q[p] <= period_t'(product >> RecipShift);
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPhases; p++) begin
+      offset_product_t product;
+      product = offset_product_t'(capture_slot_q[p]) * offset_product_t'(capture_step_q);
+      staged_zero_d[p] = period_t'(product >> RecipShift) == '0;
     end
   end
 
@@ -162,11 +177,21 @@ module ag_dpwm_carrier
   period_t     period_ahead_d;
   period_t     period_ahead_q;
 
+  // CARRIER START DECODE
+  // The start of the next clock is decoded a clock ahead into start_q, all but
+  // the phase's own active bit, so a carrier start is one gate after the flops.
+  phase_mask_t hit_d;
+  phase_mask_t start_q;
+  phase_mask_t start_d;
+
   always_comb begin
     for (int unsigned p = 0; p < NumPhases; p++) begin
-      cstart_d[p] = member_d[p] && (master_d == offset_d[p]);
+      hit_d[p]   = at_end ? staged_offset_q[p] == period_t'(1) : master_q + period_t'(2) == offset_q[p];
+      start_d[p] = end_d ? capture_member_d[p] && staged_zero_d[p] : member_d[p] && hit_d[p];
     end
   end
+
+  assign cstart_d = start_q & active_i;
 
   assign ahead_d             = master_d >= period_d - AheadLead;
 
@@ -178,6 +203,8 @@ module ag_dpwm_carrier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       master_q <= PeriodMin - CaptureLead;
+      end_q <= 1'b0;
+      start_q <= '0;
       period_q <= PeriodMin;
       offset_q <= '0;
       member_q <= '0;
@@ -187,6 +214,8 @@ module ag_dpwm_carrier
       period_ahead_q <= PeriodMin;
     end else begin
       master_q <= master_d;
+      end_q <= end_d;
+      start_q <= start_d;
       period_q <= period_d;
       offset_q <= offset_d;
       member_q <= member_d;
@@ -209,11 +238,14 @@ module ag_dpwm_carrier
   `AG_ASSERT(MasterInPeriod, master_q < period_q)
   `AG_ASSERT(PeriodInRange, period_q >= PeriodMin && period_q <= PeriodMax)
   `AG_ASSERT(WrapIsMasterZero, wrap_q == (master_q == '0))
+  `AG_ASSERT(EndDecoded, end_q == (master_q == period_q - period_t'(1)))
   `AG_ASSERT_KNOWN(CstartKnown, cstart_q)
   `AG_ASSERT_NEVER(IdleCstart, |(cstart_q & ~member_q))
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_check
     `AG_ASSERT(OffsetInPeriod, offset_q[p] < period_q)
+    `AG_ASSERT(StartDecoded, start_q[p] == (at_end ? capture_member_q[p] && staged_offset_q[p] == '0 :
+                                           member_q[p] && master_q + period_t'(1) == offset_q[p]))
   end
 
 endmodule
