@@ -26,6 +26,7 @@ module ag_cbs_seq_zero
   localparam int unsigned AlphaSliceW = 6;
   localparam int unsigned FiltFracW = 8;
   localparam int unsigned FiltW = ISumW + FiltFracW + 1;
+  localparam int unsigned GapLowW = FiltW / 2;
   localparam int unsigned StepW = FiltW + AlphaW;
   localparam int unsigned PointW = 14;  // x and y, saturated
   localparam int unsigned CountW = 9;
@@ -117,13 +118,15 @@ module ag_cbs_seq_zero
   // the point pairs i_load with the filtered sum before this beat's update.
   // Where the two are equal, the filtered capacitor current is zero whatever
   // C_eff is programmed. The filter restarts on the trip's own estimate, which
-  // keeps the step's own transient small. The gap, its products with three
-  // 6-bit slices of alpha, two clocks to join them and the update take a
-  // clock each, inside the eight clocks between valid samples.
+  // keeps the step's own transient small. The gap, the products of its two
+  // halves with three 6-bit slices of alpha, three clocks to join them and the
+  // update take a clock each, inside the eight clocks between valid samples.
   filt_t                   filt_q;
   isum_val_t               filt_whole;
   filt_t                   gap_b_q;
   logic      [AlphaW-1:0] alpha_b_q;
+  logic        [GapLowW+AlphaSliceW-1:0] part_low_c_q[3];  // gap halves times each slice
+  logic signed [FiltW-GapLowW+AlphaSliceW:0] part_high_c_q[3];
   logic signed [FiltW+AlphaSliceW:0] step_c_q[3];  // gap times each slice of alpha
   logic signed [StepW-AlphaSliceW-1:0] step_high_d_q;  // the upper two joined
   logic signed [FiltW+AlphaSliceW:0] step_low_d_q;
@@ -132,6 +135,7 @@ module ag_cbs_seq_zero
   logic                    beat_c_q;
   logic                    beat_d_q;
   logic                    beat_e_q;
+  logic                    beat_f_q;
   logic [AlphaSliceW-1:0]  alpha_slice[3];
   point_t                  x_b_q;
   point_t                  y_b_q;
@@ -148,6 +152,8 @@ module ag_cbs_seq_zero
       filt_q    <= '0;
       gap_b_q   <= '0;
       alpha_b_q <= '0;
+      part_low_c_q  <= '{default: '0};
+      part_high_c_q <= '{default: '0};
       step_c_q      <= '{default: '0};
       step_high_d_q <= '0;
       step_low_d_q  <= '0;
@@ -156,6 +162,7 @@ module ag_cbs_seq_zero
       beat_c_q  <= 1'b0;
       beat_d_q  <= 1'b0;
       beat_e_q  <= 1'b0;
+      beat_f_q  <= 1'b0;
       x_b_q     <= '0;
       y_b_q     <= '0;
       ref_q     <= '0;
@@ -166,6 +173,7 @@ module ag_cbs_seq_zero
       beat_c_q <= 1'b0;
       beat_d_q <= 1'b0;
       beat_e_q <= 1'b0;
+      beat_f_q <= 1'b0;
       ref_q    <= ref_i;
       seen_q   <= '0;
     end else begin
@@ -173,6 +181,7 @@ module ag_cbs_seq_zero
       beat_c_q <= beat_b_q;
       beat_d_q <= beat_c_q;
       beat_e_q <= beat_d_q;
+      beat_f_q <= beat_e_q;
       if (beat_a_q) begin
         gap_b_q   <= (FiltW'(isum_a_q) <<< FiltFracW) - filt_q;
         alpha_b_q <= alpha_a_q;
@@ -182,18 +191,25 @@ module ag_cbs_seq_zero
       end
       if (beat_b_q) begin
         for (int i = 0; i < 3; i++) begin
-          step_c_q[i] <= gap_b_q * $signed({1'b0, alpha_slice[i]});
+          part_low_c_q[i]  <= gap_b_q[GapLowW-1:0] * alpha_slice[i];
+          part_high_c_q[i] <= $signed(gap_b_q[FiltW-1:GapLowW]) * $signed({1'b0, alpha_slice[i]});
         end
       end
       if (beat_c_q) begin
+        for (int i = 0; i < 3; i++) begin
+          step_c_q[i] <= ((FiltW + AlphaSliceW + 1)'(part_high_c_q[i]) <<< GapLowW) +
+              (FiltW + AlphaSliceW + 1)'({1'b0, part_low_c_q[i]});
+        end
+      end
+      if (beat_d_q) begin
         step_high_d_q <= ((StepW - AlphaSliceW)'(step_c_q[2]) <<< AlphaSliceW) +
             (StepW - AlphaSliceW)'(step_c_q[1]);
         step_low_d_q  <= step_c_q[0];
       end
-      if (beat_d_q) begin
+      if (beat_e_q) begin
         step_e_q <= (StepW'(step_high_d_q) <<< AlphaSliceW) + StepW'(step_low_d_q);
       end
-      if (beat_e_q) begin
+      if (beat_f_q) begin
         filt_q <= filt_q + FiltW'(step_e_q >>> AlphaFracW);
       end
     end
