@@ -102,8 +102,9 @@ module ag_dpwm_modulator
   owed_t    owed_q;
   owed_t    owed_d;
   owed_t    sum_ticks;
-  owed_t    start_ticks;
   owed_t    excess_ticks;
+  owed_t    sum_pulse;
+  owed_t    full_pulse;
   carrier_t lead_ticks;  // the guard's rise into the pulse
   carrier_t floor_ticks;
   carrier_t limit_ticks;
@@ -111,15 +112,19 @@ module ag_dpwm_modulator
   logic     skip;
   logic     stretch;
 
-  assign lead_ticks   = (dead_lh_i == '0) ? carrier_t'(1) : carrier_t'(dead_lh_i);
-  assign floor_ticks  = carrier_t'(min_on_i) + lead_ticks;
-  assign limit_ticks  = floor_ticks + carrier_t'(dead_comp_i);
-  assign short_zone   = full_ticks < limit_ticks;
-  assign sum_ticks    = owed_t'(full_ticks) + owed_q;
-  assign skip         = short_zone && (sum_ticks < owed_t'(floor_ticks));
-  assign start_ticks  = short_zone ? sum_ticks : owed_t'(full_ticks);
-  assign excess_ticks = start_ticks - owed_t'(limit_ticks);
+  assign lead_ticks  = (dead_lh_i == '0) ? carrier_t'(1) : carrier_t'(dead_lh_i);
+  assign floor_ticks = carrier_t'(min_on_i) + lead_ticks;
+  assign limit_ticks = floor_ticks + carrier_t'(dead_comp_i);
+  assign short_zone  = full_ticks < limit_ticks;
+  assign sum_ticks   = owed_t'(full_ticks) + owed_q;
+  assign skip        = short_zone && (sum_ticks < owed_t'(floor_ticks));
+
+  // Both starts are formed beside the zone compare and picked after it, to
+  // keep the compare off the subtracts. The excess only counts in the zone.
+  assign excess_ticks = sum_ticks - owed_t'(limit_ticks);
   assign stretch      = short_zone && excess_ticks < 0;
+  assign sum_pulse    = sum_ticks - owed_t'(dead_comp_i);
+  assign full_pulse   = owed_t'(full_ticks) - owed_t'(dead_comp_i);
 
   always_comb begin
     if (skip) begin
@@ -129,7 +134,7 @@ module ag_dpwm_modulator
       on_ticks_d = floor_ticks;
       owed_d     = excess_ticks;
     end else begin
-      on_ticks_d = carrier_t'(start_ticks - owed_t'(dead_comp_i));
+      on_ticks_d = carrier_t'(short_zone ? sum_pulse : full_pulse);
       owed_d     = '0;
     end
   end
@@ -205,27 +210,26 @@ module ag_dpwm_modulator
   logic        [OnTimeFracW-1:0] hold_acc_q;
   logic                          hold_carry_q;
   logic        [  HoldTrimW-1:0] hold_trim_q;
-  logic        [  HoldTrimW-1:0] trim_now;
-  trimmed_t                      trimmed;
-  ontime_t                       hold_on;
+  trimmed_t                      trimmed_new;
+  trimmed_t                      trimmed_kept;
+  logic        [OnTimeFracW-1:0] hold_frac_new;
   dither_sum_t                   hold_sum;
-  carrier_t                      hold_ticks;
 
-  assign trim_now = (cstart_next_i || hold_first_i) ? hold_trim_i : hold_trim_q;
-  assign trimmed  = trimmed_t'({2'b00, hold_time_i}) + trimmed_t'(signed'(trim_now));
+  assign trimmed_new  = trimmed_t'({2'b00, hold_time_i}) + trimmed_t'(signed'(hold_trim_i));
+  assign trimmed_kept = trimmed_t'({2'b00, hold_time_i}) + trimmed_t'(signed'(hold_trim_q));
 
+  // The accumulator moves only at a carrier start, which always takes the new trim.
   always_comb begin
-    if (trimmed < 0) begin
-      hold_on = '0;
-    end else if (trimmed > trimmed_t'({2'b00, OnTimeMax})) begin
-      hold_on = OnTimeMax;
+    if (trimmed_new < 0) begin
+      hold_frac_new = '0;
+    end else if (trimmed_new > trimmed_t'({2'b00, OnTimeMax})) begin
+      hold_frac_new = OnTimeMax[OnTimeFracW-1:0];
     end else begin
-      hold_on = ontime_t'(trimmed);
+      hold_frac_new = trimmed_new[OnTimeFracW-1:0];
     end
   end
 
-  assign hold_sum   = dither_sum_t'(hold_acc_q) + dither_sum_t'(hold_on[OnTimeFracW-1:0]);
-  assign hold_ticks = carrier_t'(hold_on[OnTimeW-1:OnTimeFracW]) + carrier_t'(hold_carry_q);
+  assign hold_sum = dither_sum_t'(hold_acc_q) + dither_sum_t'(hold_frac_new);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,16 +255,10 @@ module ag_dpwm_modulator
   // that starts part-way through the pulse after a low interval gives that
   // pulse a new low-to-high edge, and it takes the compensation formed for
   // it, which can lengthen the pulse.
-  localparam int unsigned HoldEndW = CarrierW + 2;
-
-  typedef logic signed [HoldEndW-1:0] hold_end_t;
-
-  logic      [PartialW-1:0] hold_comp_q;
-  logic      [PartialW-1:0] hold_comp;
-  hold_end_t                hold_end;
+  logic [PartialW-1:0] hold_comp_q;
+  logic [PartialW-1:0] hold_comp;
 
   assign hold_comp = hold_start_i ? partial_comp_i : hold_comp_q;
-  assign hold_end  = hold_end_t'({2'b00, hold_ticks}) - hold_end_t'(signed'(hold_comp));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,9 +270,48 @@ module ag_dpwm_modulator
     end
   end
 
+  // HOLD REQUEST
+  // The high side is asked for while carrier < ticks - comp, where ticks is the
+  // clamped hold on-time in whole ticks plus the dither carry. This is tested
+  // as carrier + comp - carry < ticks, and in the clamp's middle range as
+  // 16 (carrier + comp - carry + 1) <= trimmed, so that no add waits for the
+  // clamp. Both trims are tried and the carrier start picks one last, because
+  // its decode arrives late.
+  localparam int unsigned RestW = CarrierW + 3;
+  localparam int unsigned MarginW = TrimmedW + 5;
+  localparam logic signed [RestW-1:0] TicksMax = RestW'(OnTimeMax >> OnTimeFracW);
+
+  typedef logic signed [RestW-1:0] rest_t;
+  typedef logic signed [MarginW-1:0] margin_t;
+
+  rest_t   rest;
+  margin_t rest_scaled;
+  margin_t margin_new;
+  margin_t margin_kept;
+  logic    hold_high_new;
+  logic    hold_high_kept;
+
+  assign rest = rest_t'(carrier_q) + rest_t'(signed'(hold_comp)) - rest_t'(hold_carry_q);
+  assign rest_scaled = (margin_t'(rest) + margin_t'(1)) <<< OnTimeFracW;
+  assign margin_new = margin_t'(hold_time_i) + margin_t'(signed'(hold_trim_i)) - rest_scaled;
+  assign margin_kept = margin_t'(hold_time_i) + margin_t'(signed'(hold_trim_q)) - rest_scaled;
+
+  function automatic logic hold_covers(trimmed_t trimmed, rest_t rest_ticks, margin_t margin);
+    if (trimmed < 0) begin
+      return rest_ticks < 0;
+    end else if (trimmed > trimmed_t'({2'b00, OnTimeMax})) begin
+      return rest_ticks < TicksMax;
+    end else begin
+      return margin >= 0;
+    end
+  endfunction
+
+  assign hold_high_new  = hold_covers(trimmed_new, rest, margin_new);
+  assign hold_high_kept = hold_covers(trimmed_kept, rest, margin_kept);
+
   // REQUESTS
   assign high_o      = armed_q & (carrier_q < on_ticks_q);
-  assign hold_high_o = hold_end_t'({2'b00, carrier_q}) < hold_end;
+  assign hold_high_o = (cstart_next_i || hold_first_i) ? hold_high_new : hold_high_kept;
   assign carrier_o   = carrier_q;
 
   // CHECKS
