@@ -246,6 +246,7 @@ module ag_cbs_seq
       .pre_take_i   (pre_take),
       .dir_up_i     (dir_up),
       .i_base_i     (i_base),
+      .i_base_d_i   (i_base_d),
       .i_work_i     (i_work),
       .load_mean_i  (load_mean),
       .di_cap_i     (tdet_i.di_cap),

@@ -7,6 +7,7 @@ module ag_cbs_seq_land
     input  logic         pre_take_i,     // usable beat while idle, before the trip
     input  logic         dir_up_i,
     input  isum_val_t    i_base_i,       // load before the event
+    input  isum_val_t    i_base_d_i,     // its value in the next clock
     input  isum_val_t    i_work_i,       // working load of the event
     input  isum_val_t    load_mean_i,    // observed load mean
     input  isum_val_t    di_cap_i,       // capacitor fit of the step, with chk
@@ -53,7 +54,6 @@ module ag_cbs_seq_land
   localparam wide_load_t LoadMin = wide_load_t'(ISumMin);
 
   isum_val_t  fit_load;
-  wide_load_t fit_sum;  // not saturated
   logic       fit_over;
   logic       fit_under;
   isum_val_t  fit_base;  // fit_load - i_base, in the estimate's width
@@ -108,18 +108,52 @@ module ag_cbs_seq_land
     end
   end
 
-  // The differences come from the unsaturated sum, and the overflow picks the
-  // saturated fit's own, so the fit's adder runs beside the comparisons
-  // instead of ahead of them.
-  assign fit_sum   = base_wide + wide_load_t'(di_cap_i);
-  assign fit_over  = fit_sum > LoadMax;
-  assign fit_under = fit_sum < LoadMin;
+  // BASE TERMS
+  // The terms of i_base alone are registered from its next value, so that
+  // they match i_base in every clock and the fit's overflow is a plain
+  // comparison of di_cap.
+  wide_load_t room_max_q;  // LoadMax - i_base
+  wide_load_t room_min_q;  // LoadMin - i_base
+  logic       short_max_up_q;
+  logic       short_max_down_q;
+  logic       short_min_up_q;
+  logic       short_min_down_q;
+  logic       base_at_min_q;
+  wide_load_t room_max_d;
+  wide_load_t room_min_d;
+
+  assign room_max_d = LoadMax - wide_load_t'(i_base_d_i);
+  assign room_min_d = LoadMin - wide_load_t'(i_base_d_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_max_q       <= LoadMax;
+      room_min_q       <= LoadMin;
+      short_max_up_q   <= LoadMax < -wide_load_t'(FitMargin);
+      short_max_down_q <= LoadMax > wide_load_t'(FitMargin);
+      short_min_up_q   <= LoadMin < -wide_load_t'(FitMargin);
+      short_min_down_q <= LoadMin > wide_load_t'(FitMargin);
+      base_at_min_q    <= 1'b0;
+    end else begin
+      room_max_q       <= room_max_d;
+      room_min_q       <= room_min_d;
+      short_max_up_q   <= room_max_d < -wide_load_t'(FitMargin);
+      short_max_down_q <= room_max_d > wide_load_t'(FitMargin);
+      short_min_up_q   <= room_min_d < -wide_load_t'(FitMargin);
+      short_min_down_q <= room_min_d > wide_load_t'(FitMargin);
+      base_at_min_q    <= wide_load_t'(i_base_d_i) == LoadMin;
+    end
+  end
+
+  // fit overflow
+  assign fit_over  = wide_load_t'(di_cap_i) > room_max_q;
+  assign fit_under = wide_load_t'(di_cap_i) < room_min_q;
 
   always_comb begin
     if (fit_over) begin
-      fit_base = isum_val_t'(LoadMax - base_wide);
+      fit_base = isum_val_t'(room_max_q);
     end else if (fit_under) begin
-      fit_base = isum_val_t'(LoadMin - base_wide);
+      fit_base = isum_val_t'(room_min_q);
     end else begin
       fit_base = di_cap_i;
     end
@@ -145,16 +179,16 @@ module ag_cbs_seq_land
 
   always_comb begin
     if (dir_up_i) begin
-      short_max     = LoadMax - base_wide < -wide_load_t'(FitMargin);
-      short_min     = LoadMin - base_wide < -wide_load_t'(FitMargin);
+      short_max     = short_max_up_q;
+      short_min     = short_min_up_q;
       short_sum     = wide_load_t'(di_cap_i) < -wide_load_t'(FitMargin);
       mean_max      = LoadMax - land_wide > 0;
       mean_min      = LoadMin - land_wide > 0;
       mean_sum_past = mean_sum > 0;
       land_on_base  = fit_pre < 0;
     end else begin
-      short_max     = LoadMax - base_wide > wide_load_t'(FitMargin);
-      short_min     = LoadMin - base_wide > wide_load_t'(FitMargin);
+      short_max     = short_max_down_q;
+      short_min     = short_min_down_q;
       short_sum     = wide_load_t'(di_cap_i) > wide_load_t'(FitMargin);
       mean_max      = LoadMax - land_wide < 0;
       mean_min      = LoadMin - land_wide < 0;
@@ -286,10 +320,8 @@ module ag_cbs_seq_land
   isum_val_t held_est;
   isum_val_t follow_est;
   isum_val_t land_est;
-  logic      base_at_min;
 
-  assign base_at_min = base_wide == LoadMin;
-  assign fit_est = base_at_min ? isum_val_t'(LoadMin) : fit_base;
+  assign fit_est = base_at_min_q ? isum_val_t'(LoadMin) : fit_base;
   assign base_est = sat_math#(ISumW)::add(pre_mean_q, -i_base_i);
   assign mean_est = sat_math#(ISumW)::add(load_mean_i, -i_base_i);
   assign work_est = sat_math#(ISumW)::add(i_work_i, -i_base_i);
