@@ -39,6 +39,8 @@ module ag_cbs_seq_excess
   localparam int unsigned WholeW = ExcessW - RatioFracW;
   localparam int unsigned OverW = ISumW + 1;
   localparam int unsigned OverProdW = OverW + InvPartW + 1;
+  localparam int unsigned InvHalfW = InvPartW / 2;
+  localparam int unsigned HalfProdW = OverW + InvHalfW + 1;
   localparam int unsigned AgeW = 8;
   localparam int unsigned DriftW = ExcessW + AgeW;
 
@@ -205,7 +207,9 @@ module ag_cbs_seq_excess
   over_t                        over_a;
   short_age_t                   age_a_q;
   logic                         beat_a_q;
-  logic signed  [OverProdW-1:0] over_b_q;
+  logic signed  [HalfProdW-1:0] over_low_b_q;
+  logic signed  [HalfProdW-1:0] over_high_b_q;
+  logic signed  [OverProdW-1:0] over_b;
   logic signed  [   DriftW-1:0] drift_b_q;
   logic                         beat_b_q;
   excess_t                      over_c_q;
@@ -243,6 +247,11 @@ module ag_cbs_seq_excess
     endcase
   end
   assign inv_removing = dir_up_i ? inv_m2_q : inv_m1_q;
+
+  // The product is registered in two halves of the inverse slope and joined
+  // ahead of the saturation, to keep the pick and the select of the slope
+  // off a full-width multiply.
+  assign over_b = (OverProdW'(over_high_b_q) <<< InvHalfW) + OverProdW'(over_low_b_q);
 
   // A rebase drops the beats still in the pipe, which were taken against the
   // old load. Until the rebasing beat comes through, the added count alone
@@ -295,7 +304,8 @@ module ag_cbs_seq_excess
       pick_a_q      <= ExcessAtMean;
       age_a_q       <= '0;
       beat_a_q      <= 1'b0;
-      over_b_q      <= '0;
+      over_low_b_q  <= '0;
+      over_high_b_q <= '0;
       drift_b_q     <= '0;
       beat_b_q      <= 1'b0;
       over_c_q      <= '0;
@@ -325,10 +335,11 @@ module ag_cbs_seq_excess
       pick_a_q      <= pick_i;
       age_a_q       <= age_short + AgeLead;
       beat_a_q      <= sample_i && !clear_i;
-      over_b_q      <= OverProdW'(over_a) * $signed({1'b0, inv_removing});
+      over_low_b_q  <= HalfProdW'(over_a) * $signed({1'b0, inv_removing[InvHalfW-1:0]});
+      over_high_b_q <= HalfProdW'(over_a) * $signed({1'b0, inv_removing[InvPartW-1:InvHalfW]});
       drift_b_q     <= DriftW'(step_q) * $signed({1'b0, age_a_q});
       beat_b_q      <= beat_a_q && !clear_i && !rebase_i;
-      over_c_q      <= excess_sat(DriftW'(over_b_q));
+      over_c_q      <= excess_sat(DriftW'(over_b));
       drift_c_q     <= excess_sat(drift_b_q);
       beat_c_q      <= beat_b_q && !clear_i && !rebase_i;
       above_q       <= above_d;
