@@ -230,8 +230,9 @@ module ag_cbs_solver_average
   logic signed [HalfProdW-1:0] half_prod;
 
   ag_cbs_solver_mul #(
-      .AW(NwProdW),
-      .BW(CycW)
+      .AW     (NwProdW),
+      .BW     (CycW),
+      .APieces(3)
   ) u_mul_half (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
