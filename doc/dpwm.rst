@@ -630,8 +630,9 @@ DPWM therefore forms that term from the latest valid sample of ``vout_i``::
   f = ((v - vref) * floor(inv_vin * P / 2^14)) >> 15
 
 in ticks with 4 fraction bits, with ``v - vref`` limited to +/-2047 LSB and
-``f`` to +/-1023. The product ``inv_vin * P`` is registered in the background,
-and ``f`` follows a sample three cycles after its beat. The value of
+``f`` to +/-1023. The product ``inv_vin * P`` is registered in the background
+and follows a change of either three cycles later, and ``f`` follows a sample
+three cycles after its beat. The value of
 ``f`` in the cycle before the hold's first one is kept for the whole hold and
 added to the loop's trim, limited to +/-1023. Every phase takes the sum in
 the hold's first cycle as well as at its carrier starts, so a pulse that the

@@ -39,23 +39,34 @@ module ag_dpwm_hold_ff
   // Vin and the period move slowly, so their product is kept in the
   // background. Both are registered here first, so that the multiplier does
   // not load the carrier's period register, which already drives the gate
-  // guards' paths.
-  logic    [   InvVinW-1:0] inv_vin_q;
-  period_t                  period_q;
-  logic    [ScaleFullW-1:0] scale_full;
-  scale_t                   scale_q;
+  // guards' paths. The product is taken in two halves of inv_vin and
+  // joined a clock later.
+  localparam int unsigned InvLowW = InvVinW / 2;
+  localparam int unsigned InvHighW = InvVinW - InvLowW;
 
-  assign scale_full = ScaleFullW'(inv_vin_q) * ScaleFullW'(period_q);
+  logic    [        InvVinW-1:0] inv_vin_q;
+  period_t                       period_q;
+  logic    [InvLowW+PeriodW-1:0] scale_low_q;
+  logic    [InvHighW+PeriodW-1:0] scale_high_q;
+  logic    [     ScaleFullW-1:0] scale_full;
+  scale_t                        scale_q;
+
+  assign scale_full = ScaleFullW'(scale_low_q) + (ScaleFullW'(scale_high_q) << InvLowW);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inv_vin_q <= '0;
-      period_q  <= '0;
-      scale_q   <= '0;
+      inv_vin_q    <= '0;
+      period_q     <= '0;
+      scale_low_q  <= '0;
+      scale_high_q <= '0;
+      scale_q      <= '0;
     end else begin
-      inv_vin_q <= inv_vin_i;
-      period_q  <= period_i;
-      scale_q   <= scale_t'(scale_full >> ScaleShift);
+      inv_vin_q    <= inv_vin_i;
+      period_q     <= period_i;
+      scale_low_q  <= (InvLowW + PeriodW)'(inv_vin_q[InvLowW-1:0]) * (InvLowW + PeriodW)'(period_q);
+      scale_high_q <= (InvHighW + PeriodW)'(inv_vin_q[InvVinW-1:InvLowW]) *
+          (InvHighW + PeriodW)'(period_q);
+      scale_q      <= scale_t'(scale_full >> ScaleShift);
     end
   end
 
