@@ -208,7 +208,11 @@ module ag_tdet_observer
   localparam int unsigned AlphaPartW = (AlphaW + AlphaParts - 1) / AlphaParts;
   localparam int unsigned AlphaTopW = AlphaW - (AlphaParts - 1) * AlphaPartW;
 
-  typedef logic signed [EW+AlphaPartW:0] part_t;
+  localparam int unsigned ELowW = EW / 2;
+  localparam int unsigned EHighW = EW - ELowW;
+
+  typedef logic [ELowW+AlphaPartW-1:0] part_low_t;
+  typedef logic signed [EHighW+AlphaPartW:0] part_high_t;
 
   logic   [ DtW+RateLowW-1:0] rate_low_s2_q;
   logic   [DtW+RateHighW-1:0] rate_high_s2_q;
@@ -221,7 +225,8 @@ module ag_tdet_observer
   logic                       init_s3_q;
   logic                       push_s3_q;
   vcode_t                     code_s3_q;
-  part_t                      part_s4_q                                      [AlphaParts];
+  part_low_t                  part_low_s4_q                                  [AlphaParts];
+  part_high_t                 part_high_s4_q                                 [AlphaParts];
   logic                       init_s4_q;
   logic                       push_s4_q;
   vcode_t                     code_s4_q;
@@ -247,7 +252,13 @@ module ag_tdet_observer
     end
   end
 
-  // Part i is e times the i-th quarter of the gain.
+  // Part i is e times the i-th piece of the gain, taken in two halves of e.
+  logic       [ ELowW-1:0] e_low_s3;
+  logic signed [EHighW-1:0] e_high_s3;
+
+  assign e_low_s3  = e_s3_q[ELowW-1:0];
+  assign e_high_s3 = e_s3_q[EW-1:ELowW];
+
   always_ff @(posedge clk_i) begin
     if (push_s1_q) begin
       rate_low_s2_q <= (DtW + RateLowW)'(dt_s1_q) * (DtW + RateLowW)'(inv_tau_s1_q[RateLowW-1:0]);
@@ -265,9 +276,13 @@ module ag_tdet_observer
     end
     if (push_s3_q) begin
       for (int i = 0; i < AlphaParts - 1; i++) begin
-        part_s4_q[i] <= e_s3_q * $signed({1'b0, alpha_s3_q[i*AlphaPartW+:AlphaPartW]});
+        part_low_s4_q[i] <= part_low_t'(e_low_s3) *
+            part_low_t'(alpha_s3_q[i*AlphaPartW+:AlphaPartW]);
+        part_high_s4_q[i] <= e_high_s3 * $signed({1'b0, alpha_s3_q[i*AlphaPartW+:AlphaPartW]});
       end
-      part_s4_q[AlphaParts-1] <= e_s3_q * $signed(
+      part_low_s4_q[AlphaParts-1] <= part_low_t'(e_low_s3) *
+          part_low_t'(alpha_s3_q[AlphaW-1-:AlphaTopW]);
+      part_high_s4_q[AlphaParts-1] <= e_high_s3 * $signed(
           {1'b0, AlphaPartW'(alpha_s3_q[AlphaW-1-:AlphaTopW])}
       );
       init_s4_q <= init_s3_q;
@@ -283,7 +298,8 @@ module ag_tdet_observer
   always_comb begin
     update = upd_t'(1 << (InvTauFracW - 1));
     for (int i = 0; i < AlphaParts; i++) begin
-      update = update + (upd_t'(part_s4_q[i]) <<< (i * AlphaPartW));
+      update = update + (upd_t'(part_low_s4_q[i]) <<< (i * AlphaPartW));
+      update = update + (upd_t'(part_high_s4_q[i]) <<< (i * AlphaPartW + ELowW));
     end
     update = update >>> InvTauFracW;
   end
