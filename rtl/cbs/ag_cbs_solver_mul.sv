@@ -6,6 +6,7 @@ module ag_cbs_solver_mul #(
     parameter int unsigned APieces = 2,  // 2 or 3
     parameter int unsigned BPieces = 2,  // 2, or 3 with three pieces of A
     parameter int unsigned Latency = 2,  // 3 adds the two halves of the word apart
+    parameter bit BEarly = 1'b0,  // b_i comes a clock ahead of a_i, with three pieces of A
     localparam int unsigned PW = AW + BW
 ) (
     input  logic                 clk_i,
@@ -96,6 +97,38 @@ module ag_cbs_solver_mul #(
     assign a_mid = a_i[2*PieceW-1:PieceW];
     assign a_top = a_i[AW-1:2*PieceW];
 
+    // Operand B for each piece of A
+    // An early b is registered once for each piece, so that no register
+    // drives the part products of the whole of A.
+    logic        [ BLowW-1:0] b_low_piece [3];
+    logic signed [BHighW-1:0] b_high_piece[3];
+
+    if (BEarly) begin : g_b_copies
+      logic unused_shared;
+
+      assign unused_shared = ^{b_low, b_high};
+
+      for (genvar i = 0; i < 3; i++) begin : g_piece
+        (* keep *) logic [BW-1:0] b_q;
+
+        always_ff @(posedge clk_i) begin
+          b_q <= b_i;
+        end
+
+        assign b_low_piece[i] = b_q[BLowW-1:0];
+        if (BSigned) begin : g_signed
+          assign b_high_piece[i] = $signed(b_q[BW-1:BLowW]);
+        end else begin : g_unsigned
+          assign b_high_piece[i] = $signed({1'b0, b_q[BW-1:BLowW]});
+        end
+      end
+    end else begin : g_b_shared
+      for (genvar i = 0; i < 3; i++) begin : g_piece
+        assign b_low_piece[i]  = b_low;
+        assign b_high_piece[i] = b_high;
+      end
+    end
+
     logic        [PieceW+BLowW-1:0] low_low_q;
     logic        [PieceW+BLowW-1:0] mid_low_q;
     logic signed [    TopW+BLowW:0] top_low_q;
@@ -104,12 +137,12 @@ module ag_cbs_solver_mul #(
     logic signed [ TopW+BHighW-1:0] top_high_q;
 
     always_ff @(posedge clk_i) begin
-      low_low_q  <= a_low * b_low;
-      mid_low_q  <= a_mid * b_low;
-      top_low_q  <= a_top * $signed({1'b0, b_low});
-      low_high_q <= $signed({1'b0, a_low}) * b_high;
-      mid_high_q <= $signed({1'b0, a_mid}) * b_high;
-      top_high_q <= a_top * b_high;
+      low_low_q  <= a_low * b_low_piece[0];
+      mid_low_q  <= a_mid * b_low_piece[1];
+      top_low_q  <= a_top * $signed({1'b0, b_low_piece[2]});
+      low_high_q <= $signed({1'b0, a_low}) * b_high_piece[0];
+      mid_high_q <= $signed({1'b0, a_mid}) * b_high_piece[1];
+      top_high_q <= a_top * b_high_piece[2];
     end
 
     logic signed [PW-1:0] outer;
@@ -211,6 +244,12 @@ module ag_cbs_solver_mul #(
   assign p_o = p_q;
 
   // ASSERTIONS
-  `AG_ASSERT(ProductKnown_A, !$isunknown(a_i) && !$isunknown(b_i) |-> ##Latency !$isunknown(p_o))
+  if (BEarly) begin : g_early_known
+    `AG_ASSERT(ProductKnown_A,
+               !$isunknown(a_i) && !$isunknown($past(b_i)) |-> ##Latency !$isunknown(p_o))
+  end else begin : g_known
+    `AG_ASSERT(ProductKnown_A, !$isunknown(a_i) && !$isunknown(b_i) |-> ##Latency !$isunknown(p_o))
+  end
+  `AG_ASSERT_NEVER(EarlyNeedsThree, BEarly && APieces != 3)
 
 endmodule

@@ -177,16 +177,17 @@ module ag_cbs_solver_window
       .p_o   (unit_prod)
   );
 
-  logic [CycFracW-1:0] unit_m;
+  // The drop multipliers register their own copies of the unit's last stage.
+  logic [CycFracW-1:0] unit_ahead;
 
   ag_cbs_solver_delay #(
       .Width(CycFracW),
-      .Depth(2)
+      .Depth(1)
   ) u_delay_unit (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i(unit_prod[CycW+:CycFracW]),
-      .data_o(unit_m)
+      .data_o(unit_ahead)
   );
 
   logic unused_unit;
@@ -466,12 +467,13 @@ module ag_cbs_solver_window
     ag_cbs_solver_mul #(
         .AW     (AW),
         .BW     (CycFracW),
-        .APieces(3)
+        .APieces(3),
+        .BEarly (1'b1)
     ) u_mul_drop (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (drop_m_q[p]),
-        .b_i   (unit_m),
+        .b_i   (unit_ahead),
         .p_o   (drop_cyc[p])
     );
   end
