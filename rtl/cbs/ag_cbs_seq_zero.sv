@@ -301,6 +301,7 @@ module ag_cbs_seq_zero
   typedef logic signed [SliceW:0] slice_t;  // unsigned slice, sign bit added
 
   sum_t      sx_o_q;
+  (* keep *) sum_t sx_xy_o_q;  // copy of sx_o_q for the products with Sxy
   sum_t      sy_o_q;
   sq_sum_t   sxx_o_q;
   sq_sum_t   sxy_o_q;
@@ -308,6 +309,8 @@ module ag_cbs_seq_zero
   logic      ready_o_q;
   slice_t    x_low;
   logic signed [SumTopW-1:0] x_top;
+  slice_t    x_xy_low;
+  logic signed [SumTopW-1:0] x_xy_top;
   slice_t    y_low;
   logic signed [SumTopW-1:0] y_top;
   slice_t    xx_slice[2];
@@ -318,6 +321,8 @@ module ag_cbs_seq_zero
 
   assign x_low       = $signed({1'b0, sx_o_q[SliceW-1:0]});
   assign x_top       = sx_o_q[SumW-1:SliceW];
+  assign x_xy_low    = $signed({1'b0, sx_xy_o_q[SliceW-1:0]});
+  assign x_xy_top    = sx_xy_o_q[SumW-1:SliceW];
   assign y_low       = $signed({1'b0, sy_o_q[SliceW-1:0]});
   assign y_top       = sy_o_q[SumW-1:SliceW];
   assign xx_slice[0] = $signed({1'b0, sxx_o_q[SliceW-1:0]});
@@ -378,6 +383,7 @@ module ag_cbs_seq_zero
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sx_o_q         <= '0;
+      sx_xy_o_q      <= '0;
       sy_o_q         <= '0;
       sxx_o_q        <= '0;
       sxy_o_q        <= '0;
@@ -419,11 +425,12 @@ module ag_cbs_seq_zero
       // Copy of the sums
       ready_o_q <= take_d_q && !restart_i && n_q >= MinSamples;
       if (take_d_q) begin
-        sx_o_q  <= sum_x_q;
-        sy_o_q  <= sum_y_q;
-        sxx_o_q <= sum_xx_q;
-        sxy_o_q <= sum_xy_q;
-        n_o_q   <= n_q;
+        sx_o_q    <= sum_x_q;
+        sx_xy_o_q <= sum_x_q;
+        sy_o_q    <= sum_y_q;
+        sxx_o_q   <= sum_xx_q;
+        sxy_o_q   <= sum_xy_q;
+        n_o_q     <= n_q;
       end
 
       // Slice products
@@ -431,15 +438,15 @@ module ag_cbs_seq_zero
       for (int i = 0; i < 2; i++) begin
         sy_low_xx_p_q[i] <= MulW'(y_low) * MulW'(xx_slice[i]);
         sy_top_xx_p_q[i] <= MulW'(y_top) * MulW'(xx_slice[i]);
-        sx_low_xy_p_q[i] <= MulW'(x_low) * MulW'(xy_slice[i]);
-        sx_top_xy_p_q[i] <= MulW'(x_top) * MulW'(xy_slice[i]);
+        sx_low_xy_p_q[i] <= MulW'(x_xy_low) * MulW'(xy_slice[i]);
+        sx_top_xy_p_q[i] <= MulW'(x_xy_top) * MulW'(xy_slice[i]);
         n_xy_p_q[i]      <= MulW'(count) * MulW'(xy_slice[i]);
         n_xx_p_q[i]      <= MulW'(count) * MulW'(xx_slice[i]);
       end
       sy_low_xx_p_q[2] <= MulW'(y_low) * MulW'(xx_top);
       sy_top_xx_p_q[2] <= MulW'(y_top) * MulW'(xx_top);
-      sx_low_xy_p_q[2] <= MulW'(x_low) * MulW'(xy_top);
-      sx_top_xy_p_q[2] <= MulW'(x_top) * MulW'(xy_top);
+      sx_low_xy_p_q[2] <= MulW'(x_xy_low) * MulW'(xy_top);
+      sx_top_xy_p_q[2] <= MulW'(x_xy_top) * MulW'(xy_top);
       n_xy_p_q[2]      <= MulW'(count) * MulW'(xy_top);
       n_xx_p_q[2]      <= MulW'(count) * MulW'(xx_top);
       sx_sy_ll_p_q     <= MulW'(x_low) * MulW'(y_low);
