@@ -366,18 +366,18 @@ module ag_cbs_seq_solve
   // PLANT TERMS OF THE REQUEST
   // A landed event's requests take the stage's C from the fit's ratio, so
   // that the landing brings the output to the reference together with the
-  // current to the load. The product is taken in two slices of the ratio,
+  // current to the load. The product is taken in two slices of C_eff,
   // joined and limited a clock later with its flag beside it, so a new ratio
   // applies from the second clock after it. The landing stays marked after
   // the close, so the flag ends with the event and never reaches the first
   // request of the next one.
   localparam int unsigned CProdW = CGainW + CScaleW;
-  localparam int unsigned CLowW = (CScaleW + 1) / 2;
-  localparam int unsigned CHighW = CScaleW - CLowW;
+  localparam int unsigned CLowW = CGainW / 2;
+  localparam int unsigned CHighW = CGainW - CLowW;
 
-  logic [CGainW+CLowW-1:0]  c_low_q;
-  logic [CGainW+CHighW-1:0] c_high_q;
-  logic [CProdW-1:0]        c_prod;
+  logic [CLowW+CScaleW-1:0]  c_low_q;
+  logic [CHighW+CScaleW-1:0] c_high_q;
+  logic [CProdW-1:0]         c_prod;
   logic              c_prod_valid_q;
   logic [CGainW-1:0] c_landed_q;
   logic              c_scaled_q;
@@ -392,9 +392,10 @@ module ag_cbs_seq_solve
       c_landed_q     <= '0;
       c_scaled_q     <= 1'b0;
     end else begin
-      c_low_q        <= (CGainW + CLowW)'(terms_i.c_gain) * (CGainW + CLowW)'(c_scale_i[CLowW-1:0]);
-      c_high_q       <= (CGainW + CHighW)'(terms_i.c_gain) *
-          (CGainW + CHighW)'(c_scale_i[CScaleW-1:CLowW]);
+      c_low_q        <= (CLowW + CScaleW)'(terms_i.c_gain[CLowW-1:0]) *
+          (CLowW + CScaleW)'(c_scale_i);
+      c_high_q       <= (CHighW + CScaleW)'(terms_i.c_gain[CGainW-1:CLowW]) *
+          (CHighW + CScaleW)'(c_scale_i);
       c_prod_valid_q <= c_scale_valid_i && state_i != EvtIdle && !accept_i;
       c_scaled_q     <= c_prod_valid_q && state_i != EvtIdle && !accept_i;
       if (c_prod[CProdW-1:CGainW+CScaleFracW] != '0) begin
