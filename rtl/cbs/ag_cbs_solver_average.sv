@@ -292,25 +292,32 @@ module ag_cbs_solver_average
     end
   end
 
-  // Stage 15: ripple at the takeover, and the constant terms at the hold's start
+  // Stage 15: ripple at the takeover less V times the positions, and the
+  // constant terms at the hold's start
   sum_t ripple_tk_o_q;
   sum_t constant_o_q;  // V times the positions at the takeover, plus n k T / (2 N)
   sum_t half_o;
+  sum_t half_o_q;
 
   assign half_o = sum_t'(half_prod >>> 17);
 
   always_ff @(posedge clk_i) begin
-    ripple_tk_o_q <= ripple_tk_n_q - tk_v_n_q - half_o;
+    ripple_tk_o_q <= ripple_tk_n_q - tk_v_n_q;
+    half_o_q      <= half_o;
     constant_o_q  <= tk_v_n_q + half_o;
   end
 
-  // Stage 16: the same with the ramp bound's fraction
+  // Stage 16: the same with the ramp bound's fraction, and the ripple at the
+  // takeover. The ripple waits for the result in any case, so its second
+  // subtraction takes a stage of the wait.
   sum_t constant_p_q;
   sum_t ramp_w_p_q;
+  sum_t ripple_tk_p_q;
 
   always_ff @(posedge clk_i) begin
-    constant_p_q <= constant_o_q + sum_t'(ramp_v_prod >>> 16);
-    ramp_w_p_q   <= sum_t'(ramp_w_prod >>> 16);
+    constant_p_q  <= constant_o_q + sum_t'(ramp_v_prod >>> 16);
+    ramp_w_p_q    <= sum_t'(ramp_w_prod >>> 16);
+    ripple_tk_p_q <= ripple_tk_o_q - half_o_q;
   end
 
   // Stage 19: high-part terms of each phase for a carry of 0, 1 and 2, whose
@@ -560,11 +567,11 @@ module ag_cbs_solver_average
 
   ag_cbs_solver_delay #(
       .Width(SumW),
-      .Depth(7)
+      .Depth(6)
   ) u_delay_ripple_tk (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i(ripple_tk_o_q),
+      .data_i(ripple_tk_p_q),
       .data_o(ripple_takeover_o)
   );
 
