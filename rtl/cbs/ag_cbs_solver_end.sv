@@ -406,17 +406,27 @@ module ag_cbs_solver_end
   );
 
   // STAGES 40 AND 41: CYCLES FROM THE TAKEOVER TO THE END
-  logic [InvTW-1:0] inv_period_e;
+  // Each product takes its own copy of the delay's last stage, because one
+  // register feeding both missed the clock on its fanout.
+  logic [InvTW-1:0] inv_period_d;
 
   ag_cbs_solver_delay #(
       .Width(InvTW),
-      .Depth(StEnd)
+      .Depth(StEnd - 1)
   ) u_delay_inv_period (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i(inv_period_i),
-      .data_o(inv_period_e)
+      .data_o(inv_period_d)
   );
+
+  (* keep *) logic [InvTW-1:0] inv_period_end_q;
+  (* keep *) logic [InvTW-1:0] inv_period_held_q;
+
+  always_ff @(posedge clk_i) begin
+    inv_period_end_q  <= inv_period_d;
+    inv_period_held_q <= inv_period_d;
+  end
 
   // A limited result also needs the end of its hold, where the last ramp
   // starts from the level held plus the summed ripple there.
@@ -436,8 +446,8 @@ module ag_cbs_solver_end
   logic [CycW-1:0] held_cycles_q;
   logic held_r_q;
 
-  assign end_prod  = EndProdW'(t_sum_q) * EndProdW'(inv_period_e);
-  assign held_prod = EndProdW'(t_held_q) * EndProdW'(inv_period_e);
+  assign end_prod  = EndProdW'(t_sum_q) * EndProdW'(inv_period_end_q);
+  assign held_prod = EndProdW'(t_held_q) * EndProdW'(inv_period_held_q);
 
   // Q.4 ticks times Q0.28 is Q.32
   always_ff @(posedge clk_i) begin
