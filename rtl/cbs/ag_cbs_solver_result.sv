@@ -205,8 +205,13 @@ module ag_cbs_solver_result
 
   // Rounded to whole ticks, with bit TickW set above the tick range
   function automatic logic [TickW:0] to_ticks(logic signed [TqW:0] value);
+    return half_up_to_ticks(value + (TqW + 1)'(8));
+  endfunction
+
+  // The same from a value that already holds the half tick
+  function automatic logic [TickW:0] half_up_to_ticks(logic signed [TqW:0] value);
     logic signed [TqW:0] rounded;
-    rounded = (value + (TqW + 1)'(8)) >>> 4;
+    rounded = value >>> 4;
     if (rounded < 0) begin
       return '0;
     end else if (rounded > (TqW + 1)'({TickW{1'b1}})) begin
@@ -368,22 +373,31 @@ module ag_cbs_solver_result
   assign limited_sol_o = limited_sol_q;
 
   // STAGE 47: LAST INTERVAL MOVED BY THE TOTAL RIPPLE, RESULT
-  logic signed [TqW-1:0] on_end;
-  logic signed [TqW-1:0] off_end;
-  logic signed [TqW-1:0] hold_end;
+  // The half tick that rounds the intervals is added ahead of the delay, to
+  // keep its adder off the move. The sums wrap in the same width, so the
+  // result is that of adding it last.
+  logic signed [TqW:0] on_end;
+  logic signed [TqW:0] off_end;
+  logic signed [TqW:0] hold_end;
   logic cut_end;
   logic none_end;
   logic limited_end;
   logic high_end;
 
   ag_cbs_solver_delay #(
-      .Width(3 * TqW + 4),
+      .Width(3 * TqW + 7),
       .Depth(StChange - StSolution)
   ) u_delay_end (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .data_i({
-        on_sol_q, off_sol_q, hold_sol_q, cut_sol_q, none_sol_q, limited_sol_q, high_sol_q
+        (TqW + 1)'(on_sol_q) + (TqW + 1)'(8),
+        (TqW + 1)'(off_sol_q) + (TqW + 1)'(8),
+        (TqW + 1)'(hold_sol_q) + (TqW + 1)'(8),
+        cut_sol_q,
+        none_sol_q,
+        limited_sol_q,
+        high_sol_q
       }),
       .data_o({on_end, off_end, hold_end, cut_end, none_end, limited_end, high_end})
   );
@@ -411,11 +425,11 @@ module ag_cbs_solver_result
   logic over_on;
   logic over_off;
 
-  assign on_moved     = to_ticks((TqW + 1)'(on_end) +
+  assign on_moved     = half_up_to_ticks(on_end +
                                  (high_end ? '0 : (TqW + 1)'(on_change_i) + (TqW + 1)'(extra_i)));
-  assign off_moved    = to_ticks((TqW + 1)'(off_end) +
+  assign off_moved    = half_up_to_ticks(off_end +
                                  (high_end ? (TqW + 1)'(off_change_i) + (TqW + 1)'(extra_i) : '0));
-  assign hold_rounded = to_ticks((TqW + 1)'(hold_end));
+  assign hold_rounded = half_up_to_ticks(hold_end);
 
   // The hold was limited before, so it cannot round above the tick range.
   logic unused_hold;
