@@ -287,8 +287,8 @@ module ag_cbs_solver_end
   coef_t half_on_s;
   coef_t half_off_s;
   coef_t t_per_n_s;
-  logic [CycW-1:0] duty_s;
-  logic [CycW:0] duty_rest_s;
+  logic [CycW-1:0] duty_r;
+  logic [CycW:0] duty_rest_r;
   logic single_s;
 
   ag_cbs_solver_delay #(
@@ -311,20 +311,32 @@ module ag_cbs_solver_end
       .data_o(t_per_n_s)
   );
 
+  // The duties go to the scale multipliers a clock early, and each
+  // multiplier registers its own copies of them.
   ag_cbs_solver_delay #(
-      .Width(2 * CycW + 2),
-      .Depth(19 - 10)
+      .Width(2 * CycW + 1),
+      .Depth(19 - 10 - 1)
   ) u_delay_coef_duty (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({duty_j_q, duty_rest_j_q, single_j_q}),
-      .data_o({duty_s, duty_rest_s, single_s})
+      .data_i({duty_j_q, duty_rest_j_q}),
+      .data_o({duty_r, duty_rest_r})
+  );
+
+  ag_cbs_solver_delay #(
+      .Width(1),
+      .Depth(19 - 10)
+  ) u_delay_coef_single (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(single_j_q),
+      .data_o(single_s)
   );
 
   localparam int unsigned ScaleProdW = TermCoefW + 1 + CycW + 1;
 
   coef_t plain_s[6];  // high-side time: T / N, cross, half; then the low-side time's
-  logic [CycW:0] scale_s[6];
+  logic [CycW:0] scale_r[6];  // a clock ahead of the plain coefficients
   logic signed [ScaleProdW-1:0] scaled[6];
 
   always_comb begin
@@ -335,8 +347,8 @@ module ag_cbs_solver_end
     plain_s[4] = cross_off_s_q;
     plain_s[5] = half_off_s;
     for (int c = 0; c < 3; c++) begin
-      scale_s[c]   = duty_rest_s;
-      scale_s[c+3] = {1'b0, duty_s};
+      scale_r[c]   = duty_rest_r;
+      scale_r[c+3] = {1'b0, duty_r};
     end
   end
 
@@ -346,12 +358,13 @@ module ag_cbs_solver_end
         .BW     (CycW + 1),
         .APieces(3),
         .BPieces(3),
-        .Latency(3)
+        .Latency(3),
+        .BEarly (1'b1)
     ) u_mul_scale (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   ($signed({1'b0, plain_s[c]})),
-        .b_i   (scale_s[c]),
+        .b_i   (scale_r[c]),
         .p_o   (scaled[c])
     );
   end

@@ -48,18 +48,38 @@ module ag_cbs_solver_mul #(
     localparam int unsigned BPieceW = (BW + 2) / 3;
 
     logic signed [ PieceW:0] a_piece[3];
-    logic signed [BPieceW:0] b_piece[3];
+    logic signed [BPieceW:0] b_piece[3][3];  // by row of A, then piece of B
 
     assign a_piece[0] = $signed({1'b0, a_i[PieceW-1:0]});
     assign a_piece[1] = $signed({1'b0, a_i[2*PieceW-1:PieceW]});
     assign a_piece[2] = $signed({{(3 * PieceW + 1 - AW) {a_i[AW-1]}}, a_i[AW-1:2*PieceW]});
-    assign b_piece[0] = $signed({1'b0, b_i[BPieceW-1:0]});
-    assign b_piece[1] = $signed({1'b0, b_i[2*BPieceW-1:BPieceW]});
 
-    if (BSigned) begin : g_b_top_signed
-      assign b_piece[2] = $signed({{(3 * BPieceW + 1 - BW) {b_i[BW-1]}}, b_i[BW-1:2*BPieceW]});
-    end else begin : g_b_top_unsigned
-      assign b_piece[2] = $signed({{(3 * BPieceW + 1 - BW) {1'b0}}, b_i[BW-1:2*BPieceW]});
+    // An early b is registered once for each row of A, as in the split below.
+    for (genvar i = 0; i < 3; i++) begin : g_b_row
+      logic [BW-1:0] b_row;
+
+      if (BEarly) begin : g_copy
+        (* keep *) logic [BW-1:0] b_q;
+
+        always_ff @(posedge clk_i) begin
+          b_q <= b_i;
+        end
+
+        assign b_row = b_q;
+      end else begin : g_shared
+        assign b_row = b_i;
+      end
+
+      assign b_piece[i][0] = $signed({1'b0, b_row[BPieceW-1:0]});
+      assign b_piece[i][1] = $signed({1'b0, b_row[2*BPieceW-1:BPieceW]});
+
+      if (BSigned) begin : g_b_top_signed
+        assign b_piece[i][2] = $signed(
+            {{(3 * BPieceW + 1 - BW) {b_row[BW-1]}}, b_row[BW-1:2*BPieceW]}
+        );
+      end else begin : g_b_top_unsigned
+        assign b_piece[i][2] = $signed({{(3 * BPieceW + 1 - BW) {1'b0}}, b_row[BW-1:2*BPieceW]});
+      end
     end
 
     // The halves of B serve the other splits only.
@@ -72,7 +92,7 @@ module ag_cbs_solver_mul #(
     always_ff @(posedge clk_i) begin
       for (int i = 0; i < 3; i++) begin
         for (int j = 0; j < 3; j++) begin
-          prod_q[i][j] <= a_piece[i] * b_piece[j];
+          prod_q[i][j] <= a_piece[i] * b_piece[i][j];
         end
       end
     end
