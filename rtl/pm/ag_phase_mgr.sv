@@ -154,6 +154,7 @@ module ag_phase_mgr
       .bal_shift_i   (cfg_i.bal_shift),
       .bal_trim_max_i(cfg_i.bal_trim_max),
       .carry_i       (active),
+      .n_carry_i     (n_active_o),
       .leaving_i     (leaving),
       .joining_i     (joining),
       .start_i       (handover_start),

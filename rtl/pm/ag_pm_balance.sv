@@ -8,6 +8,7 @@ module ag_pm_balance
     input  logic        [          3:0] bal_shift_i,
     input  logic        [    TrimW-2:0] bal_trim_max_i,
     input  phase_mask_t                 carry_i,
+    input  phase_cnt_t                  n_carry_i,  // length of the window carry_i is made from
     input  phase_mask_t                 leaving_i,
     input  phase_mask_t                 joining_i,
     input  logic                        start_i,
@@ -743,7 +744,10 @@ module ag_pm_balance
   phase_mask_t                     level_carry_r_q;
   isum_val_t  [NumPhases-1:0]      deviation_q;
 
-  assign level_count = popcount(carry_i);
+  // The carried set is a window of n_carry_i phases, so its count is taken
+  // from that register instead of a popcount ahead of the products.
+  assign level_count = (n_carry_i > phase_cnt_t'(NumPhases)) ? phase_cnt_t'(NumPhases)
+      : n_carry_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -786,6 +790,7 @@ module ag_pm_balance
   assign deviation_o = deviation_q;
 
   // CHECKS
+  `AG_ASSERT(LevelCountOfCarry, $countones(carry_i) == int'(level_count))
   `AG_ASSERT(TrimMaxFollowsConfig, $past(rst_ni) && $stable(bal_trim_max_i)
                                    |-> trim_max == wide_trim_t'(bal_trim_max_i))
   for (genvar p = 0; p < NumPhases; p++) begin : g_checks
