@@ -808,13 +808,13 @@ stages are registered on both sides. Each phase has two products in one stage,
 11 by 17 bits (the current and ``r``) and 10 by 18 bits (``d`` and ``q``), and
 a four-input add of 30 bits in the next. The released design, which carries
 the graded compensation, met 3.0 ns in synthesis and layout. On this RTL the
-unit's worst synthesis path runs from the dead-time compensation's period into
-the hold voltage term's scale, +24.8 ps at the ideal clock (``make synth``).
-The hold request into a gate guard's timers gives +253.9 ps, because the
-modulator tries both hold trims and the carrier start picks one at the end, and
-pulse skipping gives +575.3 ps. The dead-time compensation's worst is
-+170.2 ps and the hold loop's +268.5 ps. These figures move by up to
-about 200 ps from run to run. The design has not been laid out.
+unit's worst synthesis path is the hold loop's integrator step, +227.8 ps at
+the ideal clock (``make synth``). The hold request into a gate guard's timers
+gives +359.1 ps, because the modulator tries both hold trims and the carrier
+start picks one at the end. The dead-time compensation's worst is +235.0 ps
+and the hold voltage term's +279.8 ps. These figures move by up to about
+300 ps from run to run, as other units change. The design has not been laid
+out.
 
 All 15 tests over seeds 1 to 60 gave 896 of 900 (``make test TEST='dpwm_.*'
 SEED=n``). ``dpwm_dither_restart`` fails at seeds 12, 20, 36 and 46, where a
