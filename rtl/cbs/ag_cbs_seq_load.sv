@@ -158,6 +158,7 @@ module ag_cbs_seq_load
   amps_t      point_amps_q;
   duty_t      point_duty_q;
   cond_t      slope_q;
+  (* keep *) cond_t slope_preset_q;  // copy of slope_q for the preset
   phase_cnt_t n_pre_q;  // active count of the pre-event duty
   step_t      cand_error;
   step_t      learn_moved;
@@ -210,14 +211,15 @@ module ag_cbs_seq_load
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_amps_q   <= '0;
-      cand_duty_q   <= '0;
-      cand_count_q  <= '0;
-      point_valid_q <= 1'b0;
-      point_amps_q  <= '0;
-      point_duty_q  <= '0;
-      slope_q       <= '0;
-      n_pre_q       <= '0;
+      cand_amps_q    <= '0;
+      cand_duty_q    <= '0;
+      cand_count_q   <= '0;
+      point_valid_q  <= 1'b0;
+      point_amps_q   <= '0;
+      point_duty_q   <= '0;
+      slope_q        <= '0;
+      slope_preset_q <= '0;
+      n_pre_q        <= '0;
     end else if (!run_i || vref_moved_i) begin
       cand_count_q  <= '0;
       point_valid_q <= 1'b0;
@@ -235,9 +237,11 @@ module ag_cbs_seq_load
         cand_duty_q <= duty_t'(step_t'({2'b00, cand_duty_q}) + (cand_error >>> CandShift));
         if (judge_q) begin
           if (step_up_q && slope_q != CondMax) begin
-            slope_q <= slope_q + cond_t'(1);
+            slope_q        <= slope_q + cond_t'(1);
+            slope_preset_q <= slope_q + cond_t'(1);
           end else if (step_down_q && slope_q != '0) begin
-            slope_q <= slope_q - cond_t'(1);
+            slope_q        <= slope_q - cond_t'(1);
+            slope_preset_q <= slope_q - cond_t'(1);
           end
         end
         point_valid_q <= 1'b1;
@@ -287,7 +291,7 @@ module ag_cbs_seq_load
   end
 
   assign moved = step_t'({2'b00, hold_q}) + (fresh_q ? slope_step(
-      slope_q, to_share_q - from_share_q
+      slope_preset_q, to_share_q - from_share_q
   ) : '0);
 
   always_comb begin
