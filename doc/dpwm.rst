@@ -805,13 +805,14 @@ the graded compensation, the compensation from the advanced sample, the hold's
 part-way compensation and the skipping on the uncompensated on-time. Their
 stages are registered on both sides. Each phase has two products in one stage,
 11 by 17 bits (the current and ``r``) and 10 by 18 bits (``d`` and ``q``), and
-a four-input add of 30 bits in the next. The released design, which carries
-the graded compensation, met 3.0 ns in synthesis and layout. On this RTL the
-unit's worst synthesis path runs from the phase manager's active mask through
-the carrier start and a modulator's hold on-time into a gate guard's timers,
-+143.0 ps at the ideal clock (``make synth``). The dead-time compensation's
-worst is +266.0 ps and the hold loop's +298.7 ps. These figures move by up to
-about 200 ps from run to run. The design has not been laid out.
+a four-input add of 30 bits in the next.
+
+On the final RTL the unit's worst synthesis path runs from the phase manager's
+active mask through the carrier start and a modulator's hold request into a
+gate guard's timers, -41.7 ps at the ideal clock (``make synth``), and the
+layout of the whole design meets 3.0 ns at both corners (``make pnr``). The
+synthesis figures move by up to about 200 ps from run to run as the rest of the
+design changes.
 
 All 15 tests over seeds 1 to 60 gave 896 of 900 (``make test TEST='dpwm_.*'
 SEED=n``). ``dpwm_dither_restart`` fails at seeds 12, 20, 36 and 46, where a
