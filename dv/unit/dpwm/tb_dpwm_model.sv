@@ -79,6 +79,7 @@ module tb_dpwm_model
   longint valley_base;
   longint peak_base;
   longint sample_peak_base;
+  int ratio_early;  // a clock ahead of ratio
   int ratio;  // slope_down / slope_up, Q2.16
   int sample[NumPhases];
   int age[NumPhases];
@@ -226,6 +227,7 @@ module tb_dpwm_model
       valley_base     <= 0;
       peak_base       <= 0;
       sample_peak_base <= 0;
+      ratio_early     <= 0;
       ratio           <= 0;
       low_interval    <= 0;
       for (int p = 0; p < NumPhases; p++) begin
@@ -283,8 +285,9 @@ module tb_dpwm_model
       valley_base   <= half_ticks + 1024;
       peak_base     <= 1024 - half_ticks;
       sample_peak_base <= 1024 - 2 * half_ticks;
-      ratio         <= (longint'(ripple_slope) * recip / 128 > RatioMax) ? RatioMax
+      ratio_early   <= (longint'(ripple_slope) * recip / 128 > RatioMax) ? RatioMax
                        : int'(longint'(ripple_slope) * recip / 128);
+      ratio         <= ratio_early;
       low_interval  <= seq_count != 0 && seq_kind[0] == KindLow;
       for (int p = 0; p < NumPhases; p++) begin
         bit enabled;
