@@ -1281,6 +1281,11 @@ solver rows M34 and M41 name the four ``cbs_solve_*`` tests that pass, because
 ``cbs_solve_limited`` and ``cbs_solve_second_half`` are known issues and a
 failing set leaves its rows unjudged.
 
+M09 has left the table, because the carrier now decodes its wrap a clock ahead
+and the line it mutated is gone. M22's line was set by hand to the soft start's
+direction flag, because the same text now also stands in the regulation state
+and the runner does not pick between two places.
+
 We ran ``make mutants JOBS=4`` on a clone of the frozen design, beside the
 coverage run as CI places it, on an 8-core machine that other runs shared at a
 load average of 20 to 45. It took 725 s. Every test set passed before the
@@ -1294,7 +1299,7 @@ verdicts.
    * - Result
      - Rows
    * - killed
-     - 34: M01 to M04, M07 to M09, M11 to M16, M18 to M20, M23, M24, M26 to
+     - 33: M01 to M04, M07, M08, M11 to M16, M18 to M20, M23, M24, M26 to
        M29, M32, M33, M35 to M38, M40 to M45
    * - proved equivalent
      - M06 and M34 by eqy, M31 by SymbiYosys under the event log's input
