@@ -806,15 +806,14 @@ the graded compensation, the compensation from the advanced sample, the hold's
 part-way compensation and the skipping on the uncompensated on-time. Their
 stages are registered on both sides. Each phase has two products in one stage,
 11 by 17 bits (the current and ``r``) and 10 by 18 bits (``d`` and ``q``), and
-a four-input add of 30 bits in the next. The released design, which carries
-the graded compensation, met 3.0 ns in synthesis and layout. On this RTL the
-unit's worst synthesis path is the hold loop's integrator step, +227.8 ps at
-the ideal clock (``make synth``). The hold request into a gate guard's timers
-gives +359.1 ps, because the modulator tries both hold trims and the carrier
-start picks one at the end. The dead-time compensation's worst is +235.0 ps
-and the hold voltage term's +279.8 ps. These figures move by up to about
-300 ps from run to run, as other units change. The design has not been laid
-out.
+a four-input add of 30 bits in the next.
+
+On this RTL the unit's worst synthesis path is the hold loop's integrator
+step, +227.8 ps at the ideal clock (``make synth``). The hold request into a
+gate guard's timers gives +359.1 ps, because the modulator tries both hold
+trims and the carrier start picks one at the end. The dead-time compensation's
+worst is +235.0 ps and the hold voltage term's +279.8 ps. These figures move
+by up to about 300 ps from run to run as other units change.
 
 All 15 tests over seeds 1 to 60 gave 896 of 900 (``make test TEST='dpwm_.*'
 SEED=n``). ``dpwm_dither_restart`` fails at seeds 12, 20, 36 and 46, where a
