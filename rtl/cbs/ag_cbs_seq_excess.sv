@@ -170,7 +170,29 @@ module ag_cbs_seq_excess
     end
   end
 
-  assign added_d = clear_i ? '0 : sat_math#(ExcessW)::add(added_q, step);
+  // The three nonzero steps are added in parallel and picked afterwards, to
+  // keep the direction's wide fan-out off the front of the adders.
+  function automatic excess_t stepped(input excess_t count, input logic up, input logic high,
+                                      input logic low, input ratio_t ratio_up,
+                                      input ratio_t ratio_down);
+    excess_t count_up;
+    excess_t count_down;
+    excess_t count_less;
+    count_up   = sat_math#(ExcessW)::add(count, excess_t'({1'b0, ratio_up}));
+    count_down = sat_math#(ExcessW)::add(count, excess_t'({1'b0, ratio_down}));
+    count_less = sat_math#(ExcessW)::add(count, -OneTick);
+    if (up) begin
+      if (low) return count_less;
+      if (high) return count_up;
+    end else begin
+      if (high) return count_less;
+      if (low) return count_down;
+    end
+    return count;
+  endfunction
+
+  assign added_d = clear_i ? '0 : stepped(added_q, dir_up_i, run_high, run_low, ratio_up_q,
+                                          ratio_down_q);
 
   // RATE SINCE THE STROBE
   // A beat's clocks since its strobe are counted at the present rate, which
@@ -262,7 +284,7 @@ module ag_cbs_seq_excess
     end else if (beat_c_q) begin
       above_d = sat_math#(ExcessW)::add(over_c_q, drift_c_q);
     end else begin
-      above_d = sat_math#(ExcessW)::add(above_q, step);
+      above_d = stepped(above_q, dir_up_i, run_high, run_low, ratio_up_q, ratio_down_q);
     end
   end
 
