@@ -239,13 +239,77 @@ module ag_cbs_solver_window
 
   assign carried_ten = carried_i >>> (CurFracW - 10);
 
+  // The a sums are taken whole, at the margin's scale, as one carry-save sum
+  // ahead of a carry-select adder. o_mean comes straight from a register, and
+  // a ripple through the margin and then through delta' would not meet the
+  // clock. A multiple of four added before the shift gives the same result as
+  // its quarter added after it, so the result is exact.
+  localparam int unsigned SumW = CurW + 4;
+  localparam int unsigned SumLowW = SumW / 2;
+
+  typedef logic [SumW-1:0] sum_word_t;
+
+  function automatic sum_word_t select_add(input sum_word_t x, input sum_word_t y);
+    logic [SumLowW:0] low;
+    logic [SumW-SumLowW-1:0] high_zero;
+    logic [SumW-SumLowW-1:0] high_one;
+    low = {1'b0, x[SumLowW-1:0]} + {1'b0, y[SumLowW-1:0]};
+    high_zero = x[SumW-1:SumLowW] + y[SumW-1:SumLowW];
+    high_one = x[SumW-1:SumLowW] + y[SumW-1:SumLowW] + 1'b1;
+    return {low[SumLowW] ? high_one : high_zero, low[SumLowW-1:0]};
+  endfunction
+
+  // Five words and a constant two, which completes two of them as negations
+  function automatic sum_word_t sum_six(input sum_word_t a, input sum_word_t b,
+                                        input sum_word_t c, input sum_word_t d,
+                                        input sum_word_t e);
+    sum_word_t two;
+    sum_word_t sum_abc;
+    sum_word_t carry_abc;
+    sum_word_t sum_de;
+    sum_word_t carry_de;
+    sum_word_t sum_mid;
+    sum_word_t carry_mid;
+    sum_word_t sum_last;
+    sum_word_t carry_last;
+    two        = sum_word_t'(2);
+    sum_abc    = a ^ b ^ c;
+    carry_abc  = ((a & b) | (a & c) | (b & c)) << 1;
+    sum_de     = d ^ e ^ two;
+    carry_de   = ((d & e) | (d & two) | (e & two)) << 1;
+    sum_mid    = sum_abc ^ carry_abc ^ sum_de;
+    carry_mid  = ((sum_abc & carry_abc) | (sum_abc & sum_de) | (carry_abc & sum_de)) << 1;
+    sum_last   = sum_mid ^ carry_mid ^ carry_de;
+    carry_last = ((sum_mid & carry_mid) | (sum_mid & carry_de) | (carry_mid & carry_de)) << 1;
+    return select_add(sum_last, carry_last);
+  endfunction
+
+  sum_word_t delta_four;
+  sum_word_t carried_four;
+  sum_word_t a_high_whole;
+  sum_word_t a_low_whole;
+  logic signed [AW+3:0] a_high_sum;
+  logic signed [AW+3:0] a_low_sum;
+
+  assign delta_four = sum_word_t'(delta_i) << (CurFracW - 10);
+  assign carried_four = sum_word_t'(carried_ten) << (CurFracW - 10);
+  assign a_high_whole = sum_six(base_high, ~sum_word_t'(o_max_i), sum_word_t'(o_mean_i),
+                                delta_four, ~carried_four);
+  assign a_low_whole = sum_six(base_low, sum_word_t'(o_min_i), ~sum_word_t'(o_mean_i),
+                               ~delta_four, carried_four);
+  assign a_high_sum = a_high_whole[CurFracW-10+:AW+4];
+  assign a_low_sum = a_low_whole[CurFracW-10+:AW+4];
+
+  logic unused_whole;
+
+  assign unused_whole = ^{a_high_whole[SumW-1-:2], a_high_whole[CurFracW-11:0],
+                          a_low_whole[SumW-1-:2], a_low_whole[CurFracW-11:0]};
+
   always_ff @(posedge clk_i) begin
     hr_high_j_q <= cur_sat(margin_high);
     hr_low_j_q  <= cur_sat(margin_low);
-    a_high_j_q  <= a_sat((AW + 4)'(margin_high >>> (CurFracW - 10)) + (AW + 4)'(delta_i) -
-                         carried_ten);
-    a_low_j_q   <= a_sat((AW + 4)'(margin_low >>> (CurFracW - 10)) - (AW + 4)'(delta_i) +
-                         carried_ten);
+    a_high_j_q  <= a_sat(a_high_sum);
+    a_low_j_q   <= a_sat(a_low_sum);
     delta_j_q   <= x_sat((AW + 4)'(delta_i) - carried_ten);
     cyc_m1_j_q  <= cyc_m1_j;
     cyc_m2_j_q  <= cyc_m2_j;
