@@ -105,7 +105,9 @@ module ag_pest_update
   localparam int unsigned NProdW = MulW - 1;
 
   logic [   NProdW-1:0] n_slope_q;
-  logic [   NProdW-1:0] n_gain_q;
+  logic [   NProdW-3:0] n_gain_low_q;  // N gain in two halves of N, joined at issue
+  logic [   NProdW-3:0] n_gain_high_q;
+  phase_cnt_t           n_gain_n_q;  // copy of N for the gain product
 
   // DIVIDER
   logic                 div_start;
@@ -269,7 +271,7 @@ module ag_pest_update
         step_d  = StepCorr;
       end
       StepCorr: begin
-        mul_a_d = MulW'(n_gain_q);
+        mul_a_d = MulW'(n_gain_low_q) + (MulW'(n_gain_high_q) << 2);
         mul_b_d = MulW'(sdev_use);
         step_d  = StepCharge;
       end
@@ -345,7 +347,9 @@ module ag_pest_update
       high_high_q   <= '0;
       prod_q        <= '0;
       n_slope_q     <= '0;
-      n_gain_q      <= '0;
+      n_gain_low_q  <= '0;
+      n_gain_high_q <= '0;
+      n_gain_n_q    <= '0;
       base_x_q      <= '0;
       pred_sum_q    <= '0;
       charge_x8_q   <= '0;
@@ -389,6 +393,7 @@ module ag_pest_update
       if (step_q == StepIdle && start_i) begin
         meas_q       <= meas_i;
         n_q          <= n_active_i;
+        n_gain_n_q   <= n_active_i;
         slope_up_q   <= terms_i.slope_up;
         slope_down_q <= terms_i.slope_down;
         inv_vin_q    <= terms_i.inv_vin;
@@ -410,7 +415,8 @@ module ag_pest_update
         c_low_q <= c_q & ~(EffW'('1) << cfg_q.gain_shift);
       end
       if (step_q == StepEsr) begin
-        n_gain_q <= NProdW'(n_q) * NProdW'(gain);
+        n_gain_low_q  <= (NProdW - 2)'(n_gain_n_q[1:0]) * (NProdW - 2)'(gain);
+        n_gain_high_q <= (NProdW - 2)'(n_gain_n_q[3:2]) * (NProdW - 2)'(gain);
       end
       if (step_q == StepCorr) begin
         base_x_q <= meas_q.first_high ? (PredW + 1)'(PredW'(prod_q)) : ~(PredW + 1)'(PredW'(prod_q));
