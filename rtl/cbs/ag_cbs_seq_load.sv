@@ -167,7 +167,10 @@ module ag_cbs_seq_load
   amps_t      share_q;
   duty_t      pre_q;
   phase_cnt_t n_learn_q;
+  logic       judge_a_q;
   logic       judge_q;
+  step_t      learn_step_q;  // slope times the span, registered ahead of the verdict
+  logic       span_up_q;
   logic       step_up_q;
   logic       step_down_q;
 
@@ -176,9 +179,9 @@ module ag_cbs_seq_load
   endfunction
 
   // The sample's share and duty are registered first, and the slope's verdict
-  // is formed from the registered points a clock ahead of its use. Steady
-  // samples are several clocks apart and the points change only with them, so
-  // the verdict is that of the points in use.
+  // is formed from the registered points in two stages ahead of its use.
+  // Steady samples are at least eight clocks apart and the points change only
+  // with them, so the verdict is that of the points in use.
   assign sample_share = share_of(load_mean_o, n_active_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,7 +190,10 @@ module ag_cbs_seq_load
       share_q     <= '0;
       pre_q       <= '0;
       n_learn_q   <= '0;
+      judge_a_q   <= 1'b0;
       judge_q     <= 1'b0;
+      learn_step_q <= '0;
+      span_up_q   <= 1'b0;
       step_up_q   <= 1'b0;
       step_down_q <= 1'b0;
     end else begin
@@ -195,9 +201,12 @@ module ag_cbs_seq_load
       share_q     <= sample_share;
       pre_q       <= pre_duty;
       n_learn_q   <= n_active_i;
-      judge_q     <= point_valid_q && learn_span_abs >= LearnSpan;
-      step_up_q   <= learn_error != 0 && (learn_error > 0) == (learn_span > 0);
-      step_down_q <= learn_error != 0 && (learn_error > 0) != (learn_span > 0);
+      judge_a_q   <= point_valid_q && learn_span_abs >= LearnSpan;
+      judge_q     <= judge_a_q;
+      learn_step_q <= slope_step(slope_q, learn_span);
+      span_up_q   <= learn_span > 0;
+      step_up_q   <= learn_error != 0 && (learn_error > 0) == span_up_q;
+      step_down_q <= learn_error != 0 && (learn_error > 0) != span_up_q;
     end
   end
 
@@ -206,7 +215,7 @@ module ag_cbs_seq_load
   assign cand_error     = step_t'({2'b00, pre_q}) - step_t'({2'b00, cand_duty_q});
   assign learn_span     = cand_amps_q - point_amps_q;
   assign learn_span_abs = abs_of(learn_span);
-  assign learn_moved    = step_t'({2'b00, point_duty_q}) + slope_step(slope_q, learn_span);
+  assign learn_moved    = step_t'({2'b00, point_duty_q}) + learn_step_q;
   assign learn_error    = step_t'({2'b00, cand_duty_q}) - learn_moved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
