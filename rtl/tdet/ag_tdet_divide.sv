@@ -141,9 +141,18 @@ module ag_tdet_divide #(
       end
     end
   end else begin : g_x_whole
+    // Carry-select, to keep a long ripple out of the clock
+    logic [  XLowW:0] x_low;
+    logic [XHighW-1:0] x_high_zero;
+    logic [XHighW-1:0] x_high_one;
+
+    assign x_low = (XLowW + 1)'(num_x[XLowW-1:0]) + (XLowW + 1)'(den_x[XLowW-1:0]);
+    assign x_high_zero = num_x[XW-1:XLowW] + den_x[XW-1:XLowW];
+    assign x_high_one = num_x[XW-1:XLowW] + den_x[XW-1:XLowW] + XHighW'(1);
+
     always_ff @(posedge clk_i) begin
       if (num_valid) begin
-        x_q     <= num_x + den_x;
+        x_q     <= {x_low[XLowW] ? x_high_one : x_high_zero, x_low[XLowW-1:0]};
         den_a_q <= num_den;
         tag_a_q <= num_tag;
       end
