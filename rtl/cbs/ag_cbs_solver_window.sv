@@ -99,7 +99,10 @@ module ag_cbs_solver_window
   endfunction
 
   function automatic a_t a_sat(logic signed [AW+3:0] value);
-    return (value > (AW + 4)'(AMax)) ? AMax : (value < (AW + 4)'(AMin)) ? AMin : a_t'(value);
+    if (value[AW+3:AW-1] != '0 && value[AW+3:AW-1] != '1) begin
+      return value[AW+3] ? AMin : AMax;
+    end
+    return a_t'(value);
   endfunction
 
   function automatic logic signed [XW-1:0] x_sat(logic signed [AW+3:0] value);
