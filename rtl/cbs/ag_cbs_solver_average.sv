@@ -465,8 +465,9 @@ module ag_cbs_solver_average
   logic signed [FracProdW-1:0] start_v_prod;
 
   ag_cbs_solver_mul #(
-      .AW(CycW + 1),
-      .BW(RateW)
+      .AW     (CycW + 1),
+      .BW     (RateW),
+      .APieces(3)
   ) u_mul_start_w (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -476,8 +477,9 @@ module ag_cbs_solver_average
   );
 
   ag_cbs_solver_mul #(
-      .AW(CycW + 1),
-      .BW(NvProdW - 1)
+      .AW     (CycW + 1),
+      .BW     (NvProdW - 1),
+      .APieces(3)
   ) u_mul_start_v (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
