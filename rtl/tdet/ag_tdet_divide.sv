@@ -141,18 +141,39 @@ module ag_tdet_divide #(
       end
     end
   end else begin : g_x_whole
-    // Carry-select, to keep a long ripple out of the clock
-    logic [  XLowW:0] x_low;
-    logic [XHighW-1:0] x_high_zero;
-    logic [XHighW-1:0] x_high_one;
+    // Conditional sum in four segments, to keep a long ripple out of the clock
+    localparam int unsigned Segments = 4;
+    localparam int unsigned SegW = (XW + Segments - 1) / Segments;
+    localparam int unsigned PadW = Segments * SegW;
 
-    assign x_low = (XLowW + 1)'(num_x[XLowW-1:0]) + (XLowW + 1)'(den_x[XLowW-1:0]);
-    assign x_high_zero = num_x[XW-1:XLowW] + den_x[XW-1:XLowW];
-    assign x_high_one = num_x[XW-1:XLowW] + den_x[XW-1:XLowW] + XHighW'(1);
+    logic [PadW-1:0] num_word;
+    logic [PadW-1:0] den_word;
+    logic [PadW-1:0] x_sum;
+
+    assign num_word = PadW'(num_x);
+    assign den_word = PadW'(den_x);
+
+    always_comb begin
+      logic          carry;
+      logic [SegW:0] seg_zero;
+      logic [SegW:0] seg_one;
+      carry = 1'b0;
+      for (int i = 0; i < Segments; i++) begin
+        seg_zero = (SegW + 1)'(num_word[i*SegW+:SegW]) + (SegW + 1)'(den_word[i*SegW+:SegW]);
+        seg_one = (SegW + 1)'(num_word[i*SegW+:SegW]) + (SegW + 1)'(den_word[i*SegW+:SegW]) +
+            (SegW + 1)'(1);
+        x_sum[i*SegW+:SegW] = carry ? seg_one[SegW-1:0] : seg_zero[SegW-1:0];
+        carry = carry ? seg_one[SegW] : seg_zero[SegW];
+      end
+    end
+
+    logic unused_pad;
+
+    assign unused_pad = ^x_sum[PadW-1:XW-1];
 
     always_ff @(posedge clk_i) begin
       if (num_valid) begin
-        x_q     <= {x_low[XLowW] ? x_high_one : x_high_zero, x_low[XLowW-1:0]};
+        x_q     <= x_sum[XW-1:0];
         den_a_q <= num_den;
         tag_a_q <= num_tag;
       end
