@@ -440,7 +440,7 @@ module ag_cbs_solver
 
   ag_cbs_solver_delay #(
       .Width(PhaseCntW + 2 * IValW + ISumW),
-      .Depth(StTerms - StFirst)
+      .Depth(StTerms - StFirst - 1)
   ) u_delay_window (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

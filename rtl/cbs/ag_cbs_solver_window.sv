@@ -21,11 +21,12 @@ module ag_cbs_solver_window
     input  logic        [      InvTW-1:0]         inv_period_i,
     // Stage 3
     input  logic signed [         XW-1:0]         delta_p_i,
-    // Stage 9
+    // Stage 8
     input  phase_cnt_t                            n_i,
     input  ival_t                                 i_max_i,
     input  ival_t                                 i_min_i,
     input  isum_val_t                             i_load_i,
+    // Stage 9
     input  logic signed [NumPhases-1:0][CurW-1:0] offset_i,        // o_j with its deviation
     input  logic signed [       CurW-1:0]         o_max_i,
     input  logic signed [       CurW-1:0]         o_min_i,
@@ -214,6 +215,7 @@ module ag_cbs_solver_window
       .data_o(delta_i)
   );
 
+  // The load terms come a clock early, and their products are registered.
   logic signed [ISumW:0] n_max;
   logic signed [ISumW:0] n_min;
   logic signed [CurW+3:0] base_high;
@@ -221,8 +223,11 @@ module ag_cbs_solver_window
 
   assign n_max = (ISumW + 1)'($signed({1'b0, n_i})) * (ISumW + 1)'(i_max_i);
   assign n_min = (ISumW + 1)'($signed({1'b0, n_i})) * (ISumW + 1)'(i_min_i);
-  assign base_high = ((CurW + 4)'(n_max) - (CurW + 4)'(i_load_i)) <<< CurFracW;
-  assign base_low = ((CurW + 4)'(i_load_i) - (CurW + 4)'(n_min)) <<< CurFracW;
+
+  always_ff @(posedge clk_i) begin
+    base_high <= ((CurW + 4)'(n_max) - (CurW + 4)'(i_load_i)) <<< CurFracW;
+    base_low  <= ((CurW + 4)'(i_load_i) - (CurW + 4)'(n_min)) <<< CurFracW;
+  end
 
   cur_t hr_high_j_q;
   cur_t hr_low_j_q;
