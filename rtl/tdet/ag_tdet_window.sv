@@ -277,7 +277,8 @@ module ag_tdet_window
   logic        [  2*OffW-1:0] dv1_low_s1_q;  // d v1 in two byte products
   logic signed [V1W-8+OffW:0] dv1_high_s1_q;
   num_t                       s1vb_s1_q;  // s1 v - b0
-  logic signed [       SuW:0] du_s1_q;
+  logic signed [  UW+OffW/2:0] du_low_s1_q;  // d u in two halves of d
+  logic signed [  UW+OffW/2:0] du_high_s1_q;
   logic        [S1W+OffW-1:0] s1d_s1_q;
   off_t                       d_s1_q;
   logic signed [     MsW-1:0] ms_s1_q;
@@ -307,7 +308,8 @@ module ag_tdet_window
       dv1_low_s1_q  <= (2 * OffW)'(d) * (2 * OffW)'(v1_q[7:0]);
       dv1_high_s1_q <= $signed({1'b0, d}) * $signed(v1_q[V1W-1:8]);
       s1vb_s1_q     <= num_t'(s1_q) * num_t'(code_i) - num_t'(b0c_q);
-      du_s1_q       <= $signed({1'b0, d}) * (SuW + 1)'(u);
+      du_low_s1_q   <= $signed({1'b0, d[OffW/2-1:0]}) * (UW + OffW / 2 + 1)'(u);
+      du_high_s1_q  <= $signed({1'b0, d[OffW-1:OffW/2]}) * (UW + OffW / 2 + 1)'(u);
       s1d_s1_q      <= (S1W + OffW)'(s1_q) * (S1W + OffW)'(d);
       ms_s1_q       <= ms_q;
       d_s1_q        <= d;
@@ -341,9 +343,8 @@ module ag_tdet_window
 
   always_ff @(posedge clk_i) begin
     num_s2_q <= s1vb_s1_q - num_t'(dv1_low_s1_q) -
-        (num_t'(dv1_high_s1_q) <<< 8) + num_t'(du_s1_q) * $signed(
-        {1'b0, older_s1_q}
-    );
+        (num_t'(dv1_high_s1_q) <<< 8) + num_t'(du_low_s1_q) * $signed({1'b0, older_s1_q}) +
+        ((num_t'(du_high_s1_q) * $signed({1'b0, older_s1_q})) <<< (OffW / 2));
     den_s2_q <= den_t'(a_s1_q) + den_t'(dd_s1_q) * den_t'(older_s1_q) + (den_t'(s1d_s1_q) << 1);
     mt1_low_s2_q <= mw2_s1_q * $signed({1'b0, dd_s1_q[OffW-1:0]});
     mt1_high_s2_q <= mw2_s1_q * $signed({1'b0, dd_s1_q[SqW-1:OffW]});
