@@ -1189,7 +1189,8 @@ would delay the unlimited instants by nine clocks.
        carrier phases at the origin, the takeover and the sample (4), ripple
        products (5 and 6), sum of the deviations (3 and 4), offsets with
        their deviations and their sum (7), their extremes and their mean (8
-       and 9); ripple carried to the takeover (5 to 9)
+       and 9); ripple carried to the takeover (5 to 9); ``N I_MAX - i_load``
+       and ``i_load - N I_MIN`` (9)
    * - 7 to 9
      - ``k Q'`` and ``D delta'^2``
    * - 10 and 11
