@@ -217,8 +217,9 @@ module ag_cbs_solver_end
   logic signed [TnW+RatioW:0] cross_off;
 
   ag_cbs_solver_mul #(
-      .AW(TnW + 1),
-      .BW(RatioW)
+      .AW     (TnW + 1),
+      .BW     (RatioW),
+      .APieces(3)
   ) u_mul_cross_on (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -228,8 +229,9 @@ module ag_cbs_solver_end
   );
 
   ag_cbs_solver_mul #(
-      .AW(TnW + 1),
-      .BW(RatioW)
+      .AW     (TnW + 1),
+      .BW     (RatioW),
+      .APieces(3)
   ) u_mul_cross_off (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
