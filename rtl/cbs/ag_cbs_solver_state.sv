@@ -115,7 +115,8 @@ module ag_cbs_solver_state
   logic        [  CeW+16:0] ce_full;
   logic        [     CeW:0] ce_round;
   logic        [   CeW-1:0] ce_q;
-  logic        [    KW-1:0] k_q;
+  logic        [    KW-1:0] k_low_q;  // D m1 in two halves of N, joined a stage later
+  logic        [    KW-1:0] k_high_q;
   logic signed [ DtauW-1:0] dtau_q;
   group_t                   stau_part_q[StauGroups];
   logic signed [    SW-1:0] slope_b_q;
@@ -137,7 +138,8 @@ module ag_cbs_solver_state
 
   always_ff @(posedge clk_i) begin
     ce_q        <= ce_round[CeW] ? '1 : ce_round[CeW-1:0];
-    k_q         <= fine_i ? k_fine_i : KW'(k_one_i[PartW-1:PartW-KOneW]) * KW'(n_i);
+    k_low_q     <= fine_i ? k_fine_i : KW'(k_one_i[PartW-1:PartW-KOneW]) * KW'(n_i[1:0]);
+    k_high_q    <= fine_i ? '0 : KW'(k_one_i[PartW-1:PartW-KOneW]) * KW'(n_i[PhaseCntW-1:2]);
     dtau_q      <= delta_i * $signed({1'b0, tau_i});
     stau_part_q <= stau_part;
     slope_b_q   <= slope_i;
@@ -204,7 +206,7 @@ module ag_cbs_solver_state
   always_ff @(posedge clk_i) begin
     dp_c_q   <= dp_sat;
     dtau_c_q <= dtau_q;
-    k_c_q    <= k_q;
+    k_c_q    <= k_low_q + (k_high_q << 2);
     duty_c_q <= duty_b_q;
   end
 
@@ -291,6 +293,7 @@ module ag_cbs_solver_state
       .AW     (XW),
       .BW     (XW),
       .BSigned(1'b1),
+      .APieces(3),
       .Latency(3)
   ) u_mul_sq (
       .clk_i (clk_i),
