@@ -201,17 +201,29 @@ module ag_cbs_solver_end
   );
 
   // Stages 17 and 18: (T / N) times the ratios, Q15.16
+  // Each product takes its own copy of the delay's last stage, because one
+  // register feeding both missed the clock on its fanout.
+  logic [TnW-1:0] t_per_n_o;
   logic [TnW-1:0] t_per_n_p;
 
   ag_cbs_solver_delay #(
       .Width(TnW),
-      .Depth(16 - 10)
+      .Depth(16 - 10 - 1)
   ) u_delay_t_per_n (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i(t_per_n_j_q),
-      .data_o(t_per_n_p)
+      .data_o(t_per_n_o)
   );
+
+  (* keep *) logic [TnW-1:0] t_per_n_on_q;
+  (* keep *) logic [TnW-1:0] t_per_n_off_q;
+
+  always_ff @(posedge clk_i) begin
+    t_per_n_p     <= t_per_n_o;
+    t_per_n_on_q  <= t_per_n_o;
+    t_per_n_off_q <= t_per_n_o;
+  end
 
   logic signed [TnW+RatioW:0] cross_on;
   logic signed [TnW+RatioW:0] cross_off;
@@ -223,7 +235,7 @@ module ag_cbs_solver_end
   ) u_mul_cross_on (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   ($signed({1'b0, t_per_n_p})),
+      .a_i   ($signed({1'b0, t_per_n_on_q})),
       .b_i   (ratio_on_p_q),
       .p_o   (cross_on)
   );
@@ -235,7 +247,7 @@ module ag_cbs_solver_end
   ) u_mul_cross_off (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   ($signed({1'b0, t_per_n_p})),
+      .a_i   ($signed({1'b0, t_per_n_off_q})),
       .b_i   (ratio_off_p_q),
       .p_o   (cross_off)
   );
