@@ -818,21 +818,32 @@ module ag_cbs_solver_window
   );
 
   logic start_past;
-  logic signed [CurW+3:0] level_start;
-  logic signed [CurW+3:0] ripple_start;
   logic signed [CurW+3:0] hold_level_w_q;
   tq_t first_w_q;
   logic lowered_w_q;
 
-  assign start_past   = bound_v_q && (first_v_q < 0);
-  assign level_start  = start_past ? (CurW + 4)'(present_v) <<< (CurFracW - 10) : hold_level_v_q;
-  assign ripple_start = (first_v_q < 0) ? ripple_takeover_i : ripple_start_i;
+  assign start_past = bound_v_q && (first_v_q < 0);
 
   // The sum holds the level at the hold's start less the summed ripple there,
   // on either side of the load. A hold that would start before the takeover
-  // starts there.
+  // starts there. The three sums are taken in parallel and picked by the
+  // start's sign afterwards, because that sign has a wide fan-out.
+  logic signed [CurW+3:0] level_present;
+  logic signed [CurW+3:0] sum_present;
+  logic signed [CurW+3:0] sum_held_takeover;
+  logic signed [CurW+3:0] sum_held_start;
+
+  assign level_present = (CurW + 4)'(present_v) <<< (CurFracW - 10);
+  assign sum_present = high_v ? level_present - ripple_takeover_i :
+      level_present + ripple_takeover_i;
+  assign sum_held_takeover = high_v ? hold_level_v_q - ripple_takeover_i :
+      hold_level_v_q + ripple_takeover_i;
+  assign sum_held_start = high_v ? hold_level_v_q - ripple_start_i :
+      hold_level_v_q + ripple_start_i;
+
   always_ff @(posedge clk_i) begin
-    hold_level_w_q <= high_v ? level_start - ripple_start : level_start + ripple_start;
+    hold_level_w_q <= (first_v_q >= 0) ? sum_held_start :
+        bound_v_q ? sum_present : sum_held_takeover;
     first_w_q      <= start_past ? '0 : first_v_q;
     lowered_w_q    <= lowered_v_q;
   end
