@@ -303,6 +303,7 @@ module ag_cbs_seq_zero
   sum_t      sx_o_q;
   (* keep *) sum_t sx_xy_o_q;  // copy of sx_o_q for the products with Sxy
   sum_t      sy_o_q;
+  (* keep *) sum_t sy_xx_o_q;  // copy of sy_o_q for the products with Sxx
   sq_sum_t   sxx_o_q;
   sq_sum_t   sxy_o_q;
   count_t    n_o_q;
@@ -313,6 +314,8 @@ module ag_cbs_seq_zero
   logic signed [SumTopW-1:0] x_xy_top;
   slice_t    y_low;
   logic signed [SumTopW-1:0] y_top;
+  slice_t    y_xx_low;
+  logic signed [SumTopW-1:0] y_xx_top;
   slice_t    xx_slice[2];
   logic signed [SqTopW-1:0] xx_top;
   slice_t    xy_slice[2];
@@ -325,6 +328,8 @@ module ag_cbs_seq_zero
   assign x_xy_top    = sx_xy_o_q[SumW-1:SliceW];
   assign y_low       = $signed({1'b0, sy_o_q[SliceW-1:0]});
   assign y_top       = sy_o_q[SumW-1:SliceW];
+  assign y_xx_low    = $signed({1'b0, sy_xx_o_q[SliceW-1:0]});
+  assign y_xx_top    = sy_xx_o_q[SumW-1:SliceW];
   assign xx_slice[0] = $signed({1'b0, sxx_o_q[SliceW-1:0]});
   assign xx_slice[1] = $signed({1'b0, sxx_o_q[2*SliceW-1:SliceW]});
   assign xx_top      = sxx_o_q[SqSumW-1:2*SliceW];
@@ -385,6 +390,7 @@ module ag_cbs_seq_zero
       sx_o_q         <= '0;
       sx_xy_o_q      <= '0;
       sy_o_q         <= '0;
+      sy_xx_o_q      <= '0;
       sxx_o_q        <= '0;
       sxy_o_q        <= '0;
       n_o_q          <= '0;
@@ -428,6 +434,7 @@ module ag_cbs_seq_zero
         sx_o_q    <= sum_x_q;
         sx_xy_o_q <= sum_x_q;
         sy_o_q    <= sum_y_q;
+        sy_xx_o_q <= sum_y_q;
         sxx_o_q   <= sum_xx_q;
         sxy_o_q   <= sum_xy_q;
         n_o_q     <= n_q;
@@ -436,15 +443,15 @@ module ag_cbs_seq_zero
       // Slice products
       ready_p_q <= ready_o_q && !restart_i;
       for (int i = 0; i < 2; i++) begin
-        sy_low_xx_p_q[i] <= MulW'(y_low) * MulW'(xx_slice[i]);
-        sy_top_xx_p_q[i] <= MulW'(y_top) * MulW'(xx_slice[i]);
+        sy_low_xx_p_q[i] <= MulW'(y_xx_low) * MulW'(xx_slice[i]);
+        sy_top_xx_p_q[i] <= MulW'(y_xx_top) * MulW'(xx_slice[i]);
         sx_low_xy_p_q[i] <= MulW'(x_xy_low) * MulW'(xy_slice[i]);
         sx_top_xy_p_q[i] <= MulW'(x_xy_top) * MulW'(xy_slice[i]);
         n_xy_p_q[i]      <= MulW'(count) * MulW'(xy_slice[i]);
         n_xx_p_q[i]      <= MulW'(count) * MulW'(xx_slice[i]);
       end
-      sy_low_xx_p_q[2] <= MulW'(y_low) * MulW'(xx_top);
-      sy_top_xx_p_q[2] <= MulW'(y_top) * MulW'(xx_top);
+      sy_low_xx_p_q[2] <= MulW'(y_xx_low) * MulW'(xx_top);
+      sy_top_xx_p_q[2] <= MulW'(y_xx_top) * MulW'(xx_top);
       sx_low_xy_p_q[2] <= MulW'(x_xy_low) * MulW'(xy_top);
       sx_top_xy_p_q[2] <= MulW'(x_xy_top) * MulW'(xy_top);
       n_xy_p_q[2]      <= MulW'(count) * MulW'(xy_top);
