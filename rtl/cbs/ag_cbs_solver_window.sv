@@ -719,8 +719,9 @@ module ag_cbs_solver_window
   logic signed [GtW-1:0] start_ticks;
 
   ag_cbs_solver_mul #(
-      .AW(StartW),
-      .BW(MtW)
+      .AW     (StartW),
+      .BW     (MtW),
+      .APieces(3)
   ) u_mul_level_drop (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
