@@ -130,10 +130,14 @@ module ag_cbs_seq_load
     endcase
   endfunction
 
-  function automatic amps_t share_of(input isum_val_t amps, input phase_cnt_t phases);
+  function automatic amps_t share_by(input isum_val_t amps, input recip_t recip);
     share_t product;
-    product  = share_t'(signed'(amps)) * share_t'(signed'({1'b0, recip_of(phases)}));
-    share_of = amps_t'(product >>> RecipFracW);
+    product  = share_t'(signed'(amps)) * share_t'(signed'({1'b0, recip}));
+    share_by = amps_t'(product >>> RecipFracW);
+  endfunction
+
+  function automatic amps_t share_of(input isum_val_t amps, input phase_cnt_t phases);
+    return share_by(amps, recip_of(phases));
   endfunction
 
   // CONDUCTION SLOPE
@@ -270,6 +274,8 @@ module ag_cbs_seq_load
   isum_val_t  to_q;
   phase_cnt_t n_from_q;
   phase_cnt_t n_to_q;
+  recip_t     recip_from_q;  // 1 / n_from_q, taken from the table with it
+  recip_t     recip_to_q;
   amps_t      from_share_q;
   amps_t      to_share_q;
   logic       fresh_q;
@@ -282,6 +288,8 @@ module ag_cbs_seq_load
       to_q         <= '0;
       n_from_q     <= '0;
       n_to_q       <= '0;
+      recip_from_q <= '0;
+      recip_to_q   <= '0;
       from_share_q <= '0;
       to_share_q   <= '0;
       fresh_q      <= 1'b0;
@@ -291,8 +299,10 @@ module ag_cbs_seq_load
       to_q <= i_to_i;
       n_from_q <= n_pre_q;
       n_to_q <= n_active_i;
-      from_share_q <= share_of(from_q, n_from_q);
-      to_share_q <= share_of(to_q, n_to_q);
+      recip_from_q <= recip_of(n_pre_q);
+      recip_to_q <= recip_of(n_active_i);
+      from_share_q <= share_by(from_q, recip_from_q);
+      to_share_q <= share_by(to_q, recip_to_q);
       fresh_q      <= i_from_i == from_q && i_to_i == to_q && n_pre_q == n_from_q
           && n_active_i == n_to_q;
       hold_q <= pre_hold_i;
