@@ -808,12 +808,13 @@ stages are registered on both sides. Each phase has two products in one stage,
 11 by 17 bits (the current and ``r``) and 10 by 18 bits (``d`` and ``q``), and
 a four-input add of 30 bits in the next.
 
-On this RTL the unit's worst synthesis path is the hold loop's integrator
-step, +227.8 ps at the ideal clock (``make synth``). The hold request into a
-gate guard's timers gives +359.1 ps, because the modulator tries both hold
-trims and the carrier start picks one at the end. The dead-time compensation's
-worst is +235.0 ps and the hold voltage term's +279.8 ps. These figures move
-by up to about 300 ps from run to run as other units change.
+On the final RTL the unit's worst synthesis path is in the dead-time
+compensation (``span_q`` to ``drop_q``), +189.0 ps at the ideal clock
+(``make synth``). The hold request into a gate guard's timers is no longer
+near the limit, because the modulator forms the request for both hold trims
+and the carrier start picks one at the end. These figures move by up to about
+300 ps from run to run as other units change. The layout of the whole design
+meets 3.0 ns at both corners (``make pnr``).
 
 All 15 tests over seeds 1 to 60 gave 896 of 900 (``make test TEST='dpwm_.*'
 SEED=n``). ``dpwm_dither_restart`` fails at seeds 12, 20, 36 and 46, where a
